@@ -1,0 +1,33 @@
+# Commands of the simulator, the synthesis tool, the router and the equivalence checker.
+# The Makefile calls these recipes only; nothing outside tools/ names the tools.
+
+POPPY    ?= poppy
+GATESYN  ?= gatesyn
+LAYPNR   ?= laypnr
+EQCHECK  ?= eqcheck
+
+# $(1) file list, $(2) top module, $(3) seed, $(4) extra options
+define sim_run
+$(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
+endef
+
+# $(1) file list, $(2) top, $(3) seed, $(4) module started from a random state
+define sim_run_random_state
+$(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+endef
+
+# $(1) file list, $(2) top
+define synth_lint
+$(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
+endef
+
+# $(1) file list, $(2) top, $(3) liberty, $(4) sdc, $(5) netlist out
+define synth_run
+$(GATESYN) --top $(2) --lib $(3) --threads $(NPROC) --sdc $(4) --same-polarity -o $(5) -f $(1)
+endef
+
+tools-versions:
+	@$(POPPY) --version 2>&1 | head -n 1
+	@$(GATESYN) --version 2>&1 | head -n 1
+	@$(LAYPNR) -version 2>&1 | head -n 1
+	@$(EQCHECK) --version 2>&1 | head -n 1
