@@ -1,0 +1,109 @@
+Merzig-BDT design description
+=============================
+
+The block is one fixed-latency pipeline on a single 360 MHz clock. A crossing enters as 48
+link frames of nine words and leaves as two output frames of nine words. Every stage
+carries a valid bit and the 12-bit crossing tag, and there is no backpressure, so the
+latency cannot depend on occupancy, lane mask or model.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Role
+   * - ``mzg_top``
+     - connects the units, the reset synchronizer and the register file
+   * - ``mzg_control``
+     - phase, crossing and orbit counters, fast-command decode, re-timing and the tag
+       checker
+   * - ``mzg_link_rx``
+     - per-lane framing, crossing-seeded CRC-16 one word a cycle, verdict and class
+   * - ``mzg_aligner``
+     - lock per lane, small per-lane delay lines, lockstep release at phase A+j+R
+   * - ``mzg_calib``
+     - ET bin, factor table in flops, rounded and saturated product, table window
+   * - ``mzg_cluster``
+     - grid assembly, gate, local maxima, block winners, all-pairs rank, top nine per
+       quadrant
+   * - ``mzg_feature``
+     - four lanes, 5x5 window select, sums, reciprocal with one Newton-Raphson step, 16
+       features
+   * - ``mzg_model_store``
+     - two flop banks, register window, CRC-32 seal check, swap and cancel, drain lock
+   * - ``mzg_tree_engine``
+     - four instances, 992 comparators behind feature selects, leaf select, adder tree,
+       working points
+   * - ``mzg_sorter``
+     - running top 12 of passing candidates over the nine cycles of a crossing
+   * - ``mzg_energy_sums``, ``mzg_cordic``
+     - total ET, HT, phi-column vector sum and the vectoring CORDIC
+   * - ``mzg_out_framer``
+     - two output lanes with crossing-seeded CRC-16
+   * - ``mzg_regfile``, ``mzg_counters``
+     - APB4 register file, windows to the units, per-lane error counters
+
+Latency
+-------
+
+All balancing comes from ``mzg_cfg_t`` in ``mzg_pkg``. Each unit implements exactly the
+stage count of its field, and the package functions derive the release offset, the cluster
+event time, the latency L, the anchor D, the energy-sum balancing delay and the model
+drain time. An elaboration-time check in ``mzg_top`` stops the build when L exceeds 54.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step (default configuration)
+     - Cycles
+     - Cumulative from the last input word
+   * - receiver verdict and release register (R)
+     - 3
+     - 3
+   * - calibration
+     - 3
+     - 6
+   * - gate, local maxima, rank and select
+     - 6
+     - 12
+   * - nine slots of a quadrant
+     - 8
+     - 20
+   * - feature builder
+     - 14
+     - 34
+   * - tree engines
+     - 7
+     - 41
+   * - sorter merge and output
+     - 3
+     - 44
+   * - output framer
+     - 2
+     - 46
+
+The energy sums start at the cluster event and are delayed to meet the sorted list, so
+they add nothing to L.
+
+Model banks
+-----------
+
+Both banks are flops because every node reads its threshold every cycle. A crossing's bank
+select is latched when its first candidate enters the engines and travels with it, so every
+stage that reads the model uses the select of the crossing it holds. After a swap the old
+bank stays write-locked for the drain time, which covers every crossing still in the
+engines.
+
+Design rules
+------------
+
+- One clock and one asynchronous active-low reset, released through ``mzg_reset_sync``.
+- Memories sit behind ``mzg_ram_sp``. Arrays over 4,096 bits map to the ASAP7 2048x39
+  macro, smaller ones stay in flops.
+- Request and response payloads of every unit are type parameters, defaulting to the
+  structs of ``mzg_pkg``.
+- Every module ends with its concurrent assertions.

@@ -1,0 +1,843 @@
+Merzig-BDT interface specification
+==================================
+
+Merzig-BDT is the decision stage of a level-one calorimeter trigger. Every 40 MHz bunch
+crossing it takes 48 link frames carrying 768 towers, finds up to 36 cluster candidates,
+classifies each with a 32-tree depth-5 boosted decision tree ensemble held in run-time
+registers, and sends the 12 highest passing objects and the energy sums on two output lanes.
+Every output frame leaves at one fixed latency after its crossing's last input word.
+
+This document specifies what is seen at the ports and registers. It is written so that a
+testbench and a reference model can be built from it alone. Numbers given here bind the RTL.
+The configuration named in the tables is the default configuration (``MZG_CFG_DEFAULT``).
+
+Clock, reset and timing
+-----------------------
+
+There is one clock, ``clk``, at 360 MHz. A bunch crossing lasts nine cycles, numbered by a
+phase 0 to 8. Crossings are numbered 0 to ORBIT_LEN-1 within an orbit. We write P(N) for the
+cycle of phase 0 of crossing N.
+
+There is one active-low asynchronous reset, ``rst_n``. It is released inside the block
+through a two-flop synchronizer, so the logic leaves reset on the second rising edge of
+``clk`` after ``rst_n`` rises. While ``rst_n`` is low and until the synchronized reset is
+released:
+
+- link words and fast commands are ignored,
+- the output lanes are invalid,
+- ``pready_o`` is low, so an APB transfer started in that time is held in its access phase
+  and completes after the release (the first cycle after ``rst_n`` rises is a legal start).
+
+After reset every register holds its reset value, every counter, lock and valid bit is
+clear, both model banks are invalid, and timing waits for an orbit marker. The block has
+a single clock domain, so there is no partial reset.
+
+Timing is established by the first orbit-marker fast command after reset. A marker in cycle
+t makes cycle t+1 phase 0 of crossing 0. While timing runs, a marker is expected exactly in
+the last cycle of crossing ORBIT_LEN-1. A marker anywhere else is misplaced. It is counted
+in MISPLACED_MARKER_COUNT and flagged in STATUS, and the counters do not move.
+
+A resync fast command re-arms timing. The next orbit marker is then compared with the
+running timing. If it agrees and no timing register was written to a new value, nothing
+moves. Otherwise the counters are re-timed to the marker (cycle t+1 becomes phase 0 of
+crossing 0), the held timing registers take effect, and every valid bit in the pipeline is
+cleared. The output lanes are then invalid until the first re-timed crossing reaches them.
+
+ORBIT_LEN and ALIGN_DEPTH are timing registers. A write is held in the register and only
+takes effect when timing is next established, after reset or at a re-timing. TIMING_STATUS
+shows the values in force.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 360 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``link_valid_i``
+     - in
+     - 48
+     - per lane, word valid
+   * - ``link_sof_i``
+     - in
+     - 48
+     - per lane, start of frame (word 0)
+   * - ``link_data_i``
+     - in
+     - 48 x 32
+     - per lane, data word
+   * - ``fc_valid_i``
+     - in
+     - 1
+     - fast command valid
+   * - ``fc_code_i``
+     - in
+     - 2
+     - 1 orbit marker, 2 resync, 3 test enable, 0 none
+   * - ``out_valid_o``
+     - out
+     - 2
+     - per output lane, word valid
+   * - ``out_sof_o``
+     - out
+     - 2
+     - per output lane, start of frame
+   * - ``out_data_o``
+     - out
+     - 2 x 32
+     - per output lane, data word
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes (writes need all four)
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error, the access had no effect
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the enabled sticky STATUS bits
+
+The block has no backpressure. Link words arrive from the SerDes elastic buffers already in
+the ``clk`` domain.
+
+Input frames
+------------
+
+Each lane sends a nine-word frame every crossing. ``link_sof_i`` marks word 0. A lane at
+skew s (0 to 8) sends word j of the crossing-N frame in cycle P(N)+s+j. The integrator sets
+ALIGN_DEPTH to the largest skew of the installed lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Word
+     - Content
+   * - 0 to 7
+     - two towers: bits 15:0 at eta row 2p, bits 31:16 at eta row 2p+1, both at phi column
+       8q+j, for lane 12q+p (q = 0 to 3, p = 0 to 11) and word j
+   * - 8
+     - bits 31:16 CRC-16, bits 15:10 lane ID (lane l sends l), bit 9 orbit marker (set in
+       the frame of crossing 0 only), bit 8 reserved, bits 7:0 front-end status
+
+The reserved bit and the front-end status are covered by the CRC and otherwise not checked.
+
+A tower is 16 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ET
+     - transverse energy, 0.5 GeV per count, 1023 means saturated
+   * - 12:10
+     - h
+     - hadronic-fraction code, hadronic ET is ET times h/8
+   * - 13
+     - fine grain
+     - front-end fine-grain bit
+   * - 15:14
+     - quality
+     - front-end quality, 3 is reserved for towers zeroed by this block
+
+CRC-16
+~~~~~~
+
+The frame CRC is CRC-16 with polynomial 0x1021, initial value 0xFFFF, most significant bit
+first, no reflection and no final XOR. It runs over 288 bits in this order: the receiver's
+crossing number as ``{4'b0, crossing[11:0]}``, words 0 to 7 (bit 31 first), then bits 15:0
+of word 8. The crossing number is never sent. The sender and the receiver both know it, so a
+frame built for another crossing fails the check. This is the alternating-phase code of the
+reference thesis on self-calibrating link checkers (Sec. 5.5.2, Alternating-Phase Encoding
+With Linear Codes), with the phase bit widened to the crossing number.
+
+Worked example: crossing 0x123, word 0 = 0x00000005, words 1 to 7 zero, word 8 bits 15:0 =
+0x0C00 (lane 3, no marker, status 0). The message bytes are ``01 23 00 00 00 05`` followed
+by 28 zero bytes and ``0C 00``, and the CRC is 0xF5A5. The same frame as crossing 0 with the
+orbit marker set (bits 15:0 = 0x0E00) has CRC 0x34F5.
+
+Receiver classes
+~~~~~~~~~~~~~~~~
+
+The receiver latches the crossing number at ``sof`` and checks the frame against it. It
+keeps, per lane, the previous frame's CRC field and whether that frame failed its own CRC
+check. This history is kept while the lane is unlocked and across a resync, and only reset
+clears it. A frame is good when its CRC matches its crossing number N, its lane ID is right,
+no word is missing, its ``sof`` is at the locked phase, its orbit marker agrees with N = 0,
+and it is not a repeat of a failed frame. Every other frame gets exactly one class, the
+first that matches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 17 75
+
+   * - Order
+     - Class
+     - Condition
+   * - 1
+     - lost
+     - a word of the frame has ``valid`` low, or no ``sof`` at the locked phase
+   * - 2
+     - slipped
+     - ``sof`` at a phase other than the locked one, or a CRC match for N with an orbit
+       marker that disagrees with N = 0
+   * - 3
+     - stale
+     - CRC field equal to the previous frame's, and CRC matches N-1
+   * - 4
+     - repeated
+     - CRC field equal to the previous frame's, no match for N-1, and either no match for N
+       or the previous frame failed its CRC
+   * - 5
+     - slipped
+     - CRC matches N-1 or N+1
+   * - 6
+     - corrupted
+     - anything else, including a lane ID mismatch with a matching CRC
+
+N-1 and N+1 wrap at ORBIT_LEN. The repeated row with a match for N catches a lane frozen on
+its crossing-0 frame: a whole orbit later the old frame matches crossing 0 again, but the
+frame before it failed, so it is not taken as good. A genuine frame whose CRC field happens
+to equal a good predecessor's is still good.
+
+Classes are counted per lane (see the counter window) only for lanes that are locked for
+that frame and not masked.
+
+Lock and alignment
+~~~~~~~~~~~~~~~~~~
+
+- An unlocked, unmasked lane locks on a good frame that carries the orbit marker at crossing
+  0, and records the frame's ``sof`` phase as its skew. The frame that acquires lock is used.
+- A marker frame at a skew above the ALIGN_DEPTH in force does not lock the lane and sets
+  its LANE_SKEW_ERR bit until the next resync.
+- A locked lane loses lock on a ``sof`` at another phase, or after four consecutive bad
+  frames. The frame that causes the loss is counted. Later frames are zeroed and not
+  counted until the lane locks again at its next orbit-marker frame.
+- A masked lane never locks and its towers are zeroed.
+- A resync decoded in any cycle of crossing N leaves frames of crossings up to N with the
+  lock state they had, and makes every lane unlocked for frames of crossing N+1 onward. Lanes
+  re-lock at their next orbit-marker frames. Processing never stops.
+
+The aligner releases all lanes in lockstep. Word j of crossing N leaves the aligner in cycle
+P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 3 is the receiver's verdict latency
+plus one register. The schedule depends only on A, never on masks or lock state. The last
+input word of crossing N is word 8 of a lane at skew A, in cycle T(N) = P(N)+A+8.
+
+Lane masks are sampled once per crossing at phase 0 of the crossing the frame belongs to.
+
+Processing
+----------
+
+The rules below are exact. The reference model implements them bit for bit. ``rne(x)``
+rounds to the nearest integer with ties to even. ``sat16(x)`` is min(x, 65535).
+
+Calibration
+~~~~~~~~~~~
+
+The ET bin of a tower is the number of the 15 bin edges (10-bit, programmable) that are at
+or below its raw ET, so a bin is 0 to 15. The factor is the table entry for the tower's eta
+ring and bin, a 12-bit unsigned u3.9 value (512 is 1.0). The calibrated ET is
+``min(rne(ET * factor / 512), 4095)``, and a raw ET of 1023 always gives 4095. The h code,
+fine grain and quality pass unchanged. Edges need not be ascending, the count is still used.
+
+Gate
+~~~~
+
+The grid is 24 eta rows by 32 phi columns of calibrated towers. A lane's towers are zeroed
+(ET, h and fine grain to 0, quality to 3) when its frame is bad, when the lane is not locked
+for that frame, or when it is masked. This is the only place where towers are zeroed, and
+every later step reads the gated grid. No tower of a bad frame reaches a seed, a feature or
+an energy sum.
+
+Seeds
+~~~~~
+
+Let E be the calibrated ET of the gated grid. Phi wraps modulo 32, and a tower outside eta
+0 to 23 reads as all zero. A tower at (eta, phi) is a seed when all of these hold:
+
+- E >= max(SEED_THR, 1),
+- E > E at (eta+1, phi-1), (eta+1, phi), (eta+1, phi+1) and (eta, phi+1),
+- E >= E at (eta-1, phi-1), (eta-1, phi), (eta-1, phi+1) and (eta, phi-1).
+
+Two adjacent towers can never both be seeds. Quadrant q holds the seeds with phi 8q to
+8q+7. Its seeds are ranked by E, larger first, with ties to the lower position index
+eta*32+phi. The nine highest go to the feature builder in rank order. A quadrant with more
+than nine seeds sets its overflow flag.
+
+Features
+~~~~~~~~
+
+Each candidate gets 16 unsigned 16-bit features from the 5x5 window centred on its seed
+(phi wraps, eta outside 0 to 23 reads as zero). E3 and E5 are the exact 3x3 and 5x5 sums of
+E, H3 and H5 the exact sums of E*h over the same windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 60
+
+   * - #
+     - Feature
+     - Value
+   * - 0
+     - seed ET
+     - E at the seed
+   * - 1
+     - 3x3 ET sum
+     - sat16(E3)
+   * - 2
+     - 5x5 ET sum
+     - sat16(E5)
+   * - 3
+     - 3x3 hadronic ET
+     - sat16(rne(H3/8))
+   * - 4
+     - 5x5 hadronic ET
+     - sat16(rne(H5/8))
+   * - 5
+     - isolation, Q8.8
+     - sat16(RQ(E5-E3, E3, 8))
+   * - 6
+     - 3x3 hadronic fraction, Q1.15
+     - RQ(H3, 8*E3, 15)
+   * - 7
+     - 5x5 hadronic fraction, Q1.15
+     - RQ(H5, 8*E5, 15)
+   * - 8
+     - eta second moment, Q3.13
+     - central moment over the 5x5 in eta, below
+   * - 9
+     - phi second moment, Q3.13
+     - central moment over the 5x5 in phi, below
+   * - 10
+     - 3x3 over 5x5, Q1.15
+     - RQ(E3, E5, 15)
+   * - 11
+     - seed over 3x3, Q1.15
+     - RQ(E at the seed, E3, 15)
+   * - 12
+     - largest 2x2 sum
+     - the largest of the four 2x2 sums that contain the seed
+   * - 13
+     - folded eta ring
+     - 11-eta for eta below 12, else eta-12
+   * - 14
+     - fine-grain count
+     - towers of the 3x3 with fine grain set
+   * - 15
+     - quality count
+     - towers of the 5x5 with quality other than 0
+
+The second moments use d, the offset of a tower from the seed (-2 to 2) in eta or in phi.
+With S1 = sum of E*d and S2 = sum of E*d*d over the 5x5:
+
+- m1 = sign(S1) * RQ(abs(S1), E5, 13)
+- m2 = RQ(S2, E5, 13)
+- feature = sat16(max(0, m2 - rne(m1*m1 / 8192)))
+
+Ratios are formed without a divider. For N >= 0 and 1 <= D < 2^21:
+
+#. k = floor(log2 D), and M = D shifted left by 23-k, so M has 24 bits with the top bit set.
+#. a = floor(M / 2^13) and r = M mod 2^13. Add 1 to a when r > 2^12, or when r = 2^12 and a
+   is odd. The table index is i = a - 1024 (0 to 1024).
+#. y0 = T[i] = rne(2^30 / (1024+i)). T is a constant table of 1025 entries of 21 bits.
+#. p = floor(M * y0 / 2^23), c = 2^21 - p, and y1 = floor(y0 * c / 2^20) (one Newton-Raphson
+   step).
+#. RQ(N, D, f) = rne(N * y1 / 2^(k+20-f)).
+
+The ratio is within one LSB of the exactly rounded quotient N*2^f/D for every D. The
+denominators are never zero, because a seed has E of at least 1. The ratios bounded by one
+can reach exactly 32768 (1.0 in Q1.15). The float features used for training and for the
+agreement measurement apply the same clamp at 65535 in the same units.
+
+Trees
+~~~~~
+
+The model has 32 trees of 31 nodes and 32 leaves. Node n (0 to 30) of tree t is model word
+t*31+n, with its threshold in bits 15:0 and its feature index in bits 19:16. Its decision is
+``feature > threshold`` (unsigned). A decision of 0 goes to child 2n+1 and a 1 to child 2n+2.
+The five decisions along the path, root first and most significant first, form the leaf
+index l, and the tree's value is leaf word t*32+l, a signed 12-bit number in bits 11:0. The
+score is the 17-bit signed sum of the 32 tree values. Working point k (0 to 3) is a signed
+17-bit value, and a candidate passes it when its score is at or above it. A pruned tree is
+loaded padded to depth 5 (a padding node has threshold 0xFFFF, and its leaf value is
+repeated), so latency never depends on the model.
+
+A crossing is classified by one bank, chosen when its first candidate enters the tree
+engines. If that bank is invalid, none of its candidates passes any working point.
+
+Sorter
+~~~~~~
+
+A candidate passes when it has a seed and passes the working point named by WP_SEL. WP_SEL
+is sampled once per crossing, when the crossing's first candidate reaches the sorter. The
+passing candidates are ordered by feature 1 (3x3 ET), larger first, with ties to the lower
+eta*32+phi, and the first 12 become objects 0 to 11. Unused objects are all zero. The pass
+count is the number of passing candidates (0 to 36), and the sorter overflow flag is set
+when it exceeds 12.
+
+An object's quality bit is set when feature 15 of its candidate is not zero.
+
+Energy sums
+~~~~~~~~~~~
+
+Over the gated grid, towers with E >= NOISE_THR are summed into the total ET and into 32
+phi-column sums C_c. Towers with E >= HT_THR are summed into HT. Total ET and HT are
+sat16 of the sums, at 0.5 GeV per count.
+
+The vector sum uses the constants cos_c = rne(32768 * cos(x_c)) and sin_c = rne(32768 *
+sin(x_c)) with x_c = (c + 0.5) * 2 pi / 32, as 16-bit signed values. Ex and Ey are the exact
+sums of C_c*cos_c and C_c*sin_c. Missing ET is the negated vector, scaled to 1/64 GeV:
+X0 = -rne(Ex / 2^10) and Y0 = -rne(Ey / 2^10), where rne rounds the magnitude and keeps the
+sign.
+
+A vectoring CORDIC forms magnitude and angle. If X0 < 0, it starts from (-X0, -Y0) with
+z = 32768, else from (X0, Y0) with z = 0. For i = 0 to 15, with arithmetic right shifts:
+
+- if Y >= 0: X' = X + (Y >>> i), Y' = Y - (X >>> i), z' = z + a_i
+- else: X' = X - (Y >>> i), Y' = Y + (X >>> i), z' = z - a_i
+
+where a_i = rne(atan(2^-i) * 65536 / (2 pi)) and z is kept modulo 2^16. The missing-ET
+magnitude is sat16(rne(X * 39797 / 2^19)) at 0.125 GeV per count (39797 is rne(2^16 times
+the CORDIC gain correction)). The missing-ET phi is floor((z + 128) / 256) mod 256, where
+phi 0 is the +x axis and column c is centred on phi 8c+4.
+
+Output frames
+-------------
+
+Both output lanes send a nine-word frame for every crossing once the pipeline has filled.
+Word 0 of both lanes leaves exactly L = 46 cycles after the crossing's last input word,
+that is in cycle T(N)+46. Measured from phase 0 of the crossing, word 0 leaves at the anchor
+D = A + 8 + L = A + 54, which is readable in the LATENCY register. L is derived from the
+configuration struct and the elaboration fails if it exceeds 54.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Word
+     - Lane 0
+     - Lane 1
+   * - 0 to 5
+     - objects 0 to 5
+     - objects 6 to 11
+   * - 6
+     - bits 15:0 total ET, bits 31:16 HT
+     - crossing flags and pass count, below
+   * - 7
+     - bits 15:0 missing-ET magnitude, bits 23:16 missing-ET phi, bits 31:24 zero
+     - zero
+   * - 8
+     - like input word 8, lane ID 0
+     - like input word 8, lane ID 1
+
+An object word holds bits 15:0 3x3 ET, 20:16 eta, 25:21 phi, 29:26 the four working-point
+pass bits (bit 26 is working point 0), 30 quality and 31 valid.
+
+Lane 1 word 6:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Flag
+   * - 0
+     - an unmasked lane was not locked for this crossing
+   * - 1
+     - a locked unmasked lane sent a bad frame for this crossing
+   * - 5:2
+     - cluster overflow of quadrants 3 to 0 (bit 2 is quadrant 0)
+   * - 6
+     - sorter overflow
+   * - 7
+     - bank that classified the crossing
+   * - 8
+     - that bank was invalid
+   * - 9
+     - tag error of this frame
+   * - 21:16
+     - pass count
+   * - others
+     - zero
+
+Word 8 carries the frame's CRC-16, computed as for input frames over the frame's own words
+and seeded with the crossing number of the output frame, the lane ID, the orbit marker for crossing 0, bit 8 zero, and the status byte
+``{4'b0, tag error, invalid model, bad frame, unlocked lane}``.
+
+The tag checker in the control block keeps a second crossing counter that starts at the
+anchor D after phase 0 of crossing 0 of the established timing. Every output word 0 whose
+crossing tag differs from that counter, or that arrives at another phase of it, sets the
+frame's tag error bit, counts in TAG_ERR_COUNT and sets STATUS bit 0.
+
+Model load, seal and swap
+-------------------------
+
+The model store holds two banks. One is active and classifies crossings, the other is the
+shadow, which the host loads. Both are invalid after reset.
+
+#. The host writes the shadow bank through the model window, in any order, and can read it
+   back. Every accepted write clears the shadow's sealed state.
+#. The host writes MODEL_EXPECTED_CRC and then MODEL_CHECK. The store scans the shadow bank
+   32 bits a cycle (2020 words). A match seals the bank. MODEL_STATUS shows busy, pass and
+   fail, and a failed check sets STATUS bit 7.
+#. The host writes MODEL_SWAP with a crossing number X. The request is accepted only when
+   the shadow is sealed, no swap is pending, and X is below the ORBIT_LEN in force. The swap
+   fires for the first crossing with tag X whose first candidate enters the engines after
+   the request was accepted, which can be up to an orbit later. That crossing and every
+   later one are classified by the new bank, and STATUS bit 8 is set.
+#. A pending swap can be cancelled with MODEL_CANCEL until it fires.
+#. After the swap the old bank is the shadow. It stays write-locked for the drain time (17
+   cycles in the default configuration, derived from the configuration struct) so that no
+   crossing in the engines sees a changed model.
+
+The CRC-32 is the Ethernet CRC (as computed by zlib.crc32) over the bank image: the 2020
+words in address order (992 node words, 4 working points, 1024 leaves), each word taken as
+its zero-extended 32-bit register value in little-endian byte order. The CRC of an all-zero
+image is 0x26AA27F3.
+
+Outcomes where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - shadow-bank write during a check, a pending swap or the drain
+     - refused with PSLVERR, the bank is unchanged and stays sealed
+   * - MODEL_CHECK while a check runs or a swap is pending
+     - refused with PSLVERR
+   * - MODEL_SWAP on an unsealed shadow, with a swap pending, or for X at or above ORBIT_LEN
+     - refused with PSLVERR, nothing changes
+   * - MODEL_SWAP accepted in the cycle that crossing X enters the engines
+     - the swap fires the next time crossing X enters, an orbit later
+   * - MODEL_CANCEL after the swap fired, or with nothing pending
+     - refused with PSLVERR
+   * - MODEL_CANCEL in the cycle the swap fires
+     - the swap fires and the cancel is refused
+   * - counter increment in the cycle of its clear
+     - the increment counts after the clear, so the counter reads 1
+   * - STATUS bit written 1 in the cycle its event occurs
+     - the event wins and the bit stays set
+   * - calibration-table or bin-edge write during traffic
+     - the table is not double-buffered. A crossing that overlaps the write may see the old
+       or the new value, per tower word. Crossings calibrated entirely after the write see
+       the new value
+   * - SEED_THR, NOISE_THR, HT_THR, WP_SEL or a lane mask written during traffic
+     - each is sampled once per crossing by its unit, so a crossing sees either the old or
+       the new value, never a mix
+   * - ORBIT_LEN or ALIGN_DEPTH written while timing runs
+     - held, read back as written, and used only at the next establishment of timing
+   * - resync while a swap is pending
+     - the swap stays pending and fires for the first crossing with tag X that enters the
+       engines, counted from the re-timed counters if a re-timing happens
+   * - swap named for the crossing in which a resync arrives
+     - the same rule: if a re-timing flushes that crossing before it reaches the engines, the
+       swap fires the next time a crossing with that tag enters
+   * - misplaced orbit marker while timing runs and no resync is pending
+     - counted and flagged, counters unchanged
+   * - orbit marker after resync that agrees with the running timing, no timing register
+       changed
+     - nothing moves, no flush
+   * - test enable
+     - decoded and ignored, because the monitoring block with playback is not part of this
+       release
+   * - APB access to a spy or playback slot
+     - not mapped in this release, refused with PSLVERR
+   * - two fast commands
+     - one command per cycle by construction of the port
+
+Register map
+------------
+
+All registers are 32 bits at word-aligned byte addresses. An access to an unmapped address,
+a write to a read-only register, a refused value, a write with ``pstrb_i`` other than 0xF,
+or a refusal by a unit returns PSLVERR and changes nothing. Reads of write-only registers
+return zero. Registers of the register file itself answer without wait states. Accesses to
+the calibration, counter and model windows insert wait states until the unit answers.
+
+The C header ``sw/mzg_regs.h`` holds the same map for software.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 12 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D5A4742
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - version
+   * - 0x008
+     - LATENCY
+     - RO
+     - 46, 62
+     - 7:0 L, 15:8 D for the ALIGN_DEPTH in force
+   * - 0x010
+     - ORBIT_LEN
+     - RW
+     - 3564
+     - 11:0 crossings per orbit, 0 refused, timing register
+   * - 0x014
+     - ALIGN_DEPTH
+     - RW
+     - 8
+     - 3:0 largest lane skew, above 8 refused, timing register
+   * - 0x018
+     - TIMING_STATUS
+     - RO
+     - 0
+     - 0 running, 1 armed by resync, 7:4 ALIGN_DEPTH in force, 27:16 ORBIT_LEN in force
+   * - 0x01C
+     - CROSSING
+     - RO
+     - 0
+     - 11:0 crossing number, 19:16 phase
+   * - 0x020
+     - ORBIT_COUNT
+     - RO
+     - 0
+     - orbits since timing was established
+   * - 0x030
+     - LANE_MASK0
+     - RW
+     - 0
+     - lanes 31 to 0, 1 masks the lane
+   * - 0x034
+     - LANE_MASK1
+     - RW
+     - 0
+     - 15:0 lanes 47 to 32
+   * - 0x038
+     - LANE_LOCK0
+     - RO
+     - 0
+     - lanes 31 to 0 locked
+   * - 0x03C
+     - LANE_LOCK1
+     - RO
+     - 0
+     - 15:0 lanes 47 to 32 locked
+   * - 0x040
+     - LANE_SKEW_ERR0
+     - RO
+     - 0
+     - lanes 31 to 0 whose marker frame came at a skew above ALIGN_DEPTH
+   * - 0x044
+     - LANE_SKEW_ERR1
+     - RO
+     - 0
+     - 15:0 lanes 47 to 32
+   * - 0x050 to 0x064
+     - LANE_SKEW0 to 5
+     - RO
+     - 0
+     - skew of lane 8w+i in bits 4i+3:4i of word w
+   * - 0x070
+     - SEED_THR
+     - RW
+     - 1
+     - 11:0 seed threshold in calibrated counts, 0 acts as 1
+   * - 0x074
+     - NOISE_THR
+     - RW
+     - 0
+     - 11:0 tower threshold for total ET and missing ET
+   * - 0x078
+     - HT_THR
+     - RW
+     - 0
+     - 11:0 tower threshold for HT
+   * - 0x07C
+     - WP_SEL
+     - RW
+     - 0
+     - 1:0 working point used by the sorter
+   * - 0x080
+     - STATUS
+     - RW1C
+     - 0
+     - sticky: 0 tag error, 1 misplaced marker, 2 bad frame, 3 lane lock lost, 4 cluster
+       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired
+   * - 0x084
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 8:0 enables for the STATUS bits
+   * - 0x088
+     - TAG_ERR_COUNT
+     - RO
+     - 0
+     - 15:0 tag errors, saturating
+   * - 0x08C
+     - MISPLACED_MARKER_COUNT
+     - RO
+     - 0
+     - 15:0 misplaced orbit markers, saturating
+   * - 0x090
+     - COUNTER_CLEAR
+     - WO
+     - 
+     - 0 lane error counters, 1 tag and marker counts, 2 rate counters
+   * - 0x0A0 to 0x0AC
+     - RATE_COUNT0 to 3
+     - RO
+     - 0
+     - candidates passing working point k in the last full orbit
+   * - 0x1000 + 4*(16r+b)
+     - CALIB_FACTOR
+     - RW
+     - 512
+     - 11:0 u3.9 factor of eta ring r (0 to 23), bin b (0 to 15)
+   * - 0x1800 + 4*i
+     - BIN_EDGE
+     - RW
+     - 64*(i+1)
+     - 9:0 edge i (0 to 14)
+   * - 0x2000 + 4*(8l+c)
+     - LANE_ERR_COUNT
+     - RO
+     - 0
+     - 15:0 frames of lane l in class c (0 lost, 1 slipped, 2 stale, 3 repeated, 4
+       corrupted), saturating
+   * - 0x4000 + 4*(31t+n)
+     - MODEL_NODE
+     - RW
+     - 0
+     - shadow bank node n of tree t: 15:0 threshold, 19:16 feature index
+   * - 0x4F80 + 4*k
+     - MODEL_WP
+     - RW
+     - 0
+     - shadow bank working point k: 16:0 signed
+   * - 0x5000 + 4*(32t+l)
+     - MODEL_LEAF
+     - RW
+     - 0
+     - shadow bank leaf l of tree t: 11:0 signed
+   * - 0x6000
+     - MODEL_STATUS
+     - RO
+     - 0
+     - 0 active bank, 1 active bank valid, 2 shadow sealed, 3 check busy, 4 last check
+       passed, 5 last check failed, 6 swap pending, 7 shadow write-locked, 27:16 pending
+       target
+   * - 0x6004
+     - MODEL_EXPECTED_CRC
+     - RW
+     - 0
+     - CRC-32 the host expects
+   * - 0x6008
+     - MODEL_CHECK
+     - WO
+     - 
+     - any write starts a check
+   * - 0x600C
+     - MODEL_COMPUTED_CRC
+     - RO
+     - 0
+     - CRC-32 of the last check
+   * - 0x6010
+     - MODEL_SWAP
+     - WO
+     - 
+     - 11:0 target crossing of a swap request
+   * - 0x6014
+     - MODEL_CANCEL
+     - WO
+     - 
+     - any write cancels the pending swap
+
+Rate counters count candidates with a seed that pass each working point as they leave the
+engines. At the first candidate of crossing 0 the counts of the previous orbit are latched
+into RATE_COUNT and the counting restarts.
+
+Timing registers and thresholds in use
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Sampled
+   * - ORBIT_LEN, ALIGN_DEPTH
+     - when timing is established or re-timed
+   * - LANE_MASK
+     - at phase 0 of each crossing, for that crossing's frames
+   * - SEED_THR
+     - by the cluster finder once per crossing
+   * - NOISE_THR, HT_THR
+     - by the energy sums once per crossing
+   * - WP_SEL
+     - by the sorter at the crossing's first candidate
+
+Monitoring block
+----------------
+
+The spy and playback memories are specified here but not part of this release. Their
+addresses are unmapped and return PSLVERR, and a test-enable command has no effect.
+
+- Eight input slots, each on a selectable lane, and one slot on the output lanes, each
+  1,152 words deep, hold 128 crossings from an armed crossing A.
+- An input slot starts capture at P(A) plus the lane's last recorded skew (0 if it never
+  locked), without waiting for ``sof``, and always stops after 1,152 cycles. Address 9n+j
+  then holds word j of crossing A+n, and a lost frame is recorded as what the lane sent.
+- The output slot starts at P(A)+D, so input and output slots hold the same crossings.
+- A slot is in spy or playback mode. After a test-enable command, crossings 0 to 127 of the
+  next orbit take their tower words (addresses 9n to 9n+7) from the playback slot at the
+  aligner's release slots, and played frames count as good.
+- APB access to a slot is allowed only while it is idle and is refused with PSLVERR while
+  it captures or plays back.

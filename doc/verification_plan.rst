@@ -1,0 +1,139 @@
+Verification plan
+=================
+
+The block has one transaction-level reference model, written from the interface
+specification without reading the RTL. It works per crossing and is bit-exact in fixed
+point. Unit testbenches exist only for the hardest units, and their expected values come
+from reference functions written from the specification inside each bench.
+
+Environment
+-----------
+
+- Link sources build crossings from noise towers plus compact and wide clusters, give every
+  lane its own skew from 0 to 8, and inject bit errors, stale repeats, frozen lanes,
+  crossing slips, word slips and lane loss.
+- A global-trigger receiver checks both output lanes' CRC against its own crossing number,
+  the orbit marker, the exact latency, and every word against the model.
+- An APB4 host programs registers, loads, seals and swaps models and checks PSLVERR.
+- A Python flow trains the ensemble, exports it to ONNX, quantizes the bank images and
+  measures decision agreement.
+
+Every test runs on fixed seeds with assertions on, in the simulator and in Verilator. A
+cycle watchdog ends a hung test with an error.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bench
+     - Cases
+   * - link receiver
+     - every class and the priority where conditions collide, the CRC worked example,
+       crossing wrap, a frozen lane (stale then repeated, and a full orbit frozen on the
+       marker frame), slips of plus and minus one, a word slip, lane loss, lane ID mismatch
+       with a good CRC, the frame after each fault
+   * - aligner and control
+     - skews 0 to 8, lane masks, resync under traffic, ALIGN_DEPTH written in mid-traffic,
+       a misplaced first marker, resync with lanes at skews 0 and 8, the tag checker at
+       ALIGN_DEPTH 0, 4 and 8
+   * - calibration
+     - rounding ties, saturation, raw 1023, bin edges at equality, table access
+   * - cluster finder
+     - equal neighbours in every direction, plateaus, quadrant edge and phi wrap, more than
+       nine seeds, eta 0 and 23, gating, random grids
+   * - feature builder
+     - ratio exactly 1.0, isolation above 255, saturated 5x5 with h 7, eta 0 and 23, phi
+       wrap, empty slots, random windows back to back
+   * - reciprocal
+     - sweep of denominators with worst-case numerators against exact rational arithmetic
+   * - energy sums
+     - thresholds, saturation, random grids, and the missing-ET accuracy run
+   * - tree engine and model store
+     - feature equal to a threshold, padded trees, score at a working point, swap under
+       traffic, swap for a passed crossing, refused target, cancel before and after firing,
+       refused writes during check, pending swap and drain, seal pass and fail, invalid
+       bank
+   * - sorter
+     - ties, fewer than 12 passing, all 36 passing, working-point change at a crossing
+       boundary
+   * - register file
+     - every PSLVERR case, RW1C, irq, wait states, an access in the first cycle after
+       reset, an increment in the cycle of its clear
+
+Top-level tests
+---------------
+
+- Clean traffic at ALIGN_DEPTH 0, 4 and 8, checked crossing by crossing, zero tag errors.
+- Fixed latency for empty and full crossings, lane masks and models, 36 candidates every
+  crossing with no bubble.
+- Model load and first swap, then a second swap mid-run.
+- Bad frames on several lanes, none of whose towers reach a seed, a feature or a sum.
+- Reset alone in mid-traffic, then an APB access and a link word in the first cycle after
+  reset ends.
+- Resync under traffic, a swap named for the resync crossing, ALIGN_DEPTH written in
+  mid-traffic, a misplaced first orbit marker.
+
+Invariants checked on every top-level test:
+
+- every output frame belongs to exactly the crossing that produced it, after the one
+  latency,
+- no crossing is classified by a mix of banks,
+- no bad frame's towers reach any sum.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Points
+   * - receiver classes
+     - each class on a locked lane, lost with slipped at once, stale then repeated, repeated
+       after a failed frame on a CRC match
+   * - lock
+     - lock at each skew 0 to 8, skew above ALIGN_DEPTH, loss by phase, loss by four bad
+       frames, re-lock after resync
+   * - seeds
+     - each tie direction, overflow in each quadrant, seed at eta 0 and 23, seed at the phi
+       wrap
+   * - features
+     - each feature saturated, ratio 1.0, moment clamped at zero
+   * - model
+     - check pass and fail, swap fired, cancel accepted and refused, each refused write
+       reason, invalid bank classified
+   * - sorter
+     - 0, 1 to 11, exactly 12 and over 12 passing, equal 3x3 ET among the 12
+   * - registers
+     - each PSLVERR reason, wait state on each window, clear and increment together
+
+Measurements
+------------
+
+- Decision agreement on 100,000 candidates against onnxruntime on float features, with every
+  disagreement printed with its distance to the deciding threshold and the node-level flips
+  counted. Target 99.9% at each working point.
+- Missing ET within 1% of double precision above 20 GeV and phi within one 8-bit step.
+- Latency L at most 54 cycles and the same for every mask, model and occupancy.
+- 36 candidates every crossing with no bubble.
+
+Mutation
+--------
+
+Thirty one-line faults drawn once across the units, half in control logic, are kept in one
+table with old text, new text and the unit test that should catch each. They are deliberate
+test bugs, applied to a copy of the tree and never to the product. A build error is no
+kill, the testbench's cycle watchdog is.
+
+Monitoring block, for when it is built
+--------------------------------------
+
+- Capture on lanes at skews 0, 5 and 8, then play the capture back and check the output
+  equals that of the captured crossings.
+- Input and output slots armed at A hold the same 128 crossings.
+- A lane that loses its frame in crossing A, and a dead lane, still give a capture that
+  starts at P(A) plus the lane's last skew and ends after 1,152 cycles.

@@ -1,0 +1,104 @@
+/* Register map of the Merzig-BDT trigger decision block, byte offsets from its APB base. */
+#ifndef MZG_REGS_H
+#define MZG_REGS_H
+
+#include <stdint.h>
+
+/* BLOCK */
+#define MZG_ID                      0x0000u
+#define MZG_ID_VALUE                0x4D5A4742u
+#define MZG_VERSION                 0x0004u
+#define MZG_LATENCY                 0x0008u
+#define MZG_LATENCY_L_MASK          0x000000FFu
+#define MZG_LATENCY_D_SHIFT         8u
+#define MZG_LATENCY_D_MASK          0x0000FF00u
+
+/* TIMING */
+#define MZG_ORBIT_LEN               0x0010u
+#define MZG_ORBIT_LEN_RESET         3564u
+#define MZG_ALIGN_DEPTH             0x0014u
+#define MZG_ALIGN_DEPTH_MAX         8u
+#define MZG_TIMING_STATUS           0x0018u
+#define MZG_TIMING_STATUS_RUNNING   (1u << 0)
+#define MZG_TIMING_STATUS_ARMED     (1u << 1)
+#define MZG_TIMING_STATUS_DEPTH_SHIFT 4u
+#define MZG_TIMING_STATUS_DEPTH_MASK  0x000000F0u
+#define MZG_TIMING_STATUS_ORBIT_SHIFT 16u
+#define MZG_TIMING_STATUS_ORBIT_MASK  0x0FFF0000u
+#define MZG_CROSSING                0x001Cu
+#define MZG_ORBIT_COUNT             0x0020u
+
+/* LANES */
+#define MZG_LANE_MASK0              0x0030u
+#define MZG_LANE_MASK1              0x0034u
+#define MZG_LANE_LOCK0              0x0038u
+#define MZG_LANE_LOCK1              0x003Cu
+#define MZG_LANE_SKEW_ERR0          0x0040u
+#define MZG_LANE_SKEW_ERR1          0x0044u
+#define MZG_LANE_SKEW(w)            (0x0050u + 4u * (uint32_t)(w))
+
+/* THRESHOLDS */
+#define MZG_SEED_THR                0x0070u
+#define MZG_NOISE_THR               0x0074u
+#define MZG_HT_THR                  0x0078u
+#define MZG_WP_SEL                  0x007Cu
+
+/* STATUS AND INTERRUPTS */
+#define MZG_STATUS                  0x0080u
+#define MZG_IRQ_ENABLE              0x0084u
+#define MZG_STATUS_TAG_ERR          (1u << 0)
+#define MZG_STATUS_MISPLACED_MARKER (1u << 1)
+#define MZG_STATUS_BAD_FRAME        (1u << 2)
+#define MZG_STATUS_LOCK_LOST        (1u << 3)
+#define MZG_STATUS_CLUSTER_OVERFLOW (1u << 4)
+#define MZG_STATUS_SORTER_OVERFLOW  (1u << 5)
+#define MZG_STATUS_SKEW_ERR         (1u << 6)
+#define MZG_STATUS_SEAL_FAIL        (1u << 7)
+#define MZG_STATUS_SWAP_FIRED       (1u << 8)
+#define MZG_TAG_ERR_COUNT           0x0088u
+#define MZG_MISPLACED_MARKER_COUNT  0x008Cu
+#define MZG_COUNTER_CLEAR           0x0090u
+#define MZG_COUNTER_CLEAR_LANE      (1u << 0)
+#define MZG_COUNTER_CLEAR_TAG       (1u << 1)
+#define MZG_COUNTER_CLEAR_RATE      (1u << 2)
+#define MZG_RATE_COUNT(k)           (0x00A0u + 4u * (uint32_t)(k))
+
+/* CALIBRATION WINDOW */
+#define MZG_CALIB_FACTOR(ring, bin) (0x1000u + 4u * (16u * (uint32_t)(ring) + (uint32_t)(bin)))
+#define MZG_CALIB_FACTOR_ONE        512u
+#define MZG_BIN_EDGE(i)             (0x1800u + 4u * (uint32_t)(i))
+
+/* COUNTER WINDOW */
+#define MZG_CLASS_LOST              0u
+#define MZG_CLASS_SLIPPED           1u
+#define MZG_CLASS_STALE             2u
+#define MZG_CLASS_REPEATED          3u
+#define MZG_CLASS_CORRUPTED         4u
+#define MZG_LANE_ERR_COUNT(lane, c) (0x2000u + 4u * (8u * (uint32_t)(lane) + (uint32_t)(c)))
+
+/* MODEL WINDOW */
+#define MZG_MODEL_TREES             32u
+#define MZG_MODEL_NODES_PER_TREE    31u
+#define MZG_MODEL_LEAVES_PER_TREE   32u
+#define MZG_MODEL_IMAGE_WORDS       2020u
+#define MZG_MODEL_NODE(t, n)        (0x4000u + 4u * (31u * (uint32_t)(t) + (uint32_t)(n)))
+#define MZG_MODEL_WP(k)             (0x4F80u + 4u * (uint32_t)(k))
+#define MZG_MODEL_LEAF(t, l)        (0x5000u + 4u * (32u * (uint32_t)(t) + (uint32_t)(l)))
+#define MZG_MODEL_STATUS            0x6000u
+#define MZG_MODEL_STATUS_ACTIVE_BANK  (1u << 0)
+#define MZG_MODEL_STATUS_ACTIVE_VALID (1u << 1)
+#define MZG_MODEL_STATUS_SEALED       (1u << 2)
+#define MZG_MODEL_STATUS_CHECK_BUSY   (1u << 3)
+#define MZG_MODEL_STATUS_CHECK_PASS   (1u << 4)
+#define MZG_MODEL_STATUS_CHECK_FAIL   (1u << 5)
+#define MZG_MODEL_STATUS_SWAP_PENDING (1u << 6)
+#define MZG_MODEL_STATUS_WRITE_LOCK   (1u << 7)
+#define MZG_MODEL_EXPECTED_CRC      0x6004u
+#define MZG_MODEL_CHECK             0x6008u
+#define MZG_MODEL_COMPUTED_CRC      0x600Cu
+#define MZG_MODEL_SWAP              0x6010u
+#define MZG_MODEL_CANCEL            0x6014u
+
+#define MZG_NODE_WORD(feature, threshold) ((((uint32_t)(feature) & 0xFu) << 16) | ((uint32_t)(threshold) & 0xFFFFu))
+
+#endif
