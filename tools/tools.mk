@@ -31,3 +31,9 @@ tools-versions:
 	@$(GATESYN) --version 2>&1 | head -n 1
 	@$(LAYPNR) -version 2>&1 | head -n 1
 	@$(EQCHECK) --version 2>&1 | head -n 1
+
+# A missing tool fails the run instead of skipping its step
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
+	done
