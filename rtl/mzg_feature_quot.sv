@@ -1,0 +1,91 @@
+// Pipelined quotient of a numerator and a refined reciprocal, rounded half to even and saturated.
+module mzg_feature_quot #(
+    parameter int unsigned NUM_W   = 20,
+    parameter int unsigned RECIP_W = 21,
+    parameter int unsigned SHIFT_W = 5,
+    parameter int unsigned QUO_W   = 16
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush_i,
+    input  logic               valid_i,
+    input  logic [  NUM_W-1:0] num_i,
+    input  logic [RECIP_W-1:0] recip_i,
+    input  logic [SHIFT_W-1:0] shift_i,  // k + 20 - f, at least 1
+    output logic               valid_o,
+    output logic [  QUO_W-1:0] quo_o
+);
+
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned LOW_W = (RECIP_W + 1) / 2;
+  localparam int unsigned HIGH_W = RECIP_W - LOW_W;
+  localparam int unsigned PROD_W = NUM_W + RECIP_W;
+  localparam logic [PROD_W-1:0] QUO_MAX = PROD_W'({QUO_W{1'b1}});
+
+  // VALID PIPELINE
+  logic [STAGES-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], valid_i};
+    end
+  end
+
+  // PARTIAL PRODUCTS
+  logic [NUM_W+HIGH_W-1:0] part_high_q;
+  logic [NUM_W+LOW_W-1:0] part_low_q;
+  logic [SHIFT_W-1:0] shift1_q;
+
+  always_ff @(posedge clk) begin
+    part_high_q <= (NUM_W + HIGH_W)'(num_i) * (NUM_W + HIGH_W)'(recip_i[RECIP_W-1:LOW_W]);
+    part_low_q  <= (NUM_W + LOW_W)'(num_i) * (NUM_W + LOW_W)'(recip_i[LOW_W-1:0]);
+    shift1_q    <= shift_i;
+  end
+
+  // FULL PRODUCT
+  logic [ PROD_W-1:0] prod2_q;
+  logic [SHIFT_W-1:0] shift2_q;
+
+  always_ff @(posedge clk) begin
+    prod2_q  <= (PROD_W'(part_high_q) << LOW_W) + PROD_W'(part_low_q);
+    shift2_q <= shift1_q;
+  end
+
+  // ROUND HALF TO EVEN AND SATURATE
+  logic [PROD_W-1:0] trunc_d;
+  logic [PROD_W-1:0] below_mask;
+  logic guard;
+  logic sticky;
+  logic round_up;
+
+  always_comb begin
+    trunc_d    = prod2_q >> shift2_q;
+    below_mask = ~({PROD_W{1'b1}} << shift2_q);
+    guard      = |(prod2_q & below_mask & ~(below_mask >> 1));
+    sticky     = |(prod2_q & (below_mask >> 1));
+    round_up   = guard && (sticky || trunc_d[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (trunc_d >= QUO_MAX) begin
+      quo_o <= '1;
+    end else begin
+      quo_o <= trunc_d[QUO_W-1:0] + QUO_W'(round_up);
+    end
+  end
+
+  assign valid_o = valid_q[STAGES-1];
+
+  // ASSERTIONS
+  property p_shift_nonzero;
+    @(posedge clk) disable iff (!rst_n) valid_q[1] |-> shift2_q != '0;
+  endproperty
+  a_shift_nonzero :
+  assert property (p_shift_nonzero)
+  else $error("quotient shift of zero has no rounding bit");
+
+endmodule

@@ -1,0 +1,165 @@
+// Pipelined reciprocal from a rounded seed table and one Newton-Raphson step.
+module mzg_recip #(
+    parameter int unsigned DEN_W   = 21,
+    parameter int unsigned RECIP_W = 21,
+    parameter int unsigned EXP_W   = 5
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush_i,
+    input  logic               valid_i,
+    input  logic [  DEN_W-1:0] den_i,
+    output logic               valid_o,
+    output logic [RECIP_W-1:0] recip_o,  // y1, about 2^(20+k) / den
+    output logic [  EXP_W-1:0] exp_o     // k = floor(log2 den)
+);
+
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned NORM_W = 24;
+  localparam int unsigned INDEX_W = 11;
+  localparam int unsigned ROUND_W = NORM_W - INDEX_W;
+  localparam int unsigned SPLIT_W = 12;
+  localparam int unsigned PART_W = SPLIT_W + RECIP_W;
+  localparam int unsigned PROD_W = NORM_W + RECIP_W;
+  localparam int unsigned ERR_W = 12;  // p - 2^20 stays within +-512
+  localparam int unsigned ERR_LSB = NORM_W - 1;
+  localparam int unsigned ONE_SHIFT = 20;
+  localparam int unsigned ACC_W = RECIP_W + ONE_SHIFT + 1;
+  localparam logic [PROD_W-ERR_LSB-1:0] P_ONE = (PROD_W - ERR_LSB)'(1) << ONE_SHIFT;
+  localparam logic [PROD_W-ERR_LSB-1:0] P_SPAN = (PROD_W - ERR_LSB)'(1) << (ERR_W - 1);
+
+  // VALID PIPELINE
+  logic [STAGES-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], valid_i};
+    end
+  end
+
+  // NORMALIZE AND ROUND THE TABLE INDEX
+  logic [EXP_W-1:0] exp_d;
+  logic [NORM_W-1:0] norm_d;
+  logic [INDEX_W-1:0] index_d;
+  logic round_up;
+
+  always_comb begin
+    exp_d = '0;
+    for (int b = 0; b < DEN_W; b++) begin
+      if (den_i[b]) begin
+        exp_d = EXP_W'(b);
+      end
+    end
+    norm_d   = NORM_W'(den_i) << (EXP_W'(NORM_W - 1) - exp_d);
+    round_up = norm_d[ROUND_W-1] && ((|norm_d[ROUND_W-2:0]) || norm_d[ROUND_W]);
+    index_d  = {1'b0, norm_d[NORM_W-2:ROUND_W]} + INDEX_W'(round_up);
+  end
+
+  logic [  EXP_W-1:0] exp1_q;
+  logic [ NORM_W-1:0] norm1_q;
+  logic [INDEX_W-1:0] index1_q;
+
+  always_ff @(posedge clk) begin
+    exp1_q   <= exp_d;
+    norm1_q  <= norm_d;
+    index1_q <= index_d;
+  end
+
+  // SEED LOOKUP
+  logic [RECIP_W-1:0] seed_d;
+
+  mzg_recip_table #(
+      .INDEX_W(INDEX_W),
+      .SEED_W (RECIP_W)
+  ) u_table (
+      .index_i(index1_q),
+      .seed_o (seed_d)
+  );
+
+  logic [  EXP_W-1:0] exp2_q;
+  logic [ NORM_W-1:0] norm2_q;
+  logic [RECIP_W-1:0] seed2_q;
+
+  always_ff @(posedge clk) begin
+    exp2_q  <= exp1_q;
+    norm2_q <= norm1_q;
+    seed2_q <= seed_d;
+  end
+
+  // M * y0, TWO PARTIAL PRODUCTS
+  logic [  EXP_W-1:0] exp3_q;
+  logic [RECIP_W-1:0] seed3_q;
+  logic [ PART_W-1:0] part_high_q;
+  logic [ PART_W-1:0] part_low_q;
+
+  always_ff @(posedge clk) begin
+    exp3_q      <= exp2_q;
+    seed3_q     <= seed2_q;
+    part_high_q <= PART_W'(norm2_q[NORM_W-1:SPLIT_W]) * PART_W'(seed2_q);
+    part_low_q  <= PART_W'(norm2_q[SPLIT_W-1:0]) * PART_W'(seed2_q);
+  end
+
+  // p = floor(M * y0 / 2^23), kept as its offset from 2^20
+  logic [PROD_W-1:0] prod_d;
+  logic [PROD_W-ERR_LSB-1:0] p_d;
+
+  assign prod_d = (PROD_W'(part_high_q) << SPLIT_W) + PROD_W'(part_low_q);
+  assign p_d = prod_d[PROD_W-1:ERR_LSB];
+
+  // Bits below 2^23 only carry into p
+  logic unused_prod_low;
+
+  assign unused_prod_low = ^prod_d[ERR_LSB-1:0];
+
+  logic [EXP_W-1:0] exp4_q;
+  logic [RECIP_W-1:0] seed4_q;
+  logic signed [ERR_W-1:0] p_err4_q;
+
+  always_ff @(posedge clk) begin
+    exp4_q   <= exp3_q;
+    seed4_q  <= seed3_q;
+    p_err4_q <= prod_d[ERR_LSB+ERR_W-1:ERR_LSB];
+  end
+
+  // NEWTON-RAPHSON STEP
+  // y0 * (2^21 - p) / 2^20 is taken as y0 - y0 * (p - 2^20) / 2^20, so the multiplier sees
+  // the 12-bit offset instead of a 22-bit factor. The two forms floor to the same value.
+  logic signed [ACC_W-1:0] acc_d;
+
+  assign acc_d = $signed({1'b0, seed4_q, ONE_SHIFT'(0)}) - $signed({1'b0, seed4_q}) * p_err4_q;
+
+  always_ff @(posedge clk) begin
+    exp_o   <= exp4_q;
+    recip_o <= acc_d[ONE_SHIFT+RECIP_W-1:ONE_SHIFT];
+  end
+
+  assign valid_o = valid_q[STAGES-1];
+
+  // ASSERTIONS
+  property p_offset_in_range;
+    @(posedge clk) disable iff (!rst_n)
+    valid_q[2] |-> (p_d >= P_ONE - P_SPAN) && (p_d < P_ONE + P_SPAN);
+  endproperty
+  a_offset_in_range :
+  assert property (p_offset_in_range)
+  else $error("Newton-Raphson product outside the 12-bit offset range");
+
+  property p_acc_fits;
+    @(posedge clk) disable iff (!rst_n) valid_q[3] |-> !acc_d[ACC_W-1];
+  endproperty
+  a_acc_fits :
+  assert property (p_acc_fits)
+  else $error("refined reciprocal negative");
+
+  property p_den_nonzero;
+    @(posedge clk) disable iff (!rst_n) valid_i |-> den_i != '0;
+  endproperty
+  a_den_nonzero :
+  assert property (p_den_nonzero)
+  else $error("reciprocal of zero requested");
+
+endmodule
