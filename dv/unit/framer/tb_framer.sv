@@ -1,0 +1,338 @@
+// Unit testbench of the output framer against frames built from the output layout.
+module tb_framer
+  import mzg_pkg::*;
+#(
+    parameter int unsigned EXTRA_STAGES = 0  // padding stages on top of the default
+);
+
+  function automatic mzg_cfg_t bench_cfg();
+    mzg_cfg_t cfg;
+    cfg = MZG_CFG_DEFAULT;
+    cfg.framer_stages = cfg.framer_stages + EXTRA_STAGES;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG = bench_cfg();
+  localparam int LATENCY = CFG.framer_stages;
+  localparam int OUT_LANES = 2;
+  localparam int WATCHDOG_CYCLES = 100000;
+
+  typedef bit [31:0] frame_t[OUT_LANES][FRAME_WORDS];
+
+  typedef struct {
+    int     start;
+    int     cut;      // first cycle without output after a flush, or start + FRAME_WORDS
+    int     tag;
+    bit     tag_err;
+    frame_t words;
+    string  name;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  mzg_timing_t timing;
+  mzg_sorted_t sorted;
+  mzg_sums_t sums;
+  logic tag_err;
+  logic [OUT_LANES-1:0] out_valid;
+  logic [OUT_LANES-1:0] out_sof;
+  logic [OUT_LANES-1:0][31:0] out_data;
+  logic [TAG_W-1:0] out_tag;
+
+  mzg_out_framer #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing_i(timing),
+      .sorted_i(sorted),
+      .sums_i(sums),
+      .tag_err_i(tag_err),
+      .out_valid_o(out_valid),
+      .out_sof_o(out_sof),
+      .out_data_o(out_data),
+      .out_tag_o(out_tag)
+  );
+
+  int cycle;
+  int passed;
+  int failed;
+  expect_t expected[$];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  // REFERENCE
+  // CRC-16 0x1021, preset 0xFFFF, most significant bit first, over a byte string
+  function automatic bit [15:0] crc16_bytes(byte unsigned message[]);
+    bit [15:0] crc;
+    crc = 16'hFFFF;
+    foreach (message[i]) begin
+      crc ^= {message[i], 8'h00};
+      for (int b = 0; b < 8; b++) begin
+        crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [15:0] frame_crc(int tag, bit [31:0] words[FRAME_WORDS]);
+    byte unsigned message[];
+    message = new[2 + 4 * (FRAME_WORDS - 1) + 2];
+    message[0] = byte'((tag >> 8) & 8'h0F);
+    message[1] = byte'(tag & 8'hFF);
+    for (int w = 0; w < FRAME_WORDS - 1; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        message[2+4*w+b] = words[w][31-8*b-:8];
+      end
+    end
+    message[2+4*(FRAME_WORDS-1)] = words[FRAME_WORDS-1][15:8];
+    message[3+4*(FRAME_WORDS-1)] = words[FRAME_WORDS-1][7:0];
+    return crc16_bytes(message);
+  endfunction
+
+  function automatic frame_t reference(mzg_sorted_t s, mzg_sums_t m, bit tag_error);
+    frame_t f;
+    bit [31:0] words[FRAME_WORDS];
+    bit [7:0] status;
+    status = {4'b0, tag_error, s.bank_invalid, m.bad_frame, m.unlocked};
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      for (int w = 0; w < FRAME_WORDS; w++) f[lane][w] = '0;
+      for (int n = 0; n < 6; n++) begin
+        f[lane][n] = {
+          s.objects[6*lane+n].valid,
+          s.objects[6*lane+n].quality,
+          s.objects[6*lane+n].wp_pass,
+          s.objects[6*lane+n].phi,
+          s.objects[6*lane+n].eta,
+          s.objects[6*lane+n].et3
+        };
+      end
+    end
+    f[0][6] = {m.ht, m.total_et};
+    f[0][7] = {8'h00, m.met_phi, m.met};
+    f[1][6][0] = m.unlocked;
+    f[1][6][1] = m.bad_frame;
+    f[1][6][5:2] = m.cluster_overflow;
+    f[1][6][6] = s.overflow;
+    f[1][6][7] = s.bank;
+    f[1][6][8] = s.bank_invalid;
+    f[1][6][9] = tag_error;
+    f[1][6][21:16] = s.pass_count;
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      f[lane][8][15:10] = 6'(lane);
+      f[lane][8][9] = s.tag == 0;
+      f[lane][8][7:0] = status;
+      for (int w = 0; w < FRAME_WORDS; w++) words[w] = f[lane][w];
+      f[lane][8][31:16] = frame_crc(int'(s.tag), words);
+    end
+    return f;
+  endfunction
+
+  // STIMULUS
+  task automatic random_inputs(int tag);
+    sorted = '0;
+    sums = '0;
+    sorted.valid = 1'b1;
+    sorted.tag = TAG_W'(tag);
+    for (int i = 0; i < NUM_OBJECTS; i++) begin
+      sorted.objects[i] = 32'($urandom);
+    end
+    sorted.pass_count = PASS_CNT_W'($urandom_range(36));
+    sorted.overflow = 1'($urandom);
+    sorted.bank = 1'($urandom);
+    sorted.bank_invalid = 1'($urandom);
+    sums.valid = 1'b1;
+    sums.tag = TAG_W'(tag);
+    sums.total_et = SUM_W'($urandom);
+    sums.ht = SUM_W'($urandom);
+    sums.met = SUM_W'($urandom);
+    sums.met_phi = MET_PHI_W'($urandom);
+    sums.cluster_overflow = NUM_QUADS'($urandom);
+    sums.unlocked = 1'($urandom);
+    sums.bad_frame = 1'($urandom);
+  endtask
+
+  // Presents one crossing for a cycle and records the frame it must produce
+  task automatic send(string name, int tag, bit tag_error);
+    expect_t item;
+    @(negedge clk);
+    rst_n = 1'b1;
+    random_inputs(tag);
+    item.start = cycle + LATENCY;
+    item.cut = item.start + FRAME_WORDS;
+    item.tag = tag;
+    item.tag_err = tag_error;
+    item.words = reference(sorted, sums, tag_error);
+    item.name = name;
+    expected.push_back(item);
+    @(negedge clk);
+    sorted = '0;
+    sums   = '0;
+  endtask
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Flush in the cycle that is now, cutting the frames in flight
+  task automatic flush_now();
+    timing.flush = 1'b1;
+    foreach (expected[i]) begin
+      if (expected[i].cut > cycle + 1) expected[i].cut = cycle + 1;
+    end
+    @(negedge clk);
+    timing.flush = 1'b0;
+  endtask
+
+  // MONITOR AND TAG CHECKER MODEL
+  always @(negedge clk) begin
+    bit busy;
+    int word;
+    expect_t item;
+    busy = 1'b0;
+    tag_err = 1'b0;
+    while (expected.size() != 0 && expected[0].cut <= cycle) begin
+      if (expected[0].cut == expected[0].start + FRAME_WORDS) passed++;
+      void'(expected.pop_front());
+    end
+    if (expected.size() != 0 && expected[0].start <= cycle && rst_n) begin
+      busy = 1'b1;
+      item = expected[0];
+      word = cycle - item.start;
+      if (word == 1) tag_err = item.tag_err;
+      if (out_valid != 2'b11 || out_sof != {2{word == 0}}) begin
+        failed++;
+        $error("%s: word %0d valid %b sof %b at cycle %0d", item.name, word, out_valid, out_sof,
+               cycle);
+      end
+      if (word == 0 && out_tag != TAG_W'(item.tag)) begin
+        failed++;
+        $error("%s: out_tag %0d, expected %0d", item.name, out_tag, item.tag);
+      end
+      for (int lane = 0; lane < OUT_LANES; lane++) begin
+        if (out_data[lane] !== item.words[lane][word]) begin
+          failed++;
+          $error("%s: lane %0d word %0d is %08h, expected %08h", item.name, lane, word,
+                 out_data[lane], item.words[lane][word]);
+        end
+      end
+    end
+    // Before the first clock edge a random start state has not seen the reset yet
+    if (!busy && out_valid != '0 && cycle > 0) begin
+      failed++;
+      $error("output valid at cycle %0d with no frame due", cycle);
+    end
+  end
+
+  // TESTS
+  initial begin
+    bit [31:0] check_words[FRAME_WORDS];
+    int tag;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    rst_n = 1'b0;
+    timing = '0;
+    sorted = '0;
+    sums = '0;
+    tag_err = 1'b0;
+
+    // Worked examples of the CRC definition
+    foreach (check_words[w]) check_words[w] = '0;
+    check_words[0] = 32'h0000_0005;
+    check_words[8] = 32'h0000_0C00;
+    if (frame_crc(12'h123, check_words) != 16'hF5A5) begin
+      failed++;
+      $error("reference CRC of the worked example is %04h", frame_crc(12'h123, check_words));
+    end
+    check_words[8] = 32'h0000_0E00;
+    if (frame_crc(0, check_words) != 16'h34F5) begin
+      failed++;
+      $error("reference CRC of the marker example is %04h", frame_crc(0, check_words));
+    end
+
+    wait_cycles(3);
+    rst_n = 1'b1;
+    timing.running = 1'b1;
+    wait_cycles(5);
+    if (out_valid != '0) begin
+      failed++;
+      $error("output valid before any crossing");
+    end
+
+    // Back-to-back crossings around the orbit marker
+    tag = 3560;
+    for (int k = 0; k < 12; k++) begin
+      send($sformatf("orbit wrap %0d", tag), tag, k % 3 == 1);
+      wait_cycles(FRAME_WORDS - 2);
+      tag = (tag + 1) % 3564;
+    end
+    wait_cycles(12);
+
+    // Marker at tag 0 and largest tag
+    send("tag 0", 0, 1'b0);
+    wait_cycles(FRAME_WORDS - 2);
+    send("tag 4095", 4095, 1'b1);
+    wait_cycles(FRAME_WORDS + 4);
+
+    // Flush while a frame is on the lanes and while one waits in the frame register
+    send("flushed at word 4", 77, 1'b0);
+    wait_cycles(LATENCY + 3);
+    flush_now();
+    wait_cycles(10);
+    send("flushed before word 0", 78, 1'b0);
+    flush_now();
+    wait_cycles(10);
+    send("after flush", 79, 1'b1);
+    wait_cycles(FRAME_WORDS + 4);
+
+    // Reset in mid-frame cuts the lanes at once, and a crossing in the first cycle after
+    // reset ends gives a whole frame
+    send("cut by reset", 80, 1'b1);
+    wait_cycles(LATENCY + 4);
+    @(posedge clk);
+    rst_n = 1'b0;
+    foreach (expected[i]) begin
+      if (expected[i].cut > cycle + 1) expected[i].cut = cycle + 1;
+    end
+    repeat (4) begin
+      @(negedge clk);
+      if (out_valid != '0) begin
+        failed++;
+        $error("output valid during reset at cycle %0d", cycle);
+      end
+    end
+    send("first after reset", 81, 1'b0);
+    wait_cycles(FRAME_WORDS - 2);
+    send("second after reset", 82, 1'b1);
+    wait_cycles(FRAME_WORDS + 4);
+
+    // Random traffic, mostly back-to-back
+    tag = 100;
+    for (int k = 0; k < 400; k++) begin
+      send($sformatf("random %0d", k), tag, 1'($urandom_range(4) == 0));
+      wait_cycles(FRAME_WORDS - 2 + (($urandom_range(5) == 0) ? $urandom_range(6) : 0));
+      tag = (tag + 1) % 3564;
+    end
+
+    wait_cycles(FRAME_WORDS + LATENCY + 4);
+    if (expected.size() != 0) begin
+      failed++;
+      $error("%0d frames never completed", expected.size());
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "framer test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/mzg_pkg.sv
+rtl/mzg_regfile.sv
+rtl/mzg_counters.sv
+dv/unit/regfile/tb_regfile.sv

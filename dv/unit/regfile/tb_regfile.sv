@@ -1,0 +1,821 @@
+// Unit testbench of the APB register file with the lane error counters and stand-in windows.
+module tb_regfile;
+  import mzg_pkg::*;
+
+  localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MAX_TRANSFER_CYCLES = 64;
+  localparam int L = 46;
+
+  // Own register addresses
+  localparam int ID = 'h000;
+  localparam int VERSION = 'h004;
+  localparam int LATENCY = 'h008;
+  localparam int ORBIT_LEN = 'h010;
+  localparam int ALIGN_DEPTH = 'h014;
+  localparam int TIMING_STATUS = 'h018;
+  localparam int CROSSING = 'h01C;
+  localparam int ORBIT_COUNT = 'h020;
+  localparam int LANE_MASK0 = 'h030;
+  localparam int LANE_MASK1 = 'h034;
+  localparam int LANE_LOCK0 = 'h038;
+  localparam int LANE_LOCK1 = 'h03C;
+  localparam int LANE_SKEW_ERR0 = 'h040;
+  localparam int LANE_SKEW_ERR1 = 'h044;
+  localparam int LANE_SKEW0 = 'h050;
+  localparam int SEED_THR = 'h070;
+  localparam int NOISE_THR = 'h074;
+  localparam int HT_THR = 'h078;
+  localparam int WP_SEL = 'h07C;
+  localparam int STATUS = 'h080;
+  localparam int IRQ_ENABLE = 'h084;
+  localparam int TAG_ERR_COUNT = 'h088;
+  localparam int MISPLACED_MARKER_COUNT = 'h08C;
+  localparam int COUNTER_CLEAR = 'h090;
+  localparam int RATE_COUNT0 = 'h0A0;
+  localparam int CALIB_BASE = 'h1000;
+  localparam int COUNTER_BASE = 'h2000;
+  localparam int MODEL_BASE = 'h4000;
+
+  logic clk;
+  logic rst_n;
+
+  // APB
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Register outputs
+  logic [TAG_W-1:0] orbit_len;
+  logic [WORD_IDX_W-1:0] align_depth;
+  logic [NUM_LANES-1:0] lane_mask;
+  logic [CAL_ET_W-1:0] seed_thr;
+  logic [CAL_ET_W-1:0] noise_thr;
+  logic [CAL_ET_W-1:0] ht_thr;
+  logic [1:0] wp_sel;
+  logic lane_counter_clear;
+
+  // Status and events
+  mzg_timing_t timing;
+  logic armed;
+  logic [ORBIT_CNT_W-1:0] orbit_count;
+  logic [NUM_LANES-1:0] lane_lock;
+  logic [NUM_LANES-1:0][PHASE_W-1:0] lane_skew;
+  logic [NUM_LANES-1:0] lane_skew_err;
+  logic [8:0] events;
+  mzg_score_t score[NUM_QUADS];
+  logic [NUM_LANES-1:0][NUM_CLASSES-1:0] class_pulse;
+
+  // Windows
+  mzg_rbus_req_t calib_req;
+  mzg_rbus_rsp_t calib_rsp;
+  mzg_rbus_req_t counters_req;
+  mzg_rbus_rsp_t counters_rsp;
+  mzg_rbus_req_t model_req;
+  mzg_rbus_rsp_t model_rsp;
+
+  mzg_regfile #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .irq_o(irq),
+      .orbit_len_o(orbit_len),
+      .align_depth_o(align_depth),
+      .lane_mask_o(lane_mask),
+      .seed_thr_o(seed_thr),
+      .noise_thr_o(noise_thr),
+      .ht_thr_o(ht_thr),
+      .wp_sel_o(wp_sel),
+      .lane_counter_clear_o(lane_counter_clear),
+      .timing_i(timing),
+      .armed_i(armed),
+      .orbit_count_i(orbit_count),
+      .lane_lock_i(lane_lock),
+      .lane_skew_i(lane_skew),
+      .lane_skew_err_i(lane_skew_err),
+      .tag_err_i(events[0]),
+      .misplaced_marker_i(events[1]),
+      .bad_frame_i(events[2]),
+      .lock_lost_i(events[3]),
+      .cluster_overflow_i(events[4]),
+      .sorter_overflow_i(events[5]),
+      .skew_err_i(events[6]),
+      .seal_fail_i(events[7]),
+      .swap_fired_i(events[8]),
+      .score_i(score),
+      .calib_req_o(calib_req),
+      .calib_rsp_i(calib_rsp),
+      .counters_req_o(counters_req),
+      .counters_rsp_i(counters_rsp),
+      .model_req_o(model_req),
+      .model_rsp_i(model_rsp)
+  );
+
+  mzg_counters #(
+      .CFG(CFG)
+  ) counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .class_pulse_i(class_pulse),
+      .clear_i(lane_counter_clear),
+      .rbus_req_i(counters_req),
+      .rbus_rsp_o(counters_rsp)
+  );
+
+  int cycle;
+  int passed;
+  int failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  // PREADY must stay low while reset is asserted
+  always @(posedge clk) begin
+    if (!rst_n && pready) begin
+      failed++;
+      $error("pready high during reset at cycle %0d", cycle);
+    end
+  end
+
+  // WINDOW RESPONDERS
+  // Behavioural stand-ins with random wait states. Calibration: factors at words 16r+b
+  // (r < 24), bin edges at 0x200+i (i < 15). Model: words below 0x800 read and write,
+  // 0x800 is read-only, everything else is refused.
+  int calib_max_wait;
+  int model_max_wait;
+  int calib_requests;
+  int model_requests;
+  int calib_wait;
+  int model_wait;
+  bit calib_busy;
+  bit model_busy;
+  bit [31:0] calib_mem[int];
+  bit [31:0] model_mem[int];
+
+  function automatic bit calib_mapped(int addr);
+    return (addr < 16 * ETA_ROWS && (addr % 16) < 16) || (addr >= 'h200 && addr < 'h200 + 15);
+  endfunction
+
+  function automatic bit [31:0] calib_reset_value(int addr);
+    return (addr >= 'h200) ? 32'(64 * (addr - 'h200 + 1)) : 32'd512;
+  endfunction
+
+  function automatic bit [31:0] calib_mask(int addr);
+    return (addr >= 'h200) ? 32'h3FF : 32'hFFF;
+  endfunction
+
+  function automatic bit [31:0] calib_model_value(int addr);
+    return calib_mem.exists(addr) ? calib_mem[addr] : calib_reset_value(addr);
+  endfunction
+
+  function automatic bit model_mapped(int addr, bit write);
+    return addr < 'h800 || (addr == 'h800 && !write);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int addr;
+    if (!rst_n) begin
+      calib_rsp <= '0;
+      calib_busy = 1'b0;
+      calib_mem.delete();
+    end else begin
+      calib_rsp <= '0;
+      if (calib_busy) begin
+        if (calib_wait == 0) begin
+          addr = int'(calib_req.addr);
+          calib_busy = 1'b0;
+          calib_rsp.ready <= 1'b1;
+          if (!calib_mapped(addr)) begin
+            calib_rsp.err <= 1'b1;
+          end else if (calib_req.write) begin
+            calib_mem[addr] = calib_req.wdata & calib_mask(addr);
+          end else begin
+            calib_rsp.rdata <= calib_mem.exists(addr) ? calib_mem[addr] : calib_reset_value(addr);
+          end
+        end else begin
+          calib_wait--;
+        end
+      end else if (calib_req.valid && !calib_rsp.ready) begin
+        calib_busy = 1'b1;
+        calib_wait = $urandom_range(calib_max_wait);
+        calib_requests++;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    int addr;
+    if (!rst_n) begin
+      model_rsp <= '0;
+      model_busy = 1'b0;
+      model_mem.delete();
+    end else begin
+      model_rsp <= '0;
+      if (model_busy) begin
+        if (model_wait == 0) begin
+          addr = int'(model_req.addr);
+          model_busy = 1'b0;
+          model_rsp.ready <= 1'b1;
+          if (!model_mapped(addr, model_req.write)) begin
+            model_rsp.err <= 1'b1;
+          end else if (model_req.write) begin
+            model_mem[addr] = model_req.wdata;
+          end else begin
+            model_rsp.rdata <= model_mem.exists(addr) ?
+                model_mem[addr] : (addr == 'h800 ? 32'h0000_0ABC : 32'h0);
+          end
+        end else begin
+          model_wait--;
+        end
+      end else if (model_req.valid && !model_rsp.ready) begin
+        model_busy = 1'b1;
+        model_wait = $urandom_range(model_max_wait);
+        model_requests++;
+      end
+    end
+  end
+
+  // APB MASTER
+  bit [31:0] last_rdata;
+  bit last_err;
+  int last_waits;
+  bit [8:0] access_events;  // pulsed in the first ACCESS cycle of the next transfer
+
+  task automatic apb_start(int addr, bit write, bit [31:0] data, bit [3:0] strb);
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = 16'(addr);
+    pwrite = write;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+  endtask
+
+  // Returns with the bus idle in the cycle after completion
+  task automatic apb_transfer(int addr, bit write, bit [31:0] data, bit [3:0] strb);
+    @(negedge clk);
+    apb_start(addr, write, data, strb);
+    @(negedge clk);
+    penable = 1'b1;
+    events = access_events;
+    access_events = '0;
+    last_waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      last_waits++;
+      if (last_waits > MAX_TRANSFER_CYCLES) $fatal(1, "watchdog: APB transfer to %h hangs", addr);
+      @(negedge clk);
+      events = '0;
+    end
+    last_rdata = prdata;
+    last_err   = pslverr;
+    @(negedge clk);
+    events = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  task automatic write_ok(int addr, bit [31:0] data);
+    apb_transfer(addr, 1'b1, data, 4'hF);
+    check(!last_err, $sformatf("write %h = %h refused", addr, data));
+  endtask
+
+  task automatic write_refused(int addr, bit [31:0] data, bit [3:0] strb, string why);
+    apb_transfer(addr, 1'b1, data, strb);
+    check(last_err, $sformatf("write %h = %h not refused: %s", addr, data, why));
+  endtask
+
+  task automatic read_expect(int addr, bit [31:0] value);
+    apb_transfer(addr, 1'b0, '0, 4'h0);
+    check(!last_err && last_rdata == value, $sformatf(
+          "read %h = %h err %0d, expected %h", addr, last_rdata, last_err, value));
+  endtask
+
+  task automatic read_refused(int addr, string why);
+    apb_transfer(addr, 1'b0, '0, 4'h0);
+    check(last_err, $sformatf("read %h not refused: %s", addr, why));
+  endtask
+
+  task automatic read_value(int addr, output bit [31:0] value);
+    apb_transfer(addr, 1'b0, '0, 4'h0);
+    check(!last_err, $sformatf("read %h refused", addr));
+    value = last_rdata;
+  endtask
+
+  // STIMULUS HELPERS
+  task automatic reset_inputs();
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = '0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    events = '0;
+    access_events = '0;
+    class_pulse = '0;
+    for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+  endtask
+
+  task automatic randomize_status();
+    timing = '0;
+    timing.running = 1'($urandom);
+    timing.phase = PHASE_W'($urandom_range(8));
+    timing.crossing = TAG_W'($urandom);
+    timing.orbit_len = TAG_W'($urandom);
+    timing.align_depth = WORD_IDX_W'($urandom_range(8));
+    armed = 1'($urandom);
+    orbit_count = $urandom;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_lock[l] = 1'($urandom);
+      lane_skew[l] = PHASE_W'($urandom_range(8));
+      lane_skew_err[l] = 1'($urandom);
+    end
+  endtask
+
+  task automatic check_reset_values(string when);
+    read_expect(ID, 32'h4D5A4742);
+    read_expect(VERSION, 32'h00010000);
+    read_expect(ORBIT_LEN, 3564);
+    read_expect(ALIGN_DEPTH, 8);
+    read_expect(LANE_MASK0, 0);
+    read_expect(LANE_MASK1, 0);
+    read_expect(SEED_THR, 1);
+    read_expect(NOISE_THR, 0);
+    read_expect(HT_THR, 0);
+    read_expect(WP_SEL, 0);
+    read_expect(STATUS, 0);
+    read_expect(IRQ_ENABLE, 0);
+    read_expect(TAG_ERR_COUNT, 0);
+    read_expect(MISPLACED_MARKER_COUNT, 0);
+    read_expect(COUNTER_CLEAR, 0);
+    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+    check(
+        orbit_len == 3564 && align_depth == 8 && lane_mask == 0 && seed_thr == 1
+          && noise_thr == 0 && ht_thr == 0 && wp_sel == 0 && !irq,
+        {"register outputs not at reset values ", when});
+  endtask
+
+  // Drives one crossing of candidates into the rate counters and returns the passes per
+  // working point
+  task automatic rate_crossing(int tag, output int passes[NUM_WP]);
+    for (int k = 0; k < NUM_WP; k++) passes[k] = 0;
+    for (int n = 0; n < CFG.seeds_per_quad; n++) begin
+      @(negedge clk);
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        score[q] = '0;
+        score[q].active = 1'b1;
+        score[q].slot = SLOT_W'(n);
+        score[q].tag = TAG_W'(tag);
+        score[q].valid = $urandom_range(3) != 0;
+        score[q].wp_pass = NUM_WP'($urandom);
+        for (int k = 0; k < NUM_WP; k++) begin
+          if (score[q].valid && score[q].wp_pass[k]) passes[k]++;
+        end
+      end
+    end
+    @(negedge clk);
+    for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+  endtask
+
+  // TESTS
+  initial begin
+    bit [31:0] value;
+    bit [31:0] expect_value;
+    int passes[NUM_WP];
+    int orbit_passes[NUM_WP];
+    int count_expect[NUM_LANES][NUM_CLASSES];
+    int lane;
+    int klass;
+
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    calib_max_wait = 4;
+    model_max_wait = 10;
+    calib_requests = 0;
+    model_requests = 0;
+    reset_inputs();
+    randomize_status();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset values
+    check_reset_values("after reset");
+    timing.align_depth = 0;
+    read_expect(LATENCY, {16'h0, 8'(L + 8), 8'(L)});
+    timing.align_depth = 4;
+    read_expect(LATENCY, {16'h0, 8'(L + 12), 8'(L)});
+    timing.align_depth = 8;
+    read_expect(LATENCY, {16'h0, 8'(L + 16), 8'(L)});
+
+    // Read and write registers
+    write_ok(ORBIT_LEN, 32'hFFFF_F123);
+    read_expect(ORBIT_LEN, 32'h123);
+    check(orbit_len == 12'h123, "orbit_len output");
+    write_ok(ALIGN_DEPTH, 8);
+    write_ok(ALIGN_DEPTH, 32'h0000_0030);
+    read_expect(ALIGN_DEPTH, 0);
+    write_ok(ALIGN_DEPTH, 5);
+    read_expect(ALIGN_DEPTH, 5);
+    check(align_depth == 5, "align_depth output");
+    write_ok(LANE_MASK0, 32'hDEAD_BEEF);
+    write_ok(LANE_MASK1, 32'hFFFF_1234);
+    read_expect(LANE_MASK0, 32'hDEAD_BEEF);
+    read_expect(LANE_MASK1, 32'h0000_1234);
+    check(lane_mask == 48'h1234_DEAD_BEEF, "lane_mask output");
+    write_ok(SEED_THR, 32'hFFFF_F000);
+    read_expect(SEED_THR, 0);
+    write_ok(SEED_THR, 32'h0ABC);
+    write_ok(NOISE_THR, 32'h0123);
+    write_ok(HT_THR, 32'h1FFF);
+    write_ok(WP_SEL, 32'h7);
+    read_expect(SEED_THR, 32'hABC);
+    read_expect(NOISE_THR, 32'h123);
+    read_expect(HT_THR, 32'hFFF);
+    read_expect(WP_SEL, 32'h3);
+    check(seed_thr == 12'hABC && noise_thr == 12'h123 && ht_thr == 12'hFFF && wp_sel == 3,
+          "threshold outputs");
+
+    // Status inputs
+    for (int k = 0; k < 4; k++) begin
+      randomize_status();
+      read_expect(TIMING_STATUS, {
+                  4'h0, timing.orbit_len, 8'h0, timing.align_depth, 2'b0, armed, timing.running});
+      read_expect(CROSSING, {12'h0, timing.phase, 4'h0, timing.crossing});
+      read_expect(ORBIT_COUNT, orbit_count);
+      read_expect(LANE_LOCK0, lane_lock[31:0]);
+      read_expect(LANE_LOCK1, {16'h0, lane_lock[47:32]});
+      read_expect(LANE_SKEW_ERR0, lane_skew_err[31:0]);
+      read_expect(LANE_SKEW_ERR1, {16'h0, lane_skew_err[47:32]});
+      for (int w = 0; w < 6; w++) begin
+        for (int i = 0; i < 8; i++) expect_value[4*i+:4] = lane_skew[8*w+i];
+        read_expect(LANE_SKEW0 + 4 * w, expect_value);
+      end
+      read_expect(LATENCY, {16'h0, 8'(L + 8 + timing.align_depth), 8'(L)});
+    end
+
+    // Refused accesses change nothing
+    write_refused(ORBIT_LEN, 0, 4'hF, "ORBIT_LEN 0");
+    write_refused(ORBIT_LEN, 32'h0000_1000, 4'hF, "ORBIT_LEN field 0");
+    read_expect(ORBIT_LEN, 32'h123);
+    write_refused(ALIGN_DEPTH, 9, 4'hF, "ALIGN_DEPTH 9");
+    write_refused(ALIGN_DEPTH, 15, 4'hF, "ALIGN_DEPTH 15");
+    read_expect(ALIGN_DEPTH, 5);
+    write_refused(SEED_THR, 32'h0555, 4'h7, "partial strobe");
+    write_refused(SEED_THR, 32'h0555, 4'h0, "no strobe");
+    read_expect(SEED_THR, 32'hABC);
+    write_refused(ID, 0, 4'hF, "read-only ID");
+    write_refused(LATENCY, 0, 4'hF, "read-only LATENCY");
+    write_refused(TAG_ERR_COUNT, 0, 4'hF, "read-only count");
+    write_refused(LANE_LOCK0, 0, 4'hF, "read-only lock");
+    write_refused(RATE_COUNT0 + 12, 0, 4'hF, "read-only rate");
+    write_refused(LANE_SKEW0 + 20, 0, 4'hF, "read-only skew");
+    for (int i = 0; i < 8; i++) begin
+      int addresses[8];
+      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0B0, 'hFFC};
+      read_refused(addresses[i], "unmapped own address");
+      write_refused(addresses[i], 32'h1, 4'hF, "unmapped own address");
+    end
+    read_refused(SEED_THR + 2, "unaligned address");
+    write_refused(SEED_THR + 1, 32'h5, 4'hF, "unaligned address");
+    read_expect(SEED_THR, 32'hABC);
+    value = calib_requests;
+    expect_value = model_requests;
+    read_refused('h3000, "unmapped region");
+    read_refused('h3FFC, "unmapped region");
+    write_refused('h8000, 1, 4'hF, "unmapped region");
+    read_refused('hC004, "unmapped region");
+    read_refused('hFFFC, "unmapped region");
+    write_refused(CALIB_BASE + 4, 32'h200, 4'h3, "window write with partial strobe");
+    write_refused(MODEL_BASE + 8, 32'h200, 4'hE, "window write with partial strobe");
+    read_refused(CALIB_BASE + 6, "unaligned window address");
+    check(calib_requests == int'(value) && model_requests == int'(expect_value),
+          "refused window access reached a window");
+    check(orbit_len == 12'h123 && align_depth == 5 && seed_thr == 12'hABC, "outputs changed");
+
+    // Window errors become PSLVERR
+    read_refused(CALIB_BASE + 4 * 'h180, "calibration hole");
+    write_refused(CALIB_BASE + 4 * 'h20F, 1, 4'hF, "calibration past the last edge");
+    write_refused(MODEL_BASE + 4 * 'h800, 1, 4'hF, "model read-only word");
+    read_refused(MODEL_BASE + 4 * 'h900, "model unmapped word");
+    write_refused(COUNTER_BASE, 1, 4'hF, "counter write");
+    read_refused(COUNTER_BASE + 4 * 5, "counter class 5");
+    read_refused(COUNTER_BASE + 4 * (8 * 48), "counter lane 48");
+    read_refused(COUNTER_BASE + 4 * 'h3FF, "counter window end");
+
+    // Window wait states and data
+    begin
+      int max_waits;
+      max_waits = 0;
+      for (int k = 0; k < 60; k++) begin
+        int addr;
+        bit [31:0] data;
+        addr = $urandom_range(16 * ETA_ROWS - 1);
+        if (k % 4 == 0) addr = 'h200 + $urandom_range(14);
+        data = $urandom;
+        write_ok(CALIB_BASE + 4 * addr, data);
+        check(last_waits >= 1, "calibration write without wait state");
+        read_expect(CALIB_BASE + 4 * addr, data & calib_mask(addr));
+        if (last_waits > max_waits) max_waits = last_waits;
+      end
+      check(max_waits >= calib_max_wait, "calibration wait states not exercised");
+      max_waits = 0;
+      for (int k = 0; k < 60; k++) begin
+        int addr;
+        bit [31:0] data;
+        addr = $urandom_range('h7FF);
+        data = $urandom;
+        write_ok(MODEL_BASE + 4 * addr, data);
+        read_expect(MODEL_BASE + 4 * addr, data);
+        if (last_waits > max_waits) max_waits = last_waits;
+      end
+      read_expect(MODEL_BASE + 4 * 'h800, 32'h0ABC);
+      check(max_waits >= model_max_wait, "model wait states not exercised");
+    end
+
+    // Back-to-back transfers with no idle cycle between them
+    begin
+      @(negedge clk);
+      apb_start(SEED_THR, 1'b1, 32'h0042, 4'hF);
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      check(pready && !pslverr, "back-to-back first write not answered in ACCESS");
+      @(negedge clk);
+      apb_start(SEED_THR, 1'b0, 0, 0);
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      check(pready && !pslverr && prdata == 32'h42, "back-to-back read");
+      @(negedge clk);
+      apb_start(CALIB_BASE + 4 * 'h201, 1'b0, 0, 0);
+      @(negedge clk);
+      penable = 1'b1;
+      do @(posedge clk); while (!pready);
+      check(!pslverr && prdata == calib_model_value('h201), "back-to-back window read");
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+
+    // Sticky status, write one to clear, interrupt
+    write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
+    read_expect(IRQ_ENABLE, 32'h1FF);
+    write_ok(IRQ_ENABLE, 0);
+    for (int b = 0; b < 9; b++) begin
+      @(negedge clk);
+      events = 9'(1 << b);
+      @(negedge clk);
+      events = '0;
+      read_expect(STATUS, 32'(1 << b));
+      check(!irq, $sformatf("irq without enable, status bit %0d", b));
+      write_ok(IRQ_ENABLE, 32'(1 << b));
+      check(irq, $sformatf("irq missing for status bit %0d", b));
+      write_ok(IRQ_ENABLE, 32'(~(1 << b)));
+      check(!irq, $sformatf("irq with bit %0d disabled", b));
+      write_ok(STATUS, 32'(~(1 << b)));
+      read_expect(STATUS, 32'(1 << b));
+      write_ok(STATUS, 32'(1 << b));
+      read_expect(STATUS, 0);
+      write_ok(IRQ_ENABLE, 0);
+    end
+    write_ok(IRQ_ENABLE, 32'h1FF);
+    @(negedge clk);
+    events = 9'h1FF;
+    @(negedge clk);
+    events = '0;
+    check(irq, "irq with all bits");
+    // Clear all while bits 2 and 7 fire in the ACCESS cycle of the clear
+    access_events = 9'h084;
+    write_ok(STATUS, 32'h1FF);
+    read_expect(STATUS, 32'h084);
+    check(irq, "irq after clear with new events");
+    write_ok(STATUS, 32'h084);
+    read_expect(STATUS, 0);
+    check(!irq, "irq after full clear");
+    write_ok(IRQ_ENABLE, 0);
+
+    // Tag error and misplaced marker counts
+    write_ok(COUNTER_CLEAR, 32'h2);
+    read_expect(TAG_ERR_COUNT, 0);
+    read_expect(MISPLACED_MARKER_COUNT, 0);
+    for (int k = 0; k < 7; k++) begin
+      @(negedge clk);
+      events = 9'b11;
+      @(negedge clk);
+      events = 9'b00;
+      @(negedge clk);
+      events = 9'b10;
+      @(negedge clk);
+      events = '0;
+    end
+    read_expect(TAG_ERR_COUNT, 7);
+    read_expect(MISPLACED_MARKER_COUNT, 14);
+    access_events = 9'b11;
+    write_ok(COUNTER_CLEAR, 32'h2);
+    read_expect(TAG_ERR_COUNT, 1);
+    read_expect(MISPLACED_MARKER_COUNT, 1);
+    write_ok(COUNTER_CLEAR, 32'h2);
+    read_expect(TAG_ERR_COUNT, 0);
+    @(negedge clk);
+    events = 9'b11;
+    repeat (65540) @(negedge clk);
+    events = '0;
+    read_expect(TAG_ERR_COUNT, 16'hFFFF);
+    read_expect(MISPLACED_MARKER_COUNT, 16'hFFFF);
+    write_ok(COUNTER_CLEAR, 32'h2);
+    write_ok(STATUS, 32'h1FF);
+
+    // Lane error counters
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) count_expect[l][c] = 0;
+    end
+    for (int k = 0; k < 400; k++) begin
+      @(negedge clk);
+      class_pulse = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if ($urandom_range(3) == 0) begin
+          klass = $urandom_range(NUM_CLASSES - 1);
+          class_pulse[l][klass] = 1'b1;
+          count_expect[l][klass]++;
+        end
+      end
+    end
+    @(negedge clk);
+    class_pulse = '0;
+    for (int k = 0; k < 40; k++) begin
+      lane  = $urandom_range(NUM_LANES - 1);
+      klass = $urandom_range(NUM_CLASSES - 1);
+      read_expect(COUNTER_BASE + 4 * (8 * lane + klass), count_expect[lane][klass]);
+    end
+    read_expect(COUNTER_BASE + 4 * (8 * 47 + 4), count_expect[47][4]);
+    read_expect(COUNTER_BASE, count_expect[0][0]);
+
+    // Saturation of one counter
+    @(negedge clk);
+    class_pulse[13][2] = 1'b1;
+    repeat (65540) @(negedge clk);
+    class_pulse = '0;
+    read_expect(COUNTER_BASE + 4 * (8 * 13 + 2), 16'hFFFF);
+
+    // Increment in the cycle of the clear counts after it
+    access_events = 9'b11;
+    fork
+      write_ok(COUNTER_CLEAR, 32'h7);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        class_pulse[13][2] = 1'b1;
+        class_pulse[40][0] = 1'b1;
+        for (int q = 0; q < NUM_QUADS; q++) begin
+          score[q] = '0;
+          score[q].active = 1'b1;
+          score[q].slot = 4;
+          score[q].tag = 7;
+          score[q].valid = 1'b1;
+          score[q].wp_pass = 4'b0101;
+        end
+        @(posedge clk);
+        check(lane_counter_clear, "lane counter clear not in the ACCESS cycle of its write");
+        @(negedge clk);
+        class_pulse = '0;
+        for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+      end
+    join
+    read_expect(COUNTER_BASE + 4 * (8 * 13 + 2), 1);
+    read_expect(COUNTER_BASE + 4 * (8 * 40 + 0), 1);
+    read_expect(COUNTER_BASE + 4 * (8 * 40 + 1), 0);
+    read_expect(TAG_ERR_COUNT, 1);
+    read_expect(MISPLACED_MARKER_COUNT, 1);
+    write_ok(STATUS, 32'h1FF);
+
+    // Rate counters latch at crossing 0 and restart there
+    rate_crossing(0, passes);
+    for (int k = 0; k < NUM_WP; k++) begin
+      read_expect(RATE_COUNT0 + 4 * k, (k % 2 == 0) ? NUM_QUADS : 0);
+      orbit_passes[k] = passes[k];
+    end
+    for (int t = 1; t < 20; t++) begin
+      rate_crossing(t, passes);
+      for (int k = 0; k < NUM_WP; k++) orbit_passes[k] += passes[k];
+    end
+    rate_crossing(0, passes);
+    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
+    for (int k = 0; k < NUM_WP; k++) orbit_passes[k] = passes[k];
+    rate_crossing(1, passes);
+    for (int k = 0; k < NUM_WP; k++) orbit_passes[k] += passes[k];
+    rate_crossing(0, passes);
+    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
+    write_ok(COUNTER_CLEAR, 32'h4);
+    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+    rate_crossing(0, passes);
+    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+
+    // Reset in mid-traffic: a slow window read is cut by reset and completes after it
+    model_max_wait = 12;
+    write_ok(SEED_THR, 32'h77);
+    write_ok(IRQ_ENABLE, 32'h1);
+    @(negedge clk);
+    events = 9'h1;
+    @(negedge clk);
+    events = '0;
+    check(irq, "irq before reset");
+    @(negedge clk);
+    apb_start(MODEL_BASE + 4 * 'h10, 1'b0, 0, 0);
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!pready, "pready during reset");
+    end
+    check(!irq && seed_thr == 1 && orbit_len == 3564, "outputs during reset");
+    check(!calib_req.valid && !counters_req.valid && !model_req.valid, "window request in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_waits = 0;
+    do begin
+      @(posedge clk);
+      last_waits++;
+    end while (!pready && last_waits < MAX_TRANSFER_CYCLES);
+    check(pready && !pslverr && prdata == 0, "held read after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    check_reset_values("after reset in mid-traffic");
+
+    // Access in the first cycle after reset ends
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_start(SEED_THR, 1'b1, 32'h0321, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "write in the first cycle after reset not answered in ACCESS");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_expect(SEED_THR, 32'h321);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_start(CALIB_BASE + 4 * 'h20E, 1'b0, 0, 0);
+    @(negedge clk);
+    penable = 1'b1;
+    do @(posedge clk); while (!pready);
+    check(!pslverr && prdata == 32'(64 * 15), "window read in the first cycle after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    repeat (4) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "register file test failed");
+    $finish;
+  end
+
+endmodule

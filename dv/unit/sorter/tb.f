@@ -1,0 +1,3 @@
+rtl/mzg_pkg.sv
+rtl/mzg_sorter.sv
+dv/unit/sorter/tb_sorter.sv

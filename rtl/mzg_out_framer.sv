@@ -1,0 +1,255 @@
+// Builds the two output lanes of nine words per crossing with the crossing-seeded CRC.
+module mzg_out_framer
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter type req_t = mzg_sorted_t,
+    parameter type sums_t = mzg_sums_t,
+    localparam int unsigned OUT_LANES = 2
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  mzg_timing_t                             timing_i,
+    input  req_t                                    sorted_i,
+    input  sums_t                                   sums_i,
+    input  logic                                    tag_err_i,
+    output logic        [OUT_LANES-1:0]             out_valid_o,
+    output logic        [OUT_LANES-1:0]             out_sof_o,
+    output logic        [OUT_LANES-1:0][LANE_W-1:0] out_data_o,
+    output logic        [    TAG_W-1:0]             out_tag_o
+);
+
+  localparam int unsigned CORE_STAGES = 2;
+  localparam int unsigned PAD_STAGES = (CFG.framer_stages > CORE_STAGES) ?
+      CFG.framer_stages - CORE_STAGES : 0;
+  localparam int unsigned PAYLOAD_WORDS = FRAME_WORDS - 1;
+  localparam int unsigned OBJECTS_PER_LANE = NUM_OBJECTS / OUT_LANES;
+  localparam int unsigned SUMS_WORD = OBJECTS_PER_LANE;
+  localparam int unsigned MET_WORD = OBJECTS_PER_LANE + 1;
+  localparam int unsigned TRAILER_WORD = FRAME_WORDS - 1;
+  localparam int unsigned FLAGS_LANE = 1;
+  localparam int unsigned TAG_ERR_BIT = 9;
+  localparam int unsigned STATUS_W = 8;
+  localparam int unsigned TRAILER_LOW_W = LANE_W - CRC16_W;
+  localparam logic [WORD_IDX_W-1:0] TAG_CHECK_WORD = 1;  // tag checker answer arrives
+
+  if (CFG.framer_stages < CORE_STAGES) begin : g_stage_check
+    $error(
+        "mzg_out_framer needs at least %0d stages, CFG.framer_stages is %0d",
+        CORE_STAGES,
+        CFG.framer_stages
+    );
+  end
+
+  if (OBJECTS_PER_LANE + 2 != PAYLOAD_WORDS) begin : g_layout_check
+    $error("objects and sums do not fill the output payload words");
+  end
+
+  // INPUT PADDING
+  logic  in_valid_q [PAD_STAGES+1];
+  req_t  in_sorted_q[PAD_STAGES+1];
+  sums_t in_sums_q  [PAD_STAGES+1];
+
+  assign in_valid_q[0]  = sorted_i.valid;
+  assign in_sorted_q[0] = sorted_i;
+  assign in_sums_q[0]   = sums_i;
+
+  for (genvar s = 0; s < PAD_STAGES; s++) begin : g_pad
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_valid_q[s+1] <= 1'b0;
+      end else begin
+        in_valid_q[s+1] <= in_valid_q[s] && !timing_i.flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      in_sorted_q[s+1] <= in_sorted_q[s];
+      in_sums_q[s+1]   <= in_sums_q[s];
+    end
+  end
+
+  req_t  sorted;
+  sums_t sums;
+  logic  frame_in;
+
+  assign sorted   = in_sorted_q[PAD_STAGES];
+  assign sums     = in_sums_q[PAD_STAGES];
+  assign frame_in = in_valid_q[PAD_STAGES];
+
+  // PAYLOAD WORDS
+  logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_W-1:0] payload;
+
+  always_comb begin
+    payload = '0;
+    for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
+      for (int unsigned n = 0; n < OBJECTS_PER_LANE; n++) begin
+        payload[lane][n] = sorted.objects[lane*OBJECTS_PER_LANE+n];
+      end
+    end
+    payload[0][SUMS_WORD] = {sums.ht, sums.total_et};
+    payload[0][MET_WORD] = {8'b0, sums.met_phi, sums.met};
+    payload[FLAGS_LANE][SUMS_WORD] = {
+      10'b0,
+      sorted.pass_count,
+      6'b0,
+      1'b0,  // tag error, filled in after word 0
+      sorted.bank_invalid,
+      sorted.bank,
+      sorted.overflow,
+      sums.cluster_overflow,
+      sums.bad_frame,
+      sums.unlocked
+    };
+  end
+
+  // FRAME REGISTER
+  logic                                                frame_valid_q;
+  logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_W-1:0] frame_q;
+  logic [    TAG_W-1:0]                                frame_tag_q;
+  logic [  CRC16_W-1:0]                                frame_seed_q;
+  logic                                                frame_unlocked_q;
+  logic                                                frame_bad_q;
+  logic                                                frame_invalid_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_valid_q <= 1'b0;
+    end else begin
+      frame_valid_q <= frame_in && !timing_i.flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_in) begin
+      frame_q <= payload;
+      frame_tag_q <= sorted.tag;
+      frame_seed_q <= crc16_seed(sorted.tag);
+      frame_unlocked_q <= sums.unlocked;
+      frame_bad_q <= sums.bad_frame;
+      frame_invalid_model_q <= sorted.bank_invalid;
+    end
+  end
+
+  // WORD SEQUENCER
+  logic                                     busy_q;
+  logic [WORD_IDX_W-1:0]                    word_q;
+  logic [ OUT_LANES-1:0][      CRC16_W-1:0] crc_q;
+  logic                                     tag_err_q;
+  logic                                     advance;
+  logic                                     load;
+  logic [WORD_IDX_W-1:0]                    next_word;
+  logic [ OUT_LANES-1:0][       LANE_W-1:0] next_data;
+  logic [ OUT_LANES-1:0][      CRC16_W-1:0] next_crc;
+  logic [ OUT_LANES-1:0][       LANE_W-1:0] word_data;
+  logic [ OUT_LANES-1:0][TRAILER_LOW_W-1:0] trailer_low;
+  logic [  STATUS_W-1:0]                    status_byte;
+
+  assign advance = busy_q && (word_q != WORD_IDX_W'(TRAILER_WORD));
+  assign load = frame_valid_q || advance;
+  assign next_word = frame_valid_q ? '0 : word_q + 1'b1;
+
+  assign status_byte = {4'b0, tag_err_q, frame_invalid_model_q, frame_bad_q, frame_unlocked_q};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
+      word_data[lane] = '0;
+      for (int unsigned w = 0; w < PAYLOAD_WORDS; w++) begin
+        if (next_word == WORD_IDX_W'(w)) begin
+          word_data[lane] = frame_q[lane][w];
+        end
+      end
+      if ((lane == FLAGS_LANE) && (next_word == WORD_IDX_W'(SUMS_WORD))) begin
+        word_data[lane][TAG_ERR_BIT] = tag_err_q;
+      end
+
+      trailer_low[lane] = {LANE_ID_W'(lane), frame_tag_q == '0, 1'b0, status_byte};
+
+      if (next_word == WORD_IDX_W'(TRAILER_WORD)) begin
+        next_data[lane] = {crc16_half(crc_q[lane], trailer_low[lane]), trailer_low[lane]};
+      end else begin
+        next_data[lane] = word_data[lane];
+      end
+      next_crc[lane] = crc16_word(frame_valid_q ? frame_seed_q : crc_q[lane], word_data[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      word_q <= '0;
+      out_valid_o <= '0;
+      out_sof_o <= '0;
+      out_data_o <= '0;
+      out_tag_o <= '0;
+    end else if (timing_i.flush || !load) begin
+      busy_q <= 1'b0;
+      word_q <= '0;
+      out_valid_o <= '0;
+      out_sof_o <= '0;
+      out_data_o <= '0;
+    end else begin
+      busy_q <= 1'b1;
+      word_q <= next_word;
+      out_valid_o <= '1;
+      out_sof_o <= {OUT_LANES{frame_valid_q}};
+      out_data_o <= next_data;
+      if (frame_valid_q) begin
+        out_tag_o <= frame_tag_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      crc_q <= next_crc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_err_q <= 1'b0;
+    end else if (frame_valid_q) begin
+      tag_err_q <= 1'b0;
+    end else if (busy_q && (word_q == TAG_CHECK_WORD)) begin
+      // The tag checker answers in the cycle after word 0
+      tag_err_q <= tag_err_i;
+    end
+  end
+
+  logic unused_timing;
+  assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
+                           timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
+                           timing_i.resync};
+
+  // ASSERTIONS
+  a_sums_beside_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) sums_i.valid == sorted_i.valid);
+
+  a_sums_same_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_in |-> sorted.valid && sums.valid && sums.tag == sorted.tag);
+
+  a_one_crossing_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sorted_i.valid |=> !sorted_i.valid [* FRAME_WORDS - 1]);
+
+  a_new_frame_after_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid_q |-> !advance);
+
+  a_tag_err_after_word0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_err_i |-> busy_q && word_q == TAG_CHECK_WORD);
+
+  a_lanes_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_o == {OUT_LANES{out_valid_o[0]}} && out_sof_o == {OUT_LANES{out_sof_o[0]}});
+
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n || timing_i.flush)
+      out_sof_o[0] |-> out_valid_o[0] ##1 (out_valid_o[0] && !out_sof_o[0]) [* PAYLOAD_WORDS]);
+
+  a_sof_word_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) out_sof_o[0] |-> word_q == '0);
+
+endmodule
