@@ -1,0 +1,3 @@
+rtl/mzg_pkg.sv
+rtl/mzg_calib.sv
+dv/unit/calib/tb_calib.sv

@@ -1,0 +1,509 @@
+// Self-checking testbench of the calibration unit and its register window.
+module tb_calib;
+  import mzg_pkg::*;
+
+  localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
+  localparam int STAGES = int'(CFG.calib_stages);
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int BUS_TIMEOUT = 16;
+  localparam int EDGE_BASE = 'h200;
+  localparam int WINDOW_WORDS = 'h400;
+
+  // DUT
+  logic          clk;
+  logic          rst_n;
+  mzg_timing_t   timing;
+  mzg_release_t  release_word;
+  mzg_cal_word_t cal;
+  mzg_rbus_req_t bus_req;
+  mzg_rbus_rsp_t bus_rsp;
+
+  mzg_calib #(
+      .CFG(CFG)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing),
+      .release_i (release_word),
+      .cal_o     (cal),
+      .rbus_req_i(bus_req),
+      .rbus_rsp_o(bus_rsp)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // REFERENCE MODEL
+  int factor_ref[ ETA_ROWS] [NUM_BINS];
+  int edge_ref  [NUM_EDGES];
+
+  function automatic int ref_bin(int et);
+    int count = 0;
+    for (int i = 0; i < NUM_EDGES; i++) if (edge_ref[i] <= et) count++;
+    return count;
+  endfunction
+
+  function automatic int ref_cal(int et, int factor);
+    int product, quotient, remainder;
+    if (et == 1023) return 4095;
+    product   = et * factor;
+    quotient  = product / 512;
+    remainder = product % 512;
+    if (remainder > 256 || (remainder == 256 && quotient % 2 == 1)) quotient++;
+    return (quotient > 4095) ? 4095 : quotient;
+  endfunction
+
+  // Tower eta 2p of lane 12q+p sits in bits 15:0, eta 2p+1 in bits 31:16.
+  function automatic mzg_cal_word_t ref_word(mzg_release_t in);
+    mzg_cal_word_t out;
+    out = '0;
+    out.valid = 1'b1;
+    out.word = in.word;
+    out.tag = in.tag;
+    out.lane_good = in.lane_good;
+    out.unlocked = in.unlocked;
+    out.bad_frame = in.bad_frame;
+    if (in.word < TOWER_WORDS) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int half = 0; half < 2; half++) begin
+          int q = lane / 12;
+          int eta = 2 * (lane % 12) + half;
+          logic [15:0] raw = in.data[lane][16*half+:16];
+          int et = int'(raw[9:0]);
+          out.towers[q][eta].et = 12'(ref_cal(et, factor_ref[eta][ref_bin(et)]));
+          out.towers[q][eta].had = raw[12:10];
+          out.towers[q][eta].fine_grain = raw[13];
+          out.towers[q][eta].quality = raw[15:14];
+        end
+      end
+    end
+    return out;
+  endfunction
+
+  // SCOREBOARD
+  typedef struct {
+    int            cycle;
+    mzg_cal_word_t word;
+    mzg_cal_word_t alternative;      // per-tower second answer while a table write lands
+    bit            has_alternative;
+  } expect_t;
+
+  expect_t expected[$];
+  int passed = 0;
+  int failed = 0;
+
+  task automatic fail(string message);
+    failed++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic bit towers_match(mzg_cal_word_t seen, expect_t exp);
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      for (int eta = 0; eta < ETA_ROWS; eta++) begin
+        if (seen.towers[q][eta] != exp.word.towers[q][eta]
+            && !(exp.has_alternative && seen.towers[q][eta] == exp.alternative.towers[q][eta])) begin
+          $display(
+              "  tower q%0d eta%0d seen et %0d h %0d fg %0d qual %0d, expected et %0d h %0d fg %0d qual %0d",
+              q, eta, seen.towers[q][eta].et, seen.towers[q][eta].had,
+              seen.towers[q][eta].fine_grain, seen.towers[q][eta].quality,
+              exp.word.towers[q][eta].et, exp.word.towers[q][eta].had,
+              exp.word.towers[q][eta].fine_grain, exp.word.towers[q][eta].quality);
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    expect_t exp;
+    if (rst_n) begin
+      if (expected.size() > 0 && expected[0].cycle < cycle) begin
+        fail($sformatf(
+             "expected word %0d tag %0d did not leave at cycle %0d",
+             expected[0].word.word,
+             expected[0].word.tag,
+             expected[0].cycle
+             ));
+        void'(expected.pop_front());
+      end
+      if (cal.valid) begin
+        if (expected.size() == 0 || expected[0].cycle != cycle) begin
+          fail($sformatf("unexpected calibrated word %0d tag %0d", cal.word, cal.tag));
+        end else begin
+          exp = expected.pop_front();
+          if (cal.word != exp.word.word || cal.tag != exp.word.tag
+              || cal.lane_good != exp.word.lane_good || cal.unlocked != exp.word.unlocked
+              || cal.bad_frame != exp.word.bad_frame) begin
+            fail($sformatf(
+                 "side fields: word %0d tag %0d, expected word %0d tag %0d",
+                 cal.word,
+                 cal.tag,
+                 exp.word.word,
+                 exp.word.tag
+                 ));
+          end else if (!towers_match(cal, exp)) begin
+            fail($sformatf("towers of word %0d tag %0d", cal.word, cal.tag));
+          end else begin
+            passed++;
+          end
+        end
+      end
+    end
+  end
+
+  // STIMULUS
+  int next_tag = 0;
+
+  task automatic idle_inputs();
+    release_word = '0;
+    timing = '0;
+    timing.running = 1'b1;
+  endtask
+
+  task automatic push_expect(mzg_cal_word_t exp, mzg_cal_word_t alternative, bit has_alt);
+    expect_t item;
+    item.cycle = cycle + STAGES;
+    item.word = exp;
+    item.alternative = alternative;
+    item.has_alternative = has_alt;
+    expected.push_back(item);
+  endtask
+
+  // Drives one word in the current cycle and steps to the next.
+  task automatic drive_word(mzg_release_t word);
+    release_word = word;
+    release_word.valid = 1'b1;
+    push_expect(ref_word(release_word), '0, 1'b0);
+    @(negedge clk);
+    release_word.valid = 1'b0;
+  endtask
+
+  function automatic logic [15:0] random_tower();
+    logic [15:0] tower = 16'($urandom());
+    int pick = $urandom_range(0, 7);
+    case (pick)
+      0: tower[9:0] = 10'd1023;
+      1: tower[9:0] = 10'd0;
+      2: tower[9:0] = 10'(edge_ref[$urandom_range(0, NUM_EDGES-1)]);
+      3: tower[9:0] = 10'(edge_ref[$urandom_range(0, NUM_EDGES-1)] - 1);
+      default: ;
+    endcase
+    return tower;
+  endfunction
+
+  function automatic mzg_release_t random_word(int word);
+    mzg_release_t out = '0;
+    out.word = WORD_IDX_W'(word);
+    out.tag  = TAG_W'(next_tag);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      out.data[lane] = {random_tower(), random_tower()};
+    end
+    if (word == FRAME_WORDS - 1) begin
+      out.lane_good = {16'($urandom()), 32'($urandom())};
+      out.unlocked  = 1'($urandom());
+      out.bad_frame = 1'($urandom());
+    end
+    return out;
+  endfunction
+
+  // Word 8 carries random lane data too, which calibration must drop.
+  task automatic drive_crossing();
+    for (int word = 0; word < FRAME_WORDS; word++) drive_word(random_word(word));
+    next_tag = (next_tag + 1) % ORBIT_LEN_RESET;
+  endtask
+
+  task automatic drain();
+    repeat (STAGES + 2) @(negedge clk);
+    if (expected.size() != 0) fail("words left in the scoreboard after drain");
+  endtask
+
+  // REGISTER WINDOW
+  task automatic bus_access(input bit write, input int addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    int wait_cycles = 0;
+    bus_req.valid = 1'b1;
+    bus_req.write = write;
+    bus_req.addr  = 14'(addr);
+    bus_req.wdata = wdata;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > BUS_TIMEOUT)
+        $fatal(1, "register bus: no answer at word address 0x%0h", addr);
+    end while (!bus_rsp.ready);
+    rdata = bus_rsp.rdata;
+    err = bus_rsp.err;
+    bus_req = '0;
+  endtask
+
+  task automatic bus_write(int addr, logic [31:0] data, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    bus_access(1'b1, addr, data, rdata, err);
+    if (err != expect_err)
+      fail($sformatf("write 0x%0h: err %0b, expected %0b", addr, err, expect_err));
+    else passed++;
+    if (!err) begin
+      if (addr < ETA_ROWS * NUM_BINS) factor_ref[addr/16][addr%16] = int'(data[11:0]);
+      else if (addr >= EDGE_BASE && addr < EDGE_BASE + NUM_EDGES)
+        edge_ref[addr-EDGE_BASE] = int'(data[9:0]);
+    end
+  endtask
+
+  task automatic bus_check(int addr, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    logic [31:0] want;
+    bit err;
+    bus_access(1'b0, addr, '0, rdata, err);
+    want = 0;
+    if (addr < ETA_ROWS * NUM_BINS) want = 32'(factor_ref[addr/16][addr%16]);
+    else if (addr >= EDGE_BASE && addr < EDGE_BASE + NUM_EDGES)
+      want = 32'(edge_ref[addr-EDGE_BASE]);
+    if (err != expect_err)
+      fail($sformatf("read 0x%0h: err %0b, expected %0b", addr, err, expect_err));
+    else if (!err && rdata != want)
+      fail($sformatf("read 0x%0h: 0x%0h, expected 0x%0h", addr, rdata, want));
+    else passed++;
+  endtask
+
+  function automatic bit is_mapped(int addr);
+    return addr < ETA_ROWS * NUM_BINS || (addr >= EDGE_BASE && addr < EDGE_BASE + NUM_EDGES);
+  endfunction
+
+  // TESTS
+  task automatic test_reference_points();
+    int cases[16][3] = '{
+        '{1, 256, 0},
+        '{3, 256, 2},
+        '{5, 256, 2},
+        '{7, 256, 4},
+        '{1, 768, 2},
+        '{3, 768, 4},
+        '{1, 257, 1},
+        '{1, 255, 0},
+        '{600, 4095, 4095},
+        '{1000, 2096, 4094},
+        '{1022, 512, 1022},
+        '{1023, 0, 4095},
+        '{1023, 1, 4095},
+        '{0, 4095, 0},
+        '{1022, 4095, 4095},
+        '{513, 4095, 4095}
+    };
+    foreach (cases[i]) begin
+      if (ref_cal(cases[i][0], cases[i][1]) != cases[i][2]) begin
+        fail($sformatf(
+             "reference: ET %0d factor %0d gives %0d, expected %0d",
+             cases[i][0],
+             cases[i][1],
+             ref_cal(
+                 cases[i][0], cases[i][1]
+             ),
+             cases[i][2]
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_reset_values();
+    int unmapped[6] = '{ETA_ROWS * NUM_BINS, 'h1FF, EDGE_BASE + NUM_EDGES, 'h3FF, 'h2000, 'h3FFF};
+    for (int addr = 0; addr < ETA_ROWS * NUM_BINS; addr++) bus_check(addr);
+    for (int i = 0; i < NUM_EDGES; i++) bus_check(EDGE_BASE + i);
+    foreach (unmapped[i]) begin
+      bus_check(unmapped[i], 1'b1);
+      bus_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+    end
+    for (int i = 0; i < NUM_EDGES; i++) bus_check(EDGE_BASE + i);
+    bus_check(ETA_ROWS * NUM_BINS - 1);
+  endtask
+
+  task automatic test_unit_factor();
+    repeat (6) drive_crossing();
+    drain();
+  endtask
+
+  // Ring 0 gets factors that make ties of both parities, ring 1 the saturation cases.
+  task automatic test_rounding_and_saturation();
+    int ring0[NUM_BINS] = '{
+        256,
+        768,
+        257,
+        255,
+        1,
+        2,
+        511,
+        513,
+        1536,
+        2560,
+        4095,
+        0,
+        100,
+        300,
+        700,
+        900
+    };
+    mzg_release_t w;
+    for (int b = 0; b < NUM_BINS; b++) bus_write(b, ring0[b]);
+    for (int b = 0; b < NUM_BINS; b++) bus_write(16 + b, (b % 2) ? 4095 : 2096);
+    for (int k = 0; k < 40; k++) begin
+      w = random_word(k % TOWER_WORDS);
+      for (int lane = 0; lane < NUM_LANES; lane += 12) begin
+        // ring 0 is the low half of lane 12q, ring 1 the high half
+        w.data[lane][9:0]   = 10'(2 * (k % 32) + 1);
+        w.data[lane][25:16] = 10'($urandom_range(400, 1023));
+      end
+      w.data[0][9:0] = 10'($urandom_range(0, 1023));
+      drive_word(w);
+    end
+    drain();
+  endtask
+
+  // Edges set to the tower ETs, so equality decides the bin.
+  task automatic test_bin_edges();
+    int edges[NUM_EDGES] = '{5, 10, 10, 200, 201, 500, 0, 1023, 7, 64, 63, 1000, 999, 300, 301};
+    mzg_release_t w;
+    for (int i = 0; i < NUM_EDGES; i++) bus_write(EDGE_BASE + i, edges[i]);
+    for (int r = 0; r < ETA_ROWS; r++) begin
+      for (int b = 0; b < NUM_BINS; b++) bus_write(16 * r + b, 300 + 211 * b + r);
+    end
+    for (int k = 0; k < 60; k++) begin
+      w = random_word(k % FRAME_WORDS);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int half = 0; half < 2; half++) begin
+          int e = edges[$urandom_range(0, NUM_EDGES-1)] + $urandom_range(0, 2) - 1;
+          if (e < 0) e = 0;
+          if (e > 1023) e = 1023;
+          w.data[lane][16*half+:10] = 10'(e);
+        end
+      end
+      drive_word(w);
+    end
+    drain();
+  endtask
+
+  task automatic test_random_tables();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < NUM_EDGES; i++) bus_write(EDGE_BASE + i, $urandom());
+      for (int addr = 0; addr < ETA_ROWS * NUM_BINS; addr++) bus_write(addr, $urandom());
+      for (int k = 0; k < 40; k++) bus_check($urandom_range(0, ETA_ROWS * NUM_BINS - 1));
+      for (int i = 0; i < NUM_EDGES; i++) bus_check(EDGE_BASE + i);
+      repeat (12) drive_crossing();
+      drain();
+    end
+  endtask
+
+  // Words sampled in the flush cycle or still inside the pipeline are dropped.
+  task automatic test_flush();
+    for (int gap = 0; gap <= STAGES + 1; gap++) begin
+      for (int word = 0; word < FRAME_WORDS; word++) begin
+        drive_word(random_word(word));
+        if (word == 4) begin
+          repeat (gap) @(negedge clk);
+          timing.flush = 1'b1;
+          for (int i = expected.size() - 1; i >= 0; i--) begin
+            if (expected[i].cycle >= cycle + 1 && expected[i].cycle <= cycle + STAGES) begin
+              expected.delete(i);
+            end
+          end
+          release_word = random_word(5);
+          release_word.valid = 1'b1;
+          @(negedge clk);
+          timing.flush = 1'b0;
+          release_word.valid = 1'b0;
+        end
+      end
+      drain();
+    end
+  endtask
+
+  // A factor write lands while its ring streams through, so either value may be used.
+  task automatic test_write_during_traffic();
+    mzg_release_t w;
+    mzg_cal_word_t old_word, new_word;
+    for (int k = 0; k < 12; k++) begin
+      int ring = $urandom_range(0, ETA_ROWS - 1);
+      int bin = $urandom_range(0, NUM_BINS - 1);
+      int value = $urandom_range(0, 4095);
+      fork
+        begin
+          for (int j = 0; j < 6; j++) begin
+            w = random_word(j);
+            release_word = w;
+            release_word.valid = 1'b1;
+            old_word = ref_word(release_word);
+            begin
+              int saved = factor_ref[ring][bin];
+              factor_ref[ring][bin] = value;
+              new_word = ref_word(release_word);
+              factor_ref[ring][bin] = saved;
+            end
+            push_expect(old_word, new_word, 1'b1);
+            @(negedge clk);
+          end
+          release_word.valid = 1'b0;
+        end
+        begin
+          repeat (2) @(negedge clk);
+          bus_write(16 * ring + bin, value);
+        end
+      join
+      drain();
+      bus_check(16 * ring + bin);
+    end
+  endtask
+
+  // A reset in mid-traffic returns the table to its reset values. A register access and a
+  // word both arrive in the first cycle after the reset ends.
+  task automatic test_reset();
+    bus_write(5, 1000);
+    bus_write(EDGE_BASE + 3, 7);
+    for (int word = 0; word < 5; word++) drive_word(random_word(word));
+    rst_n = 1'b0;
+    expected.delete();
+    foreach (factor_ref[r, b]) factor_ref[r][b] = 512;
+    foreach (edge_ref[i]) edge_ref[i] = 64 * (i + 1);
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      bus_check(5);
+      for (int word = 0; word < FRAME_WORDS; word++) drive_word(random_word(word));
+    join
+    drain();
+    bus_check(EDGE_BASE + 3);
+  endtask
+
+  initial begin
+    bus_req = '0;
+    idle_inputs();
+    foreach (factor_ref[r, b]) factor_ref[r][b] = 512;
+    foreach (edge_ref[i]) edge_ref[i] = 64 * (i + 1);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_reference_points();
+    test_reset_values();
+    test_unit_factor();
+    test_rounding_and_saturation();
+    test_bin_edges();
+    test_random_tables();
+    test_flush();
+    test_write_during_traffic();
+    test_reset();
+
+    repeat (4) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "calibration bench failed");
+    $finish;
+  end
+
+endmodule

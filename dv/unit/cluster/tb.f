@@ -1,0 +1,3 @@
+rtl/mzg_pkg.sv
+rtl/mzg_cluster.sv
+dv/unit/cluster/tb_cluster.sv

@@ -1,0 +1,690 @@
+// Self-checking testbench of the cluster finder.
+module tb_cluster;
+  import mzg_pkg::*;
+
+  localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
+  localparam int STAGES = int'(CFG.cluster_stages);
+  localparam int KEEP = int'(CFG.seeds_per_quad);
+  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int RANDOM_CROSSINGS = 300;
+
+  typedef mzg_ctower_t [ETA_ROWS-1:0][PHI_COLS-1:0] grid_t;
+
+  typedef struct {
+    grid_t                grid;
+    logic [NUM_LANES-1:0] lane_good;
+    logic                 unlocked;
+    logic                 bad_frame;
+    int                   thr;
+    int                   tag;
+    int                   flush_at;   // cycle of a flush counted from word 0, or -1
+    int                   reset_at;   // cycle of a reset counted from word 0, or -1
+  } crossing_t;
+
+  typedef struct packed {
+    mzg_seed_t [NUM_QUADS-1:0][MAX_SEEDS-1:0] seeds;
+    logic [NUM_QUADS-1:0]                     overflow;
+  } result_t;
+
+  // DUT
+  logic                         clk;
+  logic                         rst_n;
+  mzg_timing_t                  timing;
+  mzg_cal_word_t                cal;
+  logic          [CAL_ET_W-1:0] seed_thr;
+  mzg_cluster_t                 event_out;
+
+  mzg_cluster #(
+      .CFG(CFG)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing),
+      .cal_i     (cal),
+      .seed_thr_i(seed_thr),
+      .cluster_o (event_out)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // REFERENCE MODEL
+  // Energies of the gated grid, read by the seed rule; phi wraps, eta outside the grid is zero.
+  int gated_et[ETA_ROWS][PHI_COLS];
+
+  function automatic int energy(int eta, int phi);
+    if (eta < 0 || eta >= ETA_ROWS) return 0;
+    return gated_et[eta][(phi+PHI_COLS)%PHI_COLS];
+  endfunction
+
+  function automatic bit ref_is_seed(int eta, int phi, int thr);
+    int e = energy(eta, phi);
+    int threshold = (thr < 1) ? 1 : thr;
+    if (e < threshold) return 0;
+    if (!(e > energy(
+            eta + 1, phi - 1
+        ) && e > energy(
+            eta + 1, phi
+        ) && e > energy(
+            eta + 1, phi + 1
+        ) && e > energy(
+            eta, phi + 1
+        )))
+      return 0;
+    if (!(e >= energy(
+            eta - 1, phi - 1
+        ) && e >= energy(
+            eta - 1, phi
+        ) && e >= energy(
+            eta - 1, phi + 1
+        ) && e >= energy(
+            eta, phi - 1
+        )))
+      return 0;
+    return 1;
+  endfunction
+
+  // a ranks ahead of b
+  function automatic bit ref_ahead(mzg_seed_t a, mzg_seed_t b);
+    if (a.et != b.et) return a.et > b.et;
+    return 32 * int'(a.eta) + int'(a.phi) < 32 * int'(b.eta) + int'(b.phi);
+  endfunction
+
+  // Lane 12q+p carries eta 2p and 2p+1 of phi columns 8q to 8q+7.
+  function automatic mzg_cluster_t ref_cluster(crossing_t x);
+    mzg_cluster_t out;
+    mzg_seed_t found[$];
+    mzg_seed_t s;
+    out = '0;
+    out.valid = 1'b1;
+    out.tag = TAG_W'(x.tag);
+    out.unlocked = x.unlocked;
+    out.bad_frame = x.bad_frame;
+    out.grid = x.grid;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!x.lane_good[lane]) begin
+        for (int eta = 2 * (lane % 12); eta < 2 * (lane % 12) + 2; eta++) begin
+          for (int phi = 8 * (lane / 12); phi < 8 * (lane / 12) + 8; phi++) begin
+            out.grid[eta][phi] = '0;
+            out.grid[eta][phi].quality = 2'd3;
+          end
+        end
+      end
+    end
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int phi = 0; phi < PHI_COLS; phi++) gated_et[eta][phi] = int'(out.grid[eta][phi].et);
+    end
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      found.delete();
+      for (int pos = 0; pos < ETA_ROWS * 8; pos++) begin
+        int eta = pos / 8;
+        int phi = 8 * q + pos % 8;
+        if (ref_is_seed(eta, phi, x.thr)) begin
+          s.valid = 1'b1;
+          s.eta = ETA_W'(eta);
+          s.phi = PHI_W'(phi);
+          s.et = CAL_ET_W'(gated_et[eta][phi]);
+          found.push_back(s);
+        end
+      end
+      // selection sort into rank order
+      for (int i = 0; i < found.size(); i++) begin
+        for (int j = i + 1; j < found.size(); j++) begin
+          if (ref_ahead(found[j], found[i])) begin
+            s = found[i];
+            found[i] = found[j];
+            found[j] = s;
+          end
+        end
+      end
+      for (int n = 0; n < KEEP && n < found.size(); n++) out.seeds[q][n] = found[n];
+      out.overflow[q] = found.size() > KEEP;
+    end
+    return out;
+  endfunction
+
+  // SCOREBOARD
+  typedef struct {
+    int           cycle;
+    mzg_cluster_t event_data;
+  } expect_t;
+
+  expect_t expected[$];
+  int passed = 0;
+  int failed = 0;
+
+  task automatic fail(string message);
+    failed++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic string seed_text(mzg_seed_t s);
+    return $sformatf("{v%0d eta %0d phi %0d et %0d}", s.valid, s.eta, s.phi, s.et);
+  endfunction
+
+  function automatic int compare_event(mzg_cluster_t seen, mzg_cluster_t exp);
+    int errors = 0;
+    if (seen.tag != exp.tag || seen.unlocked != exp.unlocked || seen.bad_frame != exp.bad_frame) begin
+      $display("  side fields: tag %0d unlocked %0b bad %0b, expected tag %0d unlocked %0b bad %0b",
+               seen.tag, seen.unlocked, seen.bad_frame, exp.tag, exp.unlocked, exp.bad_frame);
+      errors++;
+    end
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int phi = 0; phi < PHI_COLS; phi++) begin
+        if (seen.grid[eta][phi] !== exp.grid[eta][phi]) begin
+          if (errors < 8) begin
+            $display("  grid (%0d, %0d): 0x%0h, expected 0x%0h", eta, phi, seen.grid[eta][phi],
+                     exp.grid[eta][phi]);
+          end
+          errors++;
+        end
+      end
+    end
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      if (seen.overflow[q] !== exp.overflow[q]) begin
+        $display("  overflow q%0d: %0b, expected %0b", q, seen.overflow[q], exp.overflow[q]);
+        errors++;
+      end
+      for (int n = 0; n < MAX_SEEDS; n++) begin
+        if (seen.seeds[q][n] !== exp.seeds[q][n]) begin
+          $display("  seed q%0d slot %0d: %s, expected %s", q, n, seed_text(seen.seeds[q][n]),
+                   seed_text(exp.seeds[q][n]));
+          errors++;
+        end
+      end
+    end
+    return errors;
+  endfunction
+
+  always @(negedge clk) begin
+    expect_t exp;
+    if (rst_n) begin
+      if (expected.size() > 0 && expected[0].cycle < cycle) begin
+        fail($sformatf(
+             "expected event of tag %0d did not come at cycle %0d",
+             expected[0].event_data.tag,
+             expected[0].cycle
+             ));
+        void'(expected.pop_front());
+      end
+      if (event_out.valid) begin
+        if (expected.size() == 0 || expected[0].cycle != cycle) begin
+          fail($sformatf("unexpected event with tag %0d", event_out.tag));
+        end else begin
+          exp = expected.pop_front();
+          if (compare_event(event_out, exp.event_data) != 0) begin
+            fail($sformatf("event of tag %0d differs from the reference", exp.event_data.tag));
+          end else begin
+            passed++;
+          end
+        end
+      end
+    end
+  end
+
+  // DRIVER
+  // Tests fill stim and queue it. One process drives the queue back to back and keeps the
+  // reference result of every crossing, so the wide reference code exists once.
+  crossing_t stim;
+  crossing_t pending[$];
+  result_t result_log[$];
+  grid_t last_gated;
+  int queued = 0;
+  int next_tag = 0;
+
+  function automatic mzg_cal_word_t crossing_word(crossing_t x, int word);
+    mzg_cal_word_t w = '0;
+    w.valid = 1'b1;
+    w.word  = WORD_IDX_W'(word);
+    w.tag   = TAG_W'(x.tag);
+    if (word < TOWER_WORDS) begin
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        for (int eta = 0; eta < ETA_ROWS; eta++) w.towers[q][eta] = x.grid[eta][8*q+word];
+      end
+    end else begin
+      w.lane_good = x.lane_good;
+      w.unlocked  = x.unlocked;
+      w.bad_frame = x.bad_frame;
+    end
+    return w;
+  endfunction
+
+  initial begin : driver
+    crossing_t x;
+    mzg_cluster_t exp;
+    expect_t item;
+    int length;
+    cal = '0;
+    forever begin
+      @(negedge clk);
+      while (pending.size() != 0) begin
+        x = pending.pop_front();
+        x.tag = next_tag;
+        next_tag = (next_tag + 1) % ORBIT_LEN_RESET;
+        exp = ref_cluster(x);
+        last_gated = exp.grid;
+        result_log.push_back('{seeds: exp.seeds, overflow: exp.overflow});
+        seed_thr = CAL_ET_W'(x.thr);
+        length   = (x.flush_at < 0 && x.reset_at < 0) ? FRAME_WORDS : FRAME_WORDS + STAGES;
+        for (int t = 0; t < length; t++) begin
+          cal = (t < FRAME_WORDS) ? crossing_word(x, t) : '0;
+          timing.flush = (t == x.flush_at);
+          if (t == FRAME_WORDS - 1 && x.flush_at < 0) begin
+            item.cycle = cycle + STAGES;
+            item.event_data = exp;
+            expected.push_back(item);
+          end
+          // The reset drops what the unit holds, and the rest of this crossing is not sent.
+          if (t == x.reset_at) begin
+            cal   = '0;
+            rst_n = 1'b0;
+            expected.delete();
+            repeat (2) @(negedge clk);
+            rst_n = 1'b1;
+            break;
+          end
+          @(negedge clk);
+        end
+        timing.flush = 1'b0;
+      end
+      cal = '0;
+    end
+  end
+
+  // Queues stim and returns at once.
+  task automatic queue_crossing();
+    pending.push_back(stim);
+    queued++;
+  endtask
+
+  // Queues stim and waits for its reference result.
+  task automatic send(output result_t r);
+    int index = queued;
+    queue_crossing();
+    wait (result_log.size() > index);
+    r = result_log[index];
+  endtask
+
+  task automatic drain();
+    wait (pending.size() == 0);
+    repeat (FRAME_WORDS + STAGES + 2) @(negedge clk);
+    if (expected.size() != 0) fail("events left in the scoreboard after drain");
+  endtask
+
+  function automatic void clear_stim();
+    stim.grid = '0;
+    stim.lane_good = '1;
+    stim.unlocked = 1'b0;
+    stim.bad_frame = 1'b0;
+    stim.thr = 1;
+    stim.tag = 0;
+    stim.flush_at = -1;
+    stim.reset_at = -1;
+  endfunction
+
+  function automatic void put(int eta, int phi, int et);
+    stim.grid[eta][phi].et = CAL_ET_W'(et);
+  endfunction
+
+  // Compares the reference's seeds of quadrant q with a list worked out by hand.
+  task automatic expect_seeds(string name, result_t r, int q, int positions[$],
+                              bit overflow = 1'b0);
+    bit ok = (r.overflow[q] == overflow);
+    for (int n = 0; n < MAX_SEEDS; n++) begin
+      if (n < positions.size() / 2) begin
+        ok &= r.seeds[q][n].valid && r.seeds[q][n].eta == positions[2*n]
+            && r.seeds[q][n].phi == positions[2*n+1];
+      end else begin
+        ok &= r.seeds[q][n] == '0;
+      end
+    end
+    if (!ok)
+      fail($sformatf("%s: reference seeds of quadrant %0d differ from the worked case", name, q));
+    else passed++;
+  endtask
+
+  task automatic expect_no_seeds(string name, result_t r, int q);
+    int none[$];
+    expect_seeds(name, r, q, none);
+  endtask
+
+  // TESTS
+  // A neighbour that ties the centre takes the seed when it is a forward neighbour
+  // (larger eta, or equal eta and larger phi) and loses it otherwise.
+  task automatic test_equal_neighbours();
+    int offsets[8][2] = '{
+        '{1, -1},
+        '{1, 0},
+        '{1, 1},
+        '{0, 1},
+        '{-1, -1},
+        '{-1, 0},
+        '{-1, 1},
+        '{0, -1}
+    };
+    result_t r;
+    for (int d = 0; d < 16; d++) begin
+      int eta = 10 + offsets[d%8][0];
+      int phi = 12 + offsets[d%8][1];
+      clear_stim();
+      put(10, 12, (d < 8) ? 100 : 101);
+      put(eta, phi, 100);
+      send(r);
+      if (d < 4) expect_seeds($sformatf("tie toward %0d", d), r, 1, {eta, phi});
+      else expect_seeds($sformatf("centre against %0d", d), r, 1, {10, 12});
+    end
+    drain();
+  endtask
+
+  task automatic test_plateaus();
+    result_t r;
+    clear_stim();
+    for (int eta = 5; eta <= 7; eta++) for (int phi = 20; phi <= 23; phi++) put(eta, phi, 50);
+    send(r);
+    expect_seeds("plateau inside a quadrant", r, 2, {7, 23});
+    clear_stim();
+    for (int eta = 3; eta <= 4; eta++) for (int phi = 6; phi <= 9; phi++) put(eta, phi, 9);
+    send(r);
+    expect_no_seeds("plateau over a quadrant edge", r, 0);
+    expect_seeds("plateau over a quadrant edge", r, 1, {4, 9});
+    clear_stim();
+    for (int eta = 0; eta < ETA_ROWS; eta++)
+      for (int phi = 0; phi < PHI_COLS; phi++) put(eta, phi, 7);
+    send(r);
+    for (int q = 0; q < NUM_QUADS; q++) expect_no_seeds("flat grid", r, q);
+    drain();
+  endtask
+
+  task automatic test_quadrant_edges();
+    result_t r;
+    clear_stim();
+    put(8, 7, 80);
+    put(8, 8, 80);
+    send(r);
+    expect_no_seeds("tie over phi 7 and 8", r, 0);
+    expect_seeds("tie over phi 7 and 8", r, 1, {8, 8});
+    clear_stim();
+    put(8, 7, 90);
+    put(8, 8, 80);
+    put(9, 8, 85);
+    send(r);
+    expect_seeds("cluster over phi 7 and 8", r, 0, {8, 7});
+    expect_no_seeds("cluster over phi 7 and 8", r, 1);
+    clear_stim();
+    put(12, 31, 70);
+    put(12, 0, 70);
+    send(r);
+    expect_seeds("tie over the phi wrap", r, 0, {12, 0});
+    expect_no_seeds("tie over the phi wrap", r, 3);
+    clear_stim();
+    put(12, 31, 71);
+    put(12, 0, 70);
+    put(11, 1, 75);
+    send(r);
+    expect_seeds("cluster over the phi wrap", r, 3, {12, 31});
+    expect_seeds("cluster over the phi wrap", r, 0, {11, 1});
+    clear_stim();
+    put(12, 31, 70);
+    put(13, 0, 70);
+    send(r);
+    expect_seeds("diagonal tie over the wrap", r, 0, {13, 0});
+    expect_no_seeds("diagonal tie over the wrap", r, 3);
+    clear_stim();
+    put(12, 0, 70);
+    put(13, 31, 70);
+    send(r);
+    expect_seeds("other diagonal over the wrap", r, 3, {13, 31});
+    expect_no_seeds("other diagonal over the wrap", r, 0);
+    clear_stim();
+    put(20, 24, 60);
+    put(20, 23, 60);
+    put(21, 15, 60);
+    put(20, 16, 60);
+    send(r);
+    expect_seeds("ties over the other edges", r, 3, {20, 24});
+    expect_seeds("ties over the other edges", r, 1, {21, 15});
+    expect_no_seeds("ties over the other edges", r, 2);
+    drain();
+  endtask
+
+  // Twelve isolated seeds in quadrant 2 listed by position index, with ties at the cut.
+  task automatic test_overflow();
+    int positions[12][2] = '{
+        '{0, 16},
+        '{0, 18},
+        '{0, 20},
+        '{0, 22},
+        '{2, 16},
+        '{2, 18},
+        '{2, 20},
+        '{2, 22},
+        '{4, 16},
+        '{4, 18},
+        '{4, 20},
+        '{4, 22}
+    };
+    int energies[12] = '{30, 30, 40, 30, 50, 30, 40, 30, 30, 40, 20, 30};
+    int kept[9] = '{4, 2, 6, 9, 0, 1, 3, 5, 7};
+    int order[$];
+    result_t r;
+    clear_stim();
+    for (int i = 0; i < 12; i++) put(positions[i][0], positions[i][1], energies[i]);
+    send(r);
+    foreach (kept[n]) begin
+      order.push_back(positions[kept[n]][0]);
+      order.push_back(positions[kept[n]][1]);
+    end
+    expect_seeds("twelve seeds", r, 2, order, 1'b1);
+    // exactly nine, then ten
+    clear_stim();
+    for (int i = 0; i < 9; i++) put(positions[i][0], positions[i][1], 5);
+    send(r);
+    order.delete();
+    for (int i = 0; i < 9; i++) begin
+      order.push_back(positions[i][0]);
+      order.push_back(positions[i][1]);
+    end
+    expect_seeds("nine seeds", r, 2, order, 1'b0);
+    put(positions[9][0], positions[9][1], 5);
+    send(r);
+    expect_seeds("ten seeds", r, 2, order, 1'b1);
+    // a seed in every block of every quadrant
+    clear_stim();
+    for (int eta = 0; eta < ETA_ROWS; eta += 2) begin
+      for (int phi = 0; phi < PHI_COLS; phi += 2)
+      put(eta + 1, phi + 1, 1 + (eta * 7 + phi * 3) % 5);
+    end
+    send(r);
+    if (r.overflow != '1) fail("full grid: reference shows no overflow");
+    drain();
+  endtask
+
+  task automatic test_eta_edges();
+    result_t r;
+    clear_stim();
+    put(0, 5, 40);
+    put(1, 5, 39);
+    put(23, 2, 33);
+    put(22, 2, 33);
+    put(23, 30, 1);
+    put(0, 31, 2);
+    put(1, 30, 2);
+    send(r);
+    expect_seeds("eta 0 and 23", r, 0, {0, 5, 23, 2});
+    expect_seeds("eta 0 and 23", r, 3, {1, 30, 23, 30});
+    drain();
+  endtask
+
+  // A masked or bad lane with the largest tower loses it at the gate.
+  task automatic test_gate();
+    result_t r;
+    clear_stim();
+    put(3, 10, 500);
+    put(4, 10, 100);
+    put(2, 13, 900);
+    stim.lane_good[13] = 1'b0;
+    stim.bad_frame = 1'b1;
+    send(r);
+    expect_seeds("bad lane 13", r, 1, {4, 10});
+    for (int phi = 8; phi < 16; phi++) begin
+      if (last_gated[2][phi] != 18'h30000 || last_gated[3][phi] != 18'h30000) begin
+        fail("reference gate does not zero lane 13");
+      end
+    end
+    clear_stim();
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int phi = 0; phi < PHI_COLS; phi++) stim.grid[eta][phi] = 18'($urandom());
+    end
+    stim.lane_good = '0;
+    stim.unlocked  = 1'b1;
+    send(r);
+    for (int q = 0; q < NUM_QUADS; q++) expect_no_seeds("every lane unlocked", r, q);
+    stim.lane_good = 48'h0F0F_F0F0_5A5A;
+    stim.bad_frame = 1'b1;
+    send(r);
+    drain();
+  endtask
+
+  task automatic test_threshold();
+    result_t r;
+    clear_stim();
+    put(6, 3, 1);
+    put(6, 12, 2);
+    put(16, 20, 3);
+    for (int thr = 0; thr <= 4; thr++) begin
+      stim.thr = thr;
+      send(r);
+      if (thr <= 1) expect_seeds($sformatf("threshold %0d", thr), r, 0, {6, 3});
+      else expect_no_seeds($sformatf("threshold %0d", thr), r, 0);
+      if (thr <= 2) expect_seeds($sformatf("threshold %0d", thr), r, 1, {6, 12});
+      else expect_no_seeds($sformatf("threshold %0d", thr), r, 1);
+      if (thr <= 3) expect_seeds($sformatf("threshold %0d", thr), r, 2, {16, 20});
+      else expect_no_seeds($sformatf("threshold %0d", thr), r, 2);
+    end
+    stim.thr = 4095;
+    put(9, 9, 4095);
+    send(r);
+    expect_seeds("threshold 4095", r, 1, {9, 9});
+    drain();
+  endtask
+
+  // Styles: sparse clusters, dense 0 to 3, full range, dense 0 and 1.
+  function automatic void random_stim(int style);
+    clear_stim();
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int phi = 0; phi < PHI_COLS; phi++) begin
+        stim.grid[eta][phi] = 18'($urandom());
+        case (style)
+          0:
+          stim.grid[eta][phi].et = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(0, 40)) : 12'd0;
+          1: stim.grid[eta][phi].et = 12'($urandom_range(0, 3));
+          2: stim.grid[eta][phi].et = 12'($urandom());
+          default: stim.grid[eta][phi].et = 12'($urandom_range(0, 1));
+        endcase
+      end
+    end
+    if (style == 0) begin
+      repeat ($urandom_range(
+          5, 40
+      )) begin
+        int eta = $urandom_range(0, ETA_ROWS - 1);
+        int phi = $urandom_range(0, PHI_COLS - 1);
+        int peak = $urandom_range(1, 4095);
+        for (int de = -2; de <= 2; de++) begin
+          for (int dp = -2; dp <= 2; dp++) begin
+            if (eta + de >= 0 && eta + de < ETA_ROWS) begin
+              put(eta + de, (phi + dp + PHI_COLS) % PHI_COLS,
+                  peak >> (2 * ((de < 0 ? -de : de) + (dp < 0 ? -dp : dp))));
+            end
+          end
+        end
+      end
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      stim.lane_good = {16'($urandom()), 32'($urandom())} | {16'($urandom()), 32'($urandom())};
+    end
+    stim.unlocked  = 1'($urandom());
+    stim.bad_frame = 1'($urandom());
+    case ($urandom_range(
+        0, 3
+    ))
+      0: stim.thr = 0;
+      1: stim.thr = 1;
+      2: stim.thr = $urandom_range(0, 3);
+      default: stim.thr = $urandom_range(0, 300);
+    endcase
+  endfunction
+
+  task automatic test_random();
+    int first = queued;
+    int overflows = 0;
+    for (int k = 0; k < RANDOM_CROSSINGS; k++) begin
+      random_stim(k % 4);
+      queue_crossing();
+    end
+    drain();
+    for (int k = first; k < queued; k++) overflows += (result_log[k].overflow != '0);
+    $display("random: %0d crossings back to back, %0d with an overflowing quadrant",
+             RANDOM_CROSSINGS, overflows);
+  endtask
+
+  // A flush drops the crossing in the assembly buffer or in the stages, and the next
+  // crossing comes through whole.
+  task automatic test_flush();
+    for (int at = 0; at < FRAME_WORDS - 1 + STAGES; at++) begin
+      random_stim(0);
+      stim.flush_at = at;
+      queue_crossing();
+      random_stim(0);
+      queue_crossing();
+      drain();
+    end
+  endtask
+
+  // A reset in the assembly buffer or in the stages, then a crossing whose word 0 comes in
+  // the first cycle after the reset ends.
+  task automatic test_reset();
+    for (int at = 0; at < FRAME_WORDS - 1 + STAGES; at += 3) begin
+      random_stim(0);
+      stim.reset_at = at;
+      queue_crossing();
+      random_stim(2);
+      queue_crossing();
+      drain();
+    end
+  endtask
+
+  initial begin
+    timing = '0;
+    timing.running = 1'b1;
+    seed_thr = 12'd1;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_equal_neighbours();
+    test_plateaus();
+    test_quadrant_edges();
+    test_overflow();
+    test_eta_edges();
+    test_gate();
+    test_threshold();
+    test_random();
+    test_flush();
+    test_reset();
+
+    repeat (4) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "cluster finder bench failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,308 @@
+// Tower energy calibration by eta ring and ET bin, with its register window.
+module mzg_calib
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter type req_t = mzg_release_t,
+    parameter type rsp_t = mzg_cal_word_t,
+    parameter type bus_req_t = mzg_rbus_req_t,
+    parameter type bus_rsp_t = mzg_rbus_rsp_t
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  mzg_timing_t timing_i,
+    input  req_t        release_i,
+    output rsp_t        cal_o,
+    input  bus_req_t    rbus_req_i,
+    output bus_rsp_t    rbus_rsp_o
+);
+
+  // PARAMETERS
+  localparam int unsigned LOGIC_STAGES = 3;
+  localparam int unsigned STAGES = CFG.calib_stages;
+  localparam int unsigned BIN_W = $clog2(NUM_BINS);
+  localparam int unsigned TOWER_W = $bits(mzg_tower_t);
+  localparam int unsigned PRODUCT_W = RAW_ET_W + FACTOR_W;
+  localparam int unsigned QUOTIENT_W = PRODUCT_W - FACTOR_FRAC;
+  localparam int unsigned BUS_ADDR_W = $bits(rbus_req_i.addr);
+  localparam int unsigned BUS_DATA_W = $bits(rbus_req_i.wdata);
+  localparam int unsigned EDGE_STEP = 64;
+  localparam logic [FACTOR_W-1:0] FACTOR_ONE = FACTOR_W'(1 << FACTOR_FRAC);
+  localparam logic [PRODUCT_W-1:0] HALF_BELOW = PRODUCT_W'((1 << (FACTOR_FRAC - 1)) - 1);
+  localparam logic [RAW_ET_W-1:0] RAW_ET_MAX = '1;
+  localparam logic [CAL_ET_W-1:0] CAL_ET_MAX = '1;
+  localparam logic [BUS_ADDR_W-1:0] FACTOR_WORDS = BUS_ADDR_W'(ETA_ROWS * NUM_BINS);
+  localparam logic [BUS_ADDR_W-1:0] EDGE_BASE = BUS_ADDR_W'('h200);
+  localparam logic [BUS_ADDR_W-1:0] EDGE_END = EDGE_BASE + BUS_ADDR_W'(NUM_EDGES);
+
+  if (STAGES < LOGIC_STAGES) begin : g_stage_check
+    $error("mzg_calib needs at least %0d stages, calib_stages is %0d", LOGIC_STAGES, STAGES);
+  end
+
+  typedef struct packed {
+    logic [WORD_IDX_W-1:0] word;
+    logic [TAG_W-1:0]      tag;
+    logic [NUM_LANES-1:0]  lane_good;
+    logic                  unlocked;
+    logic                  bad_frame;
+  } side_t;
+
+  typedef mzg_tower_t [NUM_QUADS-1:0][ETA_ROWS-1:0] raw_grid_t;
+  typedef mzg_ctower_t [NUM_QUADS-1:0][ETA_ROWS-1:0] cal_grid_t;
+
+  // TABLE STATE
+  logic [  ETA_ROWS-1:0][NUM_BINS-1:0][FACTOR_W-1:0] factor_q;
+  logic [ NUM_EDGES-1:0][RAW_ET_W-1:0]               edge_q;
+
+  // REGISTER WINDOW
+  logic                                              bus_ready_q;
+  logic                                              bus_err_q;
+  logic [BUS_DATA_W-1:0]                             bus_rdata_q;
+  logic                                              bus_access;
+  logic                                              bus_factor_hit;
+  logic                                              bus_edge_hit;
+  logic [     ETA_W-1:0]                             bus_ring;
+  logic [     BIN_W-1:0]                             bus_bin;
+  logic [     BIN_W-1:0]                             bus_edge;
+  logic [BUS_DATA_W-1:0]                             bus_rdata;
+
+  // Accept a request only when no answer is in flight, because valid stays high in the
+  // cycle that carries ready.
+  assign bus_access = rbus_req_i.valid && !bus_ready_q;
+  assign bus_factor_hit = rbus_req_i.addr < FACTOR_WORDS;
+  assign bus_edge_hit = (rbus_req_i.addr >= EDGE_BASE) && (rbus_req_i.addr < EDGE_END);
+  assign bus_ring = rbus_req_i.addr[BIN_W+:ETA_W];
+  assign bus_bin = rbus_req_i.addr[BIN_W-1:0];
+  assign bus_edge = rbus_req_i.addr[BIN_W-1:0];
+
+  always_comb begin
+    bus_rdata = '0;
+    for (int unsigned r = 0; r < ETA_ROWS; r++) begin
+      if (bus_factor_hit && bus_ring == ETA_W'(r)) begin
+        bus_rdata[FACTOR_W-1:0] = factor_q[r][bus_bin];
+      end
+    end
+    for (int unsigned i = 0; i < NUM_EDGES; i++) begin
+      if (bus_edge_hit && bus_edge == BIN_W'(i)) begin
+        bus_rdata[RAW_ET_W-1:0] = edge_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_ready_q <= 1'b0;
+      bus_err_q   <= 1'b0;
+      bus_rdata_q <= '0;
+    end else begin
+      bus_ready_q <= bus_access;
+      bus_err_q   <= bus_access && !bus_factor_hit && !bus_edge_hit;
+      bus_rdata_q <= (bus_access && !rbus_req_i.write) ? bus_rdata : '0;
+    end
+  end
+
+  always_comb begin
+    rbus_rsp_o       = '0;
+    rbus_rsp_o.ready = bus_ready_q;
+    rbus_rsp_o.err   = bus_err_q;
+    rbus_rsp_o.rdata = bus_rdata_q;
+  end
+
+  // Factor table and edges
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned r = 0; r < ETA_ROWS; r++) begin
+        for (int unsigned b = 0; b < NUM_BINS; b++) begin
+          factor_q[r][b] <= FACTOR_ONE;
+        end
+      end
+      for (int unsigned i = 0; i < NUM_EDGES; i++) begin
+        edge_q[i] <= RAW_ET_W'(EDGE_STEP * (i + 1'b1));
+      end
+    end else if (bus_access && rbus_req_i.write) begin
+      for (int unsigned r = 0; r < ETA_ROWS; r++) begin
+        if (bus_factor_hit && bus_ring == ETA_W'(r)) begin
+          factor_q[r][bus_bin] <= rbus_req_i.wdata[FACTOR_W-1:0];
+        end
+      end
+      for (int unsigned i = 0; i < NUM_EDGES; i++) begin
+        if (bus_edge_hit && bus_edge == BIN_W'(i)) begin
+          edge_q[i] <= rbus_req_i.wdata[RAW_ET_W-1:0];
+        end
+      end
+    end
+  end
+
+  // STAGE 1: UNPACK AND BIN
+  // The edges are read here, the factors one stage later.
+  function automatic logic [BIN_W-1:0] et_bin(logic [RAW_ET_W-1:0] et,
+                                              logic [NUM_EDGES-1:0][RAW_ET_W-1:0] edges);
+    logic [BIN_W-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < NUM_EDGES; i++) begin
+      count = count + BIN_W'(edges[i] <= et);
+    end
+    return count;
+  endfunction
+
+  raw_grid_t in_tower;
+  raw_grid_t s1_tower_q;
+  logic [NUM_QUADS-1:0][ETA_ROWS-1:0][BIN_W-1:0] s1_bin_q;
+  logic s1_valid_q;
+  side_t s1_side_q;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+        in_tower[q][eta] = release_i.data[LANES_PER_QUAD*q+eta/2][TOWER_W*(eta%2)+:TOWER_W];
+        if (release_i.word >= WORD_IDX_W'(TOWER_WORDS)) begin
+          in_tower[q][eta] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+        s1_bin_q[q][eta] <= et_bin(in_tower[q][eta].et, edge_q);
+      end
+    end
+    s1_tower_q          <= in_tower;
+    s1_side_q.word      <= release_i.word;
+    s1_side_q.tag       <= release_i.tag;
+    s1_side_q.lane_good <= release_i.lane_good;
+    s1_side_q.unlocked  <= release_i.unlocked;
+    s1_side_q.bad_frame <= release_i.bad_frame;
+  end
+
+  // STAGE 2: FACTOR SELECT
+  raw_grid_t s2_tower_q;
+  logic [NUM_QUADS-1:0][ETA_ROWS-1:0][FACTOR_W-1:0] s2_factor_q;
+  logic s2_valid_q;
+  side_t s2_side_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+        s2_factor_q[q][eta] <= factor_q[eta][s1_bin_q[q][eta]];
+      end
+    end
+    s2_tower_q <= s1_tower_q;
+    s2_side_q  <= s1_side_q;
+  end
+
+  // STAGE 3: PRODUCT, ROUNDING AND SATURATION
+  function automatic logic [CAL_ET_W-1:0] calibrate(logic [RAW_ET_W-1:0] et,
+                                                    logic [FACTOR_W-1:0] factor);
+    logic [ PRODUCT_W-1:0] product;
+    logic [QUOTIENT_W-1:0] quotient;
+    product = PRODUCT_W'(et) * PRODUCT_W'(factor);
+    // Adding half minus one plus the quotient LSB rounds ties to even in one carry chain.
+    quotient = QUOTIENT_W'((product + HALF_BELOW + PRODUCT_W'(product[FACTOR_FRAC])) >> FACTOR_FRAC);
+    if (et == RAW_ET_MAX || quotient > QUOTIENT_W'(CAL_ET_MAX)) begin
+      return CAL_ET_MAX;
+    end
+    return quotient[CAL_ET_W-1:0];
+  endfunction
+
+  cal_grid_t s3_tower_q;
+  logic      s3_valid_q;
+  side_t     s3_side_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+        s3_tower_q[q][eta].quality    <= s2_tower_q[q][eta].quality;
+        s3_tower_q[q][eta].fine_grain <= s2_tower_q[q][eta].fine_grain;
+        s3_tower_q[q][eta].had        <= s2_tower_q[q][eta].had;
+        s3_tower_q[q][eta].et         <= calibrate(s2_tower_q[q][eta].et, s2_factor_q[q][eta]);
+      end
+    end
+    s3_side_q <= s2_side_q;
+  end
+
+  // VALID PIPELINE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= release_i.valid && !timing_i.flush;
+      s2_valid_q <= s1_valid_q && !timing_i.flush;
+      s3_valid_q <= s2_valid_q && !timing_i.flush;
+    end
+  end
+
+  // PADDING STAGES
+  logic      [STAGES:LOGIC_STAGES] pad_valid_q;
+  cal_grid_t [STAGES:LOGIC_STAGES] pad_tower_q;
+  side_t     [STAGES:LOGIC_STAGES] pad_side_q;
+
+  assign pad_valid_q[LOGIC_STAGES] = s3_valid_q;
+  assign pad_tower_q[LOGIC_STAGES] = s3_tower_q;
+  assign pad_side_q[LOGIC_STAGES]  = s3_side_q;
+
+  for (genvar s = LOGIC_STAGES + 1; s <= STAGES; s++) begin : g_pad
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pad_valid_q[s] <= 1'b0;
+      end else begin
+        pad_valid_q[s] <= pad_valid_q[s-1] && !timing_i.flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      pad_tower_q[s] <= pad_tower_q[s-1];
+      pad_side_q[s]  <= pad_side_q[s-1];
+    end
+  end
+
+  // OUTPUT
+  always_comb begin
+    cal_o           = '0;
+    cal_o.valid     = pad_valid_q[STAGES];
+    cal_o.word      = pad_side_q[STAGES].word;
+    cal_o.tag       = pad_side_q[STAGES].tag;
+    cal_o.towers    = pad_tower_q[STAGES];
+    cal_o.lane_good = pad_side_q[STAGES].lane_good;
+    cal_o.unlocked  = pad_side_q[STAGES].unlocked;
+    cal_o.bad_frame = pad_side_q[STAGES].bad_frame;
+  end
+
+  logic unused_timing;
+  assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
+                           timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
+                           timing_i.resync};
+
+  // ASSERTIONS
+  // verilog_format: off
+  default disable iff (!rst_n);
+
+  a_bus_ready_pulse :
+  assert property (@(posedge clk) bus_ready_q |=> !bus_ready_q)
+  else $error("calibration window answered two cycles in a row");
+
+  a_bus_answer_next :
+  assert property (@(posedge clk) rbus_req_i.valid && !bus_ready_q |=> bus_ready_q)
+  else $error("calibration window did not answer in the cycle after the request");
+
+  a_word_range :
+  assert property (@(posedge clk)
+      cal_o.valid |-> cal_o.word < WORD_IDX_W'(FRAME_WORDS))
+  else $error("calibrated word index out of range");
+
+  a_stage_count :
+  assert property (@(posedge clk)
+      release_i.valid && !timing_i.flush ##1 !timing_i.flush [* STAGES - 1]
+      |=> cal_o.valid && cal_o.tag == $past(release_i.tag, STAGES)
+      && cal_o.word == $past(release_i.word, STAGES))
+  else $error("calibrated word did not leave after the configured stage count");
+
+  a_word8_towers_zero :
+  assert property (@(posedge clk)
+      cal_o.valid && cal_o.word >= WORD_IDX_W'(TOWER_WORDS) |-> cal_o.towers == '0)
+  else $error("status word carries towers");
+
+endmodule

@@ -1,0 +1,382 @@
+// Grid assembly, lane gate and ranked seeds per quadrant.
+module mzg_cluster
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter type req_t = mzg_cal_word_t,
+    parameter type rsp_t = mzg_cluster_t
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  mzg_timing_t                timing_i,
+    input  req_t                       cal_i,
+    input  logic        [CAL_ET_W-1:0] seed_thr_i,
+    output rsp_t                       cluster_o
+);
+
+  // PARAMETERS
+  localparam int unsigned LOGIC_STAGES = 5;
+  localparam int unsigned STAGES = CFG.cluster_stages;
+  localparam int unsigned KEEP = CFG.seeds_per_quad;
+  localparam int unsigned ETA_PAIRS = ETA_ROWS / 2;
+  localparam int unsigned PHI_PAIRS = QUAD_COLS / 2;
+  localparam int unsigned BLOCKS = ETA_PAIRS * PHI_PAIRS;
+  localparam int unsigned PAIRS = BLOCKS * (BLOCKS - 1) / 2;
+  localparam int unsigned RANK_W = $clog2(BLOCKS);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (BLOCKS + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_CNT_W = $clog2(GROUP + 1);
+  localparam int unsigned FORWARD = 4;  // (eta+1, phi-1), (eta+1, phi), (eta+1, phi+1), (eta, phi+1)
+  localparam logic [WORD_IDX_W-1:0] STATUS_WORD = WORD_IDX_W'(TOWER_WORDS);
+  localparam logic [CAL_ET_W-1:0] MIN_THR = CAL_ET_W'(1);
+
+  // The gated snapshot is read in the cycle of the event, so the event may not come later
+  // than the next crossing's snapshot load nine cycles after this one.
+  if (STAGES < LOGIC_STAGES || STAGES > FRAME_WORDS) begin : g_stage_check
+    $error(
+        "mzg_cluster needs %0d to %0d stages, cluster_stages is %0d",
+        LOGIC_STAGES,
+        FRAME_WORDS,
+        STAGES
+    );
+  end
+  if (KEEP < 1 || KEEP > MAX_SEEDS) begin : g_keep_check
+    $error("seeds_per_quad is %0d, the event holds at most %0d", KEEP, MAX_SEEDS);
+  end
+
+  typedef mzg_ctower_t [ETA_ROWS-1:0] column_t;
+  typedef mzg_ctower_t [ETA_ROWS-1:0][PHI_COLS-1:0] grid_t;
+  typedef mzg_seed_t [NUM_QUADS-1:0][BLOCKS-1:0] block_set_t;
+  typedef mzg_seed_t [NUM_QUADS-1:0][MAX_SEEDS-1:0] seed_set_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             unlocked;
+    logic             bad_frame;
+  } side_t;
+
+  // Pair (i, j) with i < j, row by row
+  function automatic int unsigned pair_index(int unsigned i, int unsigned j);
+    return i * BLOCKS - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  // Stage registers, numbered by the cycle after the status word
+  logic      [           STAGES:1]                stage_valid_q;
+  side_t     [           STAGES:1]                stage_side_q;
+  seed_set_t [STAGES:LOGIC_STAGES]                stage_seed_q;
+  logic      [STAGES:LOGIC_STAGES][NUM_QUADS-1:0] stage_overflow_q;
+
+  // STAGE 0: ASSEMBLY BUFFER
+  logic      [    TOWER_WORDS-1:0]                words_seen_q;
+  column_t   [       PHI_COLS-1:0]                assembly_q;
+  logic                                           take_event;
+
+  assign take_event = cal_i.valid && (cal_i.word == STATUS_WORD) && !timing_i.flush
+      && (&words_seen_q);
+
+  // A flush leaves a partial crossing behind, whose status word then makes no event.
+  logic flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else if (timing_i.flush) begin
+      flushed_q <= 1'b1;
+    end else if (cal_i.valid && cal_i.word == STATUS_WORD) begin
+      flushed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_seen_q <= '0;
+    end else if (timing_i.flush || (cal_i.valid && cal_i.word == STATUS_WORD)) begin
+      words_seen_q <= '0;
+    end else if (cal_i.valid) begin
+      for (int unsigned j = 0; j < TOWER_WORDS; j++) begin
+        if (cal_i.word == WORD_IDX_W'(j)) begin
+          words_seen_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < TOWER_WORDS; j++) begin
+      if (cal_i.valid && cal_i.word == WORD_IDX_W'(j)) begin
+        for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+          assembly_q[QUAD_COLS*q+j] <= cal_i.towers[q];
+        end
+      end
+    end
+  end
+
+  // STAGE 1: GATED SNAPSHOT
+  // The snapshot is held until the next crossing's status word and drives the event's grid.
+  grid_t grid_q;
+  logic [CAL_ET_W-1:0] seed_thr_q;
+
+  always_ff @(posedge clk) begin
+    if (take_event) begin
+      for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+        for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+          if (cal_i.lane_good[LANES_PER_QUAD*(phi/QUAD_COLS)+eta/2]) begin
+            grid_q[eta][phi] <= assembly_q[phi][eta];
+          end else begin
+            grid_q[eta][phi]         <= '0;
+            grid_q[eta][phi].quality <= QUAL_ZEROED;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_thr_q <= MIN_THR;
+    end else if (take_event) begin
+      seed_thr_q <= (seed_thr_i == '0) ? MIN_THR : seed_thr_i;
+    end
+  end
+
+  // STAGE 2: LOCAL MAXIMA AND BLOCK WINNERS
+  // Each neighbour pair is compared once. A tower needs strictly more than its forward
+  // neighbours, and at least as much as the towers that have it as a forward neighbour.
+  logic [ETA_ROWS-1:0][PHI_COLS-1:0][FORWARD-1:0] above;
+  logic [ETA_ROWS-1:0][PHI_COLS-1:0] seed;
+
+  for (genvar eta = 0; eta < ETA_ROWS; eta++) begin : g_eta
+    for (genvar phi = 0; phi < PHI_COLS; phi++) begin : g_phi
+      localparam int unsigned PHI_DOWN = (unsigned'(phi) + PHI_COLS - 1) % PHI_COLS;
+      localparam int unsigned PHI_UP = (unsigned'(phi) + 1) % PHI_COLS;
+
+      if (eta == ETA_ROWS - 1) begin : g_top
+        assign above[eta][phi][0] = grid_q[eta][phi].et != '0;
+        assign above[eta][phi][1] = grid_q[eta][phi].et != '0;
+        assign above[eta][phi][2] = grid_q[eta][phi].et != '0;
+      end else begin : g_inner
+        assign above[eta][phi][0] = grid_q[eta][phi].et > grid_q[eta+1][PHI_DOWN].et;
+        assign above[eta][phi][1] = grid_q[eta][phi].et > grid_q[eta+1][phi].et;
+        assign above[eta][phi][2] = grid_q[eta][phi].et > grid_q[eta+1][PHI_UP].et;
+      end
+      assign above[eta][phi][3] = grid_q[eta][phi].et > grid_q[eta][PHI_UP].et;
+
+      if (eta == 0) begin : g_bottom
+        assign seed[eta][phi] = (grid_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
+            && !above[eta][PHI_DOWN][3];
+      end else begin : g_middle
+        assign seed[eta][phi] = (grid_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
+            && !above[eta][PHI_DOWN][3] && !above[eta-1][PHI_UP][0]
+            && !above[eta-1][phi][1] && !above[eta-1][PHI_DOWN][2];
+      end
+    end
+  end
+
+  // Adjacent towers are never both seeds, so an aligned 2x2 block holds at most one and an
+  // AND-OR picks it. The blocks stay until the next crossing, because the select stage
+  // reads them three cycles later.
+  block_set_t block_winner;
+  block_set_t block_q;
+
+  always_comb begin
+    block_winner = '0;
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned b = 0; b < BLOCKS; b++) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          if (seed[2*(b/PHI_PAIRS)+k/2][QUAD_COLS*q+2*(b%PHI_PAIRS)+k%2]) begin
+            block_winner[q][b].valid = 1'b1;
+            block_winner[q][b].eta = block_winner[q][b].eta | ETA_W'(2 * (b / PHI_PAIRS) + k / 2);
+            block_winner[q][b].phi = block_winner[q][b].phi
+                | PHI_W'(QUAD_COLS * q + 2 * (b % PHI_PAIRS) + k % 2);
+            block_winner[q][b].et = block_winner[q][b].et
+                | grid_q[2*(b/PHI_PAIRS)+k/2][QUAD_COLS*q+2*(b%PHI_PAIRS)+k%2].et;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      block_q <= block_winner;
+    end
+  end
+
+  // STAGE 3: ALL-PAIRS ORDER
+  // order_q bit (i, j) says block i ranks ahead of block j, ties to the lower position.
+  logic [NUM_QUADS-1:0][PAIRS-1:0] order_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned i = 0; i < BLOCKS; i++) begin
+        for (int unsigned j = i + 1; j < BLOCKS; j++) begin
+          order_q[q][pair_index(i, j)] <= (block_q[q][i].et > block_q[q][j].et) ||
+              ((block_q[q][i].et == block_q[q][j].et) &&
+               ({block_q[q][i].eta, block_q[q][i].phi} < {block_q[q][j].eta, block_q[q][j].phi}));
+        end
+      end
+    end
+  end
+
+  // STAGE 4: RANK BY POPCOUNT
+  function automatic logic [RANK_W-1:0] popcount(logic [BLOCKS-1:0] bits);
+    logic [GROUPS-1:0][GROUP_CNT_W-1:0] group_count;
+    logic [RANK_W-1:0] total;
+    group_count = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned k = 0; k < GROUP; k++) begin
+        if (GROUP * g + k < BLOCKS) begin
+          group_count[g] = group_count[g] + GROUP_CNT_W'(bits[GROUP*g+k]);
+        end
+      end
+    end
+    total = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      total = total + RANK_W'(group_count[g]);
+    end
+    return total;
+  endfunction
+
+  logic [NUM_QUADS-1:0][BLOCKS-1:0][BLOCKS-1:0] ahead;
+  logic [NUM_QUADS-1:0][BLOCKS-1:0][RANK_W-1:0] rank_q;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned i = 0; i < BLOCKS; i++) begin
+        for (int unsigned j = 0; j < BLOCKS; j++) begin
+          if (j < i) begin
+            ahead[q][i][j] = block_q[q][j].valid && order_q[q][pair_index(j, i)];
+          end else if (j > i) begin
+            ahead[q][i][j] = block_q[q][j].valid && !order_q[q][pair_index(i, j)];
+          end else begin
+            ahead[q][i][j] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned i = 0; i < BLOCKS; i++) begin
+        rank_q[q][i] <= popcount(ahead[q][i]);
+      end
+    end
+  end
+
+  // STAGE 5: ONE-HOT SELECT
+  // A seed ranked at KEEP or beyond exists exactly when the quadrant has more than KEEP.
+  seed_set_t select_seed;
+  logic [NUM_QUADS-1:0] select_overflow;
+
+  always_comb begin
+    select_seed     = '0;
+    select_overflow = '0;
+    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+      for (int unsigned i = 0; i < BLOCKS; i++) begin
+        for (int unsigned n = 0; n < KEEP; n++) begin
+          if (block_q[q][i].valid && rank_q[q][i] == RANK_W'(n)) begin
+            select_seed[q][n] = select_seed[q][n] | block_q[q][i];
+          end
+        end
+        if (block_q[q][i].valid && rank_q[q][i] >= RANK_W'(KEEP)) begin
+          select_overflow[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // STAGE PIPELINE
+  // Seeds and overflow enter the chain at the select stage, side data at the snapshot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q[1] <= take_event;
+      for (int unsigned s = 2; s <= STAGES; s++) begin
+        stage_valid_q[s] <= stage_valid_q[s-1] && !timing_i.flush;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_side_q[1].tag       <= cal_i.tag;
+    stage_side_q[1].unlocked  <= cal_i.unlocked;
+    stage_side_q[1].bad_frame <= cal_i.bad_frame;
+    for (int unsigned s = 2; s <= STAGES; s++) begin
+      stage_side_q[s] <= stage_side_q[s-1];
+    end
+    stage_seed_q[LOGIC_STAGES]     <= select_seed;
+    stage_overflow_q[LOGIC_STAGES] <= select_overflow;
+    for (int unsigned s = LOGIC_STAGES + 1; s <= STAGES; s++) begin
+      stage_seed_q[s]     <= stage_seed_q[s-1];
+      stage_overflow_q[s] <= stage_overflow_q[s-1];
+    end
+  end
+
+  // OUTPUT
+  always_comb begin
+    cluster_o.valid     = stage_valid_q[STAGES];
+    cluster_o.tag       = stage_side_q[STAGES].tag;
+    cluster_o.grid      = grid_q;
+    cluster_o.seeds     = stage_seed_q[STAGES];
+    cluster_o.overflow  = stage_overflow_q[STAGES];
+    cluster_o.unlocked  = stage_side_q[STAGES].unlocked;
+    cluster_o.bad_frame = stage_side_q[STAGES].bad_frame;
+  end
+
+  logic unused_timing;
+  assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
+                           timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
+                           timing_i.resync};
+
+  // ASSERTIONS
+  // verilog_format: off
+  default disable iff (!rst_n);
+
+  a_word_order :
+  assert property (@(posedge clk)
+      cal_i.valid && cal_i.word < STATUS_WORD ##1 !timing_i.flush
+      |-> cal_i.valid && cal_i.word == $past(cal_i.word) + 1'b1)
+  else $error("calibrated words of a crossing are not consecutive");
+
+  a_complete_crossing :
+  assert property (@(posedge clk)
+      cal_i.valid && cal_i.word == STATUS_WORD && !timing_i.flush && !flushed_q
+      |-> &words_seen_q)
+  else $error("status word arrived before every tower word of its crossing");
+
+  a_event_spacing :
+  assert property (@(posedge clk) stage_valid_q[1] |=> !stage_valid_q[1] [* FRAME_WORDS - 1])
+  else $error("two crossings closer than one crossing period");
+
+  for (genvar q = 0; q < NUM_QUADS; q++) begin : g_assert_quad
+    for (genvar n = 0; n < MAX_SEEDS; n++) begin : g_assert_slot
+      a_seed_in_quadrant :
+      assert property (@(posedge clk)
+          cluster_o.valid && cluster_o.seeds[q][n].valid |->
+          cluster_o.seeds[q][n].phi / PHI_W'(QUAD_COLS) == PHI_W'(unsigned'(q)))
+      else $error("seed outside its quadrant");
+
+      a_seed_matches_grid :
+      assert property (@(posedge clk)
+          cluster_o.valid && cluster_o.seeds[q][n].valid |->
+          cluster_o.seeds[q][n].et
+          == cluster_o.grid[cluster_o.seeds[q][n].eta][cluster_o.seeds[q][n].phi].et)
+      else $error("seed energy differs from its grid tower");
+
+      if (n > 0) begin : g_order
+        a_rank_order :
+        assert property (@(posedge clk)
+            cluster_o.valid && cluster_o.seeds[q][n].valid |->
+            cluster_o.seeds[q][n-1].valid
+            && ((cluster_o.seeds[q][n-1].et > cluster_o.seeds[q][n].et)
+            || ((cluster_o.seeds[q][n-1].et == cluster_o.seeds[q][n].et)
+            && ({cluster_o.seeds[q][n-1].eta, cluster_o.seeds[q][n-1].phi}
+            < {cluster_o.seeds[q][n].eta, cluster_o.seeds[q][n].phi}))))
+        else $error("seeds out of rank order");
+      end
+    end
+  end
+
+endmodule
