@@ -21,9 +21,17 @@ define synth_lint
 $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
 endef
 
-# $(1) file list, $(2) top, $(3) liberty, $(4) sdc, $(5) netlist out
+# ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+
+# $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
 define synth_run
-$(GATESYN) --top $(2) --lib $(3) --threads $(NPROC) --sdc $(4) --same-polarity -o $(5) -f $(1)
+$(GATESYN) --top $(2) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) --threads $(NPROC) --sdc $(3) --same-polarity -o $(4) $(5) -f $(1)
 endef
 
 tools-versions:
