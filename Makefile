@@ -8,30 +8,43 @@ RTL_F  := rtl/mzg.f
 include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
-UNIT_TESTS ?=
+UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp
 
-# Top-level tests: dv/top/tests/NAME.sv selected by plusarg
-TOP_TESTS ?=
+# Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
+TOP_TESTS  :=
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
+PYTHON         ?= python3
 VL_LINT_FLAGS  := --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
-VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
+VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique
 
-.PHONY: all lint test elab clean units top-tests
-all: lint test elab
+TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
+                $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS))
+
+.PHONY: all ci lint test elab clean units vl-units tests-list
+all: lint elab test
+
+ci: lint elab test
+
+tests-list:
+	@echo $(TEST_TARGETS)
 
 # LINT
 lint:
 	$(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F)
-	$(SLANG) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv -f $(RTL_F)
+	$(SLANG) --top $(TOP) -Weverything -f $(RTL_F)
 
 # ELABORATION FOR SYNTHESIS
 elab:
 	$(call synth_lint,$(RTL_F),$(TOP))
 
-# UNIT TESTS
+# TESTS
+test:
+	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+
 units: $(addprefix unit-,$(UNIT_TESTS))
+vl-units: $(addprefix vl-unit-,$(UNIT_TESTS))
 
 unit-%:
 	$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),)
@@ -41,7 +54,22 @@ vl-unit-%:
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
 	$(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
-test: units
+top-%:
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$*)
+
+vl-top-%: $(BUILD)/vl_top/Vtb_top
+	$(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$*
+
+$(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) dv/top/tb.f
+	@mkdir -p $(BUILD)/vl_top
+	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+
+# SYNTHESIS (outside CI)
+synth: synth-$(TOP)
+
+synth-%:
+	@mkdir -p $(BUILD)/synth
+	set -o pipefail; $(call synth_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v,) 2>&1 | tee $(BUILD)/synth/$*.log
 
 clean:
 	rm -rf $(BUILD)

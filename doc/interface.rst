@@ -310,7 +310,8 @@ Features
 ~~~~~~~~
 
 Each candidate gets 16 unsigned 16-bit features from the 5x5 window centred on its seed
-(phi wraps, eta outside 0 to 23 reads as zero). E3 and E5 are the exact 3x3 and 5x5 sums of
+(phi wraps, eta outside 0 to 23 reads as zero). A candidate slot without a seed carries zero
+position and zero features, and never passes a working point. E3 and E5 are the exact 3x3 and 5x5 sums of
 E, H3 and H5 the exact sums of E*h over the same windows.
 
 .. list-table::
@@ -386,7 +387,8 @@ Ratios are formed without a divider. For N >= 0 and 1 <= D < 2^21:
    step).
 #. RQ(N, D, f) = rne(N * y1 / 2^(k+20-f)).
 
-The ratio is within one LSB of the exactly rounded quotient N*2^f/D for every D. The
+After the clamp at 65535, every ratio is within one LSB of the exactly rounded quotient
+N*2^f/D, for every D. The
 denominators are never zero, because a seed has E of at least 1. The ratios bounded by one
 can reach exactly 32768 (1.0 in Q1.15). The float features used for training and for the
 agreement measurement apply the same clamp at 65535 in the same units.
@@ -593,9 +595,11 @@ Outcomes where requests meet
 Register map
 ------------
 
-All registers are 32 bits at word-aligned byte addresses. An access to an unmapped address,
+All registers are 32 bits at word-aligned byte addresses. An access with ``paddr_i`` bits
+1:0 not zero, an access to an unmapped address,
 a write to a read-only register, a refused value, a write with ``pstrb_i`` other than 0xF,
-or a refusal by a unit returns PSLVERR and changes nothing. Reads of write-only registers
+or a refusal by a unit returns PSLVERR and changes nothing. Refusals of a value look only at
+the register's fields, and bits outside the fields are ignored on write and read as zero. Reads of write-only registers
 return zero. Registers of the register file itself answer without wait states. Accesses to
 the calibration, counter and model windows insert wait states until the unit answers.
 
@@ -638,7 +642,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x018
      - TIMING_STATUS
      - RO
-     - 0
+     - 0x0DEC0080
      - 0 running, 1 armed by resync, 7:4 ALIGN_DEPTH in force, 27:16 ORBIT_LEN in force
    * - 0x01C
      - CROSSING
@@ -735,7 +739,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RATE_COUNT0 to 3
      - RO
      - 0
-     - candidates passing working point k in the last full orbit
+     - candidates passing working point k in the last full orbit, 32-bit saturating
    * - 0x1000 + 4*(16r+b)
      - CALIB_FACTOR
      - RW
@@ -802,7 +806,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
 
 Rate counters count candidates with a seed that pass each working point as they leave the
 engines. At the first candidate of crossing 0 the counts of the previous orbit are latched
-into RATE_COUNT and the counting restarts.
+into RATE_COUNT and the counting restarts. The first value after reset or a clear covers a
+partial orbit. COUNTER_CLEAR bit 2 clears both the running and the latched counts.
 
 Timing registers and thresholds in use
 --------------------------------------

@@ -1,0 +1,20 @@
+# Clock and port constraints for the trigger block, ASAP7 units (ps).
+set clock_period 2778
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set data_inputs [list]
+foreach port [get_ports -quiet {link_valid_i* link_sof_i* link_data_i* fc_valid_i fc_code_i* paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}] {
+  lappend data_inputs $port
+}
+
+# PORT DELAYS
+# The link words come from the elastic buffers' flops beside the block, so a third of the period is left for the wires.
+set_input_delay  -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
+set_input_delay  -clock clk -min [expr {0.05 * $clock_period}] $data_inputs
+set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
+
+# RESET
+# rst_n is asynchronous and released through the reset synchronizer, so it carries no timing path.
+set_false_path -from [get_ports rst_n]
