@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Decision agreement of the fixed-point ensemble with onnxruntime on float features."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+import onnx
+import onnxruntime
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import bank  # noqa: E402
+
+TARGET = 0.999
+FEATURE_NAMES = (
+    "seed ET",
+    "3x3 ET",
+    "5x5 ET",
+    "3x3 had ET",
+    "5x5 had ET",
+    "isolation",
+    "3x3 had frac",
+    "5x5 had frac",
+    "eta moment",
+    "phi moment",
+    "3x3/5x5",
+    "seed/3x3",
+    "2x2 max",
+    "eta ring",
+    "fine grain",
+    "quality",
+)
+
+
+def read_scores(path, count):
+    """Harness output: index, signed score, working-point bits in hex, one candidate a line."""
+    score = np.full(count, np.iinfo(np.int64).min, dtype=np.int64)
+    passes = np.zeros((count, bank.NUM_WP), dtype=bool)
+    seen = np.zeros(count, dtype=bool)
+    with open(path) as src:
+        for number, line in enumerate(src, 1):
+            parts = line.split()
+            if len(parts) != 3:
+                raise ValueError(f"{path}:{number}: cannot parse '{line.rstrip()}'")
+            index, value, bits = int(parts[0]), int(parts[1]), int(parts[2], 16)
+            if not 0 <= index < count or seen[index]:
+                raise ValueError(f"{path}:{number}: index {index} out of range or repeated")
+            seen[index] = True
+            score[index] = value
+            passes[index] = [(bits >> k) & 1 == 1 for k in range(bank.NUM_WP)]
+    if not seen.all():
+        raise ValueError(f"{path}: {int((~seen).sum())} candidates have no result")
+    return score, passes
+
+
+def float_reference(model, features32):
+    """Float bank fields from the ONNX graph, padded the same way as the image."""
+    trees, base = bank.read_ensemble(model)
+    float_threshold = np.full((bank.NUM_TREES, bank.NODES), np.nan, dtype=np.float32)
+    float_feature = np.zeros((bank.NUM_TREES, bank.NODES), dtype=np.int64)
+    float_leaf = np.zeros((bank.NUM_TREES, bank.LEAVES), dtype=np.float64)
+    for t, tree in enumerate(trees):
+        slots, leaves = bank.pad_tree(tree)
+        for n, (index, thr) in enumerate(slots):
+            float_feature[t, n] = index
+            if thr is not None:
+                float_threshold[t, n] = thr
+        float_leaf[t] = [float(v) for v in leaves]
+    fields = {"feature": float_feature, "float_threshold": float_threshold}
+    decisions = bank.float_decisions(fields, features32)
+    count = features32.shape[0]
+    rows = np.arange(count)
+    score = np.full(count, base, dtype=np.float64)
+    for t in range(bank.NUM_TREES):
+        heap = np.zeros(count, dtype=np.int64)
+        for _ in range(bank.DEPTH):
+            heap = 2 * heap + 1 + decisions[rows, t, heap].astype(np.int64)
+        score += float_leaf[t][heap - bank.NODES]
+    return fields, decisions, score, base
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", default="build/model", help="folder written by the model flow")
+    parser.add_argument("--model", required=True, help="model letter, a or b")
+    parser.add_argument("--image", required=True, help="bank image that the fixed-point side ran")
+    parser.add_argument("--scores", help="RTL results; without it the Python fixed-point evaluation stands in")
+    parser.add_argument("--limit", type=int, default=0, help="candidates to use, 0 for all")
+    args = parser.parse_args()
+
+    model = onnx.load(os.path.join(args.data, f"model_{args.model}.onnx"))
+    fixed = np.load(os.path.join(args.data, "eval_fixed.npy"))
+    real = np.load(os.path.join(args.data, "eval_float.npy"))
+    if args.limit:
+        fixed, real = fixed[: args.limit], real[: args.limit]
+    count = fixed.shape[0]
+    real32 = real.astype(np.float32)
+    failures = []
+    checks = 0
+
+    words, crc = bank.read_hex(args.image)
+    checks += 1
+    if bank.image_crc(words) != crc:
+        failures.append("image CRC-32 does not match its last line")
+    image = bank.bank_from_words(words)
+    fields = np.load(os.path.join(args.data, f"bank_{args.model}.npz"))
+    wp_raw = fields["wp_raw"]
+
+    # Fixed-point side
+    expect_score, expect_pass = bank.evaluate_fixed(image, fixed)
+    if args.scores:
+        checks += 1
+        score, passes = read_scores(args.scores, count)
+        wrong = np.flatnonzero((score != expect_score) | np.any(passes != expect_pass, axis=1))
+        for i in wrong[:20]:
+            print(
+                f"MISMATCH candidate {i}: RTL score {score[i]} bits {passes[i].astype(int).tolist()}, "
+                f"reference {expect_score[i]} bits {expect_pass[i].astype(int).tolist()}"
+            )
+        if wrong.size:
+            failures.append(f"{wrong.size} RTL results differ from the fixed-point reference")
+        source = "RTL"
+    else:
+        score, passes = expect_score, expect_pass
+        source = "Python fixed-point evaluation"
+
+    # Float side
+    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    _, probabilities = session.run(None, {session.get_inputs()[0].name: real32})
+    onnx_raw = probabilities[:, 1].astype(np.float64)
+    float_fields, float_dec, rebuilt, _ = float_reference(model, real32)
+    rebuilt_error = np.max(np.abs(rebuilt - onnx_raw))
+    checks += 1
+    if rebuilt_error > 1e-3:
+        failures.append(f"padded float trees differ from onnxruntime by {rebuilt_error:.2e}")
+    onnx_pass = onnx_raw[:, None] >= wp_raw[None, :]
+
+    # Node-level flips
+    fixed_dec = bank.fixed_decisions(image, fixed)
+    real_node = ~np.isnan(float_fields["float_threshold"])[None]
+    flipped = (fixed_dec != float_dec) & real_node
+    on_path = bank.float_path(float_fields, float_dec)
+    feature_of = np.broadcast_to(image["feature"][None], flipped.shape)
+    print(f"Decision agreement, model {args.model}, {count} candidates, fixed point from the {source}")
+    print(f"node decisions compared: {int(real_node.sum()) * count}")
+    print("node flips per feature (all real nodes / on the float path):")
+    for f in range(len(FEATURE_NAMES)):
+        total = int((flipped & (feature_of == f)).sum())
+        path = int((flipped & on_path & (feature_of == f)).sum())
+        if total:
+            print(f"  feature {f:2d} {FEATURE_NAMES[f]:<13} {total:8d} / {path}")
+    print(f"  all                    {int(flipped.sum()):8d} / {int((flipped & on_path).sum())}")
+
+    # Working points
+    for k in range(bank.NUM_WP):
+        differ = np.flatnonzero(passes[:, k] != onnx_pass[:, k])
+        agreement = 1.0 - differ.size / count
+        for i in differ:
+            path_flips = list(zip(*np.nonzero(flipped[i] & on_path[i])))
+            detail = ", ".join(
+                f"t{t}n{n} f{image['feature'][t, n]} {real32[i, image['feature'][t, n]]:.3f}"
+                f" vs {float(float_fields['float_threshold'][t, n]):.3f}"
+                for t, n in path_flips
+            )
+            print(
+                f"  wp{k} candidate {i}: fixed {'pass' if passes[i, k] else 'fail'}, onnx "
+                f"{'pass' if onnx_pass[i, k] else 'fail'}, raw {onnx_raw[i]:+.6f} - wp {wp_raw[k]:+.6f} = "
+                f"{onnx_raw[i] - wp_raw[k]:+.6f}, score {score[i]} - {int(image['wp'][k])} = "
+                f"{score[i] - int(image['wp'][k]):+d}, node flips [{detail}]"
+            )
+        checks += 1
+        verdict = "meets" if agreement >= TARGET else "MISSES"
+        print(
+            f"wp{k}: {count - differ.size}/{count} agree = {100 * agreement:.3f}% "
+            f"({differ.size} disagree), {verdict} the 99.9% target"
+        )
+        if agreement < TARGET:
+            failures.append(f"working point {k} agreement {100 * agreement:.3f}% below 99.9%")
+
+    for text in failures:
+        print(f"FAIL: {text}")
+    print(f"{checks - len(failures)} passed, {len(failures)} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

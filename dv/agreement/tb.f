@@ -1,0 +1,4 @@
+rtl/mzg_pkg.sv
+rtl/mzg_model_store.sv
+rtl/mzg_tree_engine.sv
+dv/agreement/tb_agreement.sv

@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# Draws one-line faults into dv/mutants/mutants.tsv, half in control logic.
+# Usage: dv/mutants/draw.sh [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
+# A first call writes the table. Later calls only append rows on lines not yet drawn.
+set -euo pipefail
+
+CONTROL_ROWS=${1:-15}
+DATAPATH_ROWS=${2:-$CONTROL_ROWS}
+TABLE=dv/mutants/mutants.tsv
+WORK=build/mutants/draw
+mkdir -p "$WORK"
+
+# Fixed byte stream for shuf, so the same tree gives the same draw
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:"merzig-mutants-$1" -nosalt </dev/zero 2>/dev/null
+}
+
+for kind in control datapath; do
+  rows=$CONTROL_ROWS
+  [ "$kind" = control ] || rows=$DATAPATH_ROWS
+  python3 dv/mutants/mutate.py lines "$kind" >"$WORK/$kind.txt"
+  shuf --random-source=<(random_source "$kind") "$WORK/$kind.txt" >"$WORK/$kind.shuffled"
+  python3 dv/mutants/mutate.py table "$TABLE" --kind "$kind" --count "$rows" <"$WORK/$kind.shuffled"
+done
+
+awk -F'\t' 'NR > 2 { printf "%-5s %s:%s %s %s\n", $1, $2, $3, $4, $5 }' "$TABLE"

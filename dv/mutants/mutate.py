@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""Candidate lines and one-line faults for the mutation table."""
+
+import argparse
+import glob
+import os
+import re
+import sys
+
+HEADER = (
+    "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh applies to a "
+    "copy of the tree under build/mutants/, never to the product."
+)
+COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Files left out of the draw
+PACKAGES = re.compile(r"_pkg\.sv$")
+GENERATED = ("rtl/mzg_recip_table.sv",)
+
+CONTROL_WORDS = {
+    "state", "valid", "enable", "en", "count", "cnt", "busy", "pending", "lock", "locked", "seal",
+    "sealed", "armed", "running", "run", "phase", "ptr", "active", "fire", "fired", "sticky", "flag",
+    "slot", "flush", "flushed",
+}
+DECLARATION = re.compile(
+    r"^\s*(input|output|inout|logic|wire|reg|bit|int|localparam|parameter|typedef|module|endmodule"
+    r"|import|genvar|function|endfunction|task|endtask|package|endpackage|\)|#\(|`)"
+)
+CHECK_WORDS = re.compile(r"(assert|assume|cover|property|\$past|\$rose|\$fell|\$stable|\$fatal|\$error"
+                         r"|\$info|\$warning|\$display|\$isunknown|\|->|\|=>|##|disable iff)")
+OPERATORS = ("invert", "equality", "constant", "operator", "stick")
+
+
+def code_part(text):
+    return text.split("//")[0].rstrip()
+
+
+def unit_tests(root):
+    """Unit bench of every RTL file: the smallest bench whose tb.f lists it."""
+    owner = {}
+    benches = []
+    for path in sorted(glob.glob(os.path.join(root, "dv/unit/*/tb.f"))):
+        name = os.path.basename(os.path.dirname(path))
+        with open(path) as src:
+            files = [line.strip() for line in src if line.strip().startswith("rtl/")]
+        benches.append((len(files), name, files))
+    for _, name, files in sorted(benches):
+        for f in files:
+            owner.setdefault(f, f"unit-{name}")
+    return owner
+
+
+# OPERATORS
+def _matching_paren(text, start):
+    depth = 0
+    for i in range(start, len(text)):
+        if text[i] == "(":
+            depth += 1
+        elif text[i] == ")":
+            depth -= 1
+            if depth == 0:
+                return i
+    return -1
+
+
+def op_invert(text):
+    m = re.search(r"\bif\s*\(", text)
+    if not m:
+        return None
+    open_at = m.end() - 1
+    close_at = _matching_paren(text, open_at)
+    if close_at < 0:
+        return None
+    inner = text[open_at + 1 : close_at]
+    return text[: open_at + 1] + "!(" + inner + ")" + text[close_at:]
+
+
+def op_equality(text):
+    code = code_part(text)
+    m = re.search(r"(?<![=!<>])(==|!=)(?!=)", code)
+    if not m:
+        return None
+    swapped = "!=" if m.group(1) == "==" else "=="
+    return text[: m.start()] + swapped + text[m.end() :]
+
+
+def _outside_brackets(code, pos):
+    return code[:pos].count("[") == code[:pos].count("]")
+
+
+def op_constant(text):
+    code = code_part(text)
+    for m in re.finditer(r"(\d+)'([dDhH])([0-9a-fA-F_]+)|(?<![\w'.$])(\d+)(?![\w'.])", code):
+        if not _outside_brackets(code, m.start()):
+            continue
+        if m.group(4) is not None:
+            value = int(m.group(4)) + 1
+            new = str(value)
+        else:
+            base = 16 if m.group(2) in "hH" else 10
+            value = int(m.group(3).replace("_", ""), base) + 1
+            if value >= 1 << int(m.group(1)):
+                continue
+            digits = format(value, "x") if base == 16 else str(value)
+            new = f"{m.group(1)}'{m.group(2)}{digits}"
+        return text[: m.start()] + new + text[m.end() :]
+    return None
+
+
+SWAPS = [
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"(?<=\s)>=(?=\s)", ">"),
+    (r"(?<=\s)<(?=\s)", "<="),
+    (r"(?<=\s)>(?=\s)", ">="),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"(?<=\s)\^(?=\s)", "&"),
+]
+
+
+def op_operator(text):
+    code = code_part(text)
+    best = None
+    for pattern, replacement in SWAPS:
+        m = re.search(pattern, code)
+        if m and _outside_brackets(code, m.start()) and (best is None or m.start() < best[0].start()):
+            best = (m, replacement)
+    if best is None:
+        return None
+    m, replacement = best
+    return text[: m.start()] + replacement + text[m.end() :]
+
+
+def op_stick(text):
+    code = code_part(text)
+    m = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]: +\-*]+?\s*(?:<=|=)\s*)(.+);\s*$", code)
+    if not m or re.search(r"\b(if|for|case|return)\b", m.group(1)):
+        return None
+    value = "'1" if m.group(2).strip() in ("'0", "1'b0", "'b0") else "'0"
+    return m.group(1) + value + ";" + text[len(code) :]
+
+
+APPLY = {
+    "invert": op_invert,
+    "equality": op_equality,
+    "constant": op_constant,
+    "operator": op_operator,
+    "stick": op_stick,
+}
+
+
+def mutate(text, start):
+    """First operator from position start of the fixed list that changes the line."""
+    for step in range(len(OPERATORS)):
+        name = OPERATORS[(start + step) % len(OPERATORS)]
+        new = APPLY[name](text)
+        if new is not None and new != text:
+            return name, new
+    return None, None
+
+
+# CANDIDATE LINES
+def candidates(root):
+    owner = unit_tests(root)
+    rows = []
+    for path in sorted(owner):
+        if PACKAGES.search(path) or path in GENERATED:
+            continue
+        with open(os.path.join(root, path)) as src:
+            lines = src.read().split("\n")
+        in_block = False
+        registered = False
+        depth = 0
+        in_check = False
+        for number, text in enumerate(lines, 1):
+            code = code_part(text)
+            stripped = code.strip()
+            if in_check:
+                if ";" in code:
+                    in_check = False
+                continue
+            if CHECK_WORDS.search(code):
+                if ";" not in code:
+                    in_check = True
+                continue
+            if re.match(r"^\s*always_(ff|comb)\b", code):
+                in_block = True
+                registered = "always_ff" in code
+                depth = 0
+            if in_block:
+                depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            block_line = in_block
+            if in_block and depth <= 0 and not re.match(r"^\s*always_(ff|comb)\b.*\bbegin\b", code):
+                in_block = False
+            if not stripped or DECLARATION.match(code) or "\t" in text:
+                continue
+            if mutate(text, 0)[0] is None:
+                continue
+            lhs = re.match(r"^\s*([\w.\[\]]+)\s*(<=|=)(?!=)", code)
+            kind = "datapath"
+            if block_line and lhs:
+                target = lhs.group(1)
+                counter = registered and re.match(r"\s*" + re.escape(target) + r"\s*[+-]", code[lhs.end():])
+                words = set(re.split(r"[_.\[\]]+", target.lower()))
+                if words & CONTROL_WORDS or counter:
+                    kind = "control"
+            rows.append((path, number, kind, owner[path]))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    lines_cmd = sub.add_parser("lines", help="list candidate lines as file:line per kind")
+    lines_cmd.add_argument("kind", choices=["control", "datapath"])
+    table_cmd = sub.add_parser("table", help="append rows for drawn file:line picks read on stdin")
+    table_cmd.add_argument("table")
+    table_cmd.add_argument("--kind", required=True)
+    table_cmd.add_argument("--count", type=int, required=True)
+    args = parser.parse_args()
+    root = os.getcwd()
+
+    if args.command == "lines":
+        for path, number, kind, _ in candidates(root):
+            if kind == args.kind:
+                print(f"{path}:{number}")
+        return 0
+
+    owner = unit_tests(root)
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as src:
+            existing = [line.rstrip("\n").split("\t") for line in src if not line.startswith(("#", "id\t"))]
+    used = {(row[1], int(row[2])) for row in existing}
+    next_id = 1 + max((int(row[0][1:]) for row in existing), default=0)
+    # Rows that left the table stay drawn, so a later draw never picks their lines again
+    removed = os.path.join(os.path.dirname(args.table), "removed.tsv")
+    if os.path.exists(removed):
+        with open(removed) as src:
+            gone = [line.rstrip("\n").split("\t") for line in src if not line.startswith(("#", "id\t"))]
+        used |= {(row[1], int(row[2])) for row in gone}
+        next_id = max(next_id, 1 + max((int(row[0][1:]) for row in gone), default=0))
+    added = []
+    for pick in sys.stdin:
+        if len(added) == args.count:
+            break
+        path, number = pick.strip().rsplit(":", 1)
+        number = int(number)
+        if (path, number) in used:
+            continue
+        with open(os.path.join(root, path)) as src:
+            text = src.read().split("\n")[number - 1]
+        operator, new = mutate(text, next_id + len(added))
+        if operator is None:
+            continue
+        added.append(
+            [f"m{next_id + len(added):02d}", path, str(number), args.kind, operator, text.strip(), new.strip(),
+             owner[path]]
+        )
+    if len(added) < args.count:
+        print(f"only {len(added)} {args.kind} lines left to draw", file=sys.stderr)
+        return 1
+    fresh = not os.path.exists(args.table)
+    with open(args.table, "a") as out:
+        if fresh:
+            out.write(HEADER + "\n")
+            out.write("\t".join(COLUMNS) + "\n")
+        for row in added:
+            out.write("\t".join(row) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
