@@ -530,9 +530,15 @@ shadow, which the host loads. Both are invalid after reset.
    the request was accepted, which can be up to an orbit later. That crossing and every
    later one are classified by the new bank, and STATUS bit 8 is set.
 #. A pending swap can be cancelled with MODEL_CANCEL until it fires.
-#. After the swap the old bank is the shadow. It stays write-locked for the drain time (17
+#. After the swap the old bank is the shadow, and it is no longer sealed, so a swap back
+   needs a new check. It stays write-locked for the drain time (17
    cycles in the default configuration, derived from the configuration struct) so that no
    crossing in the engines sees a changed model.
+
+After reset bank 0 is active and bank 1 is the shadow, and both are invalid, so MODEL_STATUS
+reads 0. Starting a check clears the sealed state, and the check compares against the
+MODEL_EXPECTED_CRC held when the last word is scanned. Host reads of the shadow bank are
+allowed during a check. MODEL_CHECK is accepted during the drain.
 
 The CRC-32 is the Ethernet CRC (as computed by zlib.crc32) over the bank image: the 2020
 words in address order (992 node words, 4 working points, 1024 leaves), each word taken as

@@ -1,0 +1,564 @@
+// Two flop banks of the tree ensemble with the host window, CRC-32 seal check and swap.
+module mzg_model_store
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter type bus_req_t = mzg_rbus_req_t,
+    parameter type bus_rsp_t = mzg_rbus_rsp_t,
+    localparam int unsigned NUM_BANKS = 2,
+    localparam int unsigned NUM_NODES = num_nodes(CFG),
+    localparam int unsigned NUM_LEAVES = num_leaves(CFG),
+    localparam int unsigned LEAF_W = CFG.leaf_w
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  mzg_timing_t                                                 timing_i,
+    input  bus_req_t                                                    rbus_req_i,
+    output bus_rsp_t                                                    rbus_rsp_o,
+    input  logic                                                        xing_enter_i,
+    input  logic        [    TAG_W-1:0]                                 xing_tag_i,
+    output logic                                                        bank_sel_o,
+    output logic                                                        bank_valid_o,
+    output logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_o,
+    output logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_o,
+    output logic        [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_o,
+    output logic        [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_o,
+    output logic                                                        check_fail_o,
+    output logic                                                        swap_fired_o
+);
+
+  // WINDOW LAYOUT
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned BANK_ADDR_W = 11;
+  localparam int unsigned BANK_WORDS = 1 << BANK_ADDR_W;
+  localparam int unsigned WP_BASE = 'h3E0;
+  localparam int unsigned LEAF_BASE = 'h400;
+  localparam int unsigned WP_INDEX_W = $clog2(NUM_WP);
+  localparam int unsigned NODE_WORD_W = THRESH_W + FEAT_IDX_W;
+  localparam int unsigned WIDEST_FIELD_W = (SCORE_W > LEAF_W) ? SCORE_W : LEAF_W;
+  localparam int unsigned WRITE_DATA_W = (NODE_WORD_W > WIDEST_FIELD_W) ? NODE_WORD_W : WIDEST_FIELD_W;
+  localparam int unsigned DRAIN = drain_cycles(CFG);
+  localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
+
+  localparam logic [13:0] REG_STATUS = 14'h800;
+  localparam logic [13:0] REG_EXPECTED = 14'h801;
+  localparam logic [13:0] REG_CHECK = 14'h802;
+  localparam logic [13:0] REG_COMPUTED = 14'h803;
+  localparam logic [13:0] REG_SWAP = 14'h804;
+  localparam logic [13:0] REG_CANCEL = 14'h805;
+
+  // Bank read mux in two registered steps: one word of every group, then the group
+  localparam int unsigned GROUP_ADDR_W = 6;
+  localparam int unsigned GROUP_WORDS = 1 << GROUP_ADDR_W;
+  localparam int unsigned NUM_GROUPS = BANK_WORDS / GROUP_WORDS;
+  localparam int unsigned GROUP_SEL_W = BANK_ADDR_W - GROUP_ADDR_W;
+
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  // Reflected CRC-32, one 32-bit word a call, byte 0 first and LSB first
+  function automatic logic [CRC_W-1:0] crc32_word(logic [CRC_W-1:0] crc, logic [WORD_W-1:0] word);
+    logic [CRC_W-1:0] c;
+    c = crc;
+    for (int unsigned i = 0; i < WORD_W; i++) begin
+      c = (c[0] ^ word[i]) ? ((c >> 1) ^ CRC_POLY) : (c >> 1);
+    end
+    return c;
+  endfunction
+
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_READ,
+    BUS_DONE
+  } bus_state_e;
+
+  // STATE
+  logic [NUM_BANKS-1:0][NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_q;
+  logic [NUM_BANKS-1:0][NUM_NODES-1:0][THRESH_W-1:0] node_threshold_q;
+  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] leaf_q;
+  logic [NUM_BANKS-1:0][NUM_WP-1:0][SCORE_W-1:0] wp_q;
+
+  logic active_q;  // bank that classifies entering crossings
+  logic active_valid_q;
+  logic sealed_q;
+  logic pending_q;
+  logic [TAG_W-1:0] target_q;
+  logic [DRAIN_W-1:0] drain_q;
+  logic check_busy_q;
+  logic check_passed_q;
+  logic check_failed_q;
+  logic [CRC_W-1:0] expected_q;
+  logic [CRC_W-1:0] computed_q;
+  logic [CRC_W-1:0] crc_q;
+  logic scan_issue_q;  // words of the image still to be issued
+  logic [BANK_ADDR_W-1:0] scan_addr_q;
+
+  bus_state_e bus_state_q;
+  logic rsp_ready_q;
+  logic rsp_err_q;
+  logic [WORD_W-1:0] rsp_rdata_q;
+
+  // SWAP FIRE
+  logic fire;
+  logic shadow;
+  logic locked;
+
+  assign fire = pending_q && xing_enter_i && (xing_tag_i == target_q);
+  assign shadow = ~active_q;
+  assign locked = check_busy_q || pending_q || (drain_q != '0);
+
+  assign bank_sel_o = fire ? shadow : active_q;
+  assign bank_valid_o = fire || active_valid_q;
+
+  assign node_feature_o = node_feature_q;
+  assign node_threshold_o = node_threshold_q;
+  assign leaf_o = leaf_q;
+  assign wp_o = wp_q;
+
+  // ADDRESS DECODE
+  logic [           13:0] addr;
+  logic [BANK_ADDR_W-1:0] bank_addr;
+  logic                   in_bank_space;
+  logic                   is_node;
+  logic                   is_wp;
+  logic                   is_leaf;
+  logic                   is_bank_word;
+
+  assign addr = rbus_req_i.addr;
+  assign bank_addr = addr[BANK_ADDR_W-1:0];
+  assign in_bank_space = (addr[13:BANK_ADDR_W] == '0);
+  assign is_node = in_bank_space && (32'(bank_addr) < NUM_NODES);
+  assign is_wp = in_bank_space && (32'(bank_addr) >= WP_BASE) && (32'(bank_addr) < WP_BASE + NUM_WP);
+  assign is_leaf = in_bank_space && (32'(bank_addr) >= LEAF_BASE) &&
+      (32'(bank_addr) < LEAF_BASE + NUM_LEAVES);
+  assign is_bank_word = is_node || is_wp || is_leaf;
+
+  // BUS REQUESTS
+  logic accept;
+  logic bank_write;
+  logic bank_read;
+  logic reg_write_err;
+  logic check_start;
+  logic swap_accept;
+  logic cancel_accept;
+  logic expected_write;
+
+  assign accept = (bus_state_q == BUS_IDLE) && rbus_req_i.valid;
+  assign bank_read = accept && !rbus_req_i.write && is_bank_word;
+  assign bank_write = accept && rbus_req_i.write && is_bank_word && !locked;
+  assign expected_write = accept && rbus_req_i.write && (addr == REG_EXPECTED);
+  assign check_start = accept && rbus_req_i.write && (addr == REG_CHECK) && !check_busy_q &&
+      !pending_q;
+  assign swap_accept = accept && rbus_req_i.write && (addr == REG_SWAP) && sealed_q &&
+      !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < timing_i.orbit_len);
+  assign cancel_accept = accept && rbus_req_i.write && (addr == REG_CANCEL) && pending_q && !fire;
+
+  always_comb begin
+    reg_write_err = 1'b1;
+    if (is_bank_word) begin
+      reg_write_err = locked;
+    end else begin
+      case (addr)
+        REG_EXPECTED: reg_write_err = 1'b0;
+        REG_CHECK:    reg_write_err = check_busy_q || pending_q;
+        REG_SWAP:     reg_write_err = !swap_accept;
+        REG_CANCEL:   reg_write_err = !cancel_accept;
+        default:      reg_write_err = 1'b1;
+      endcase
+    end
+  end
+
+  logic [WORD_W-1:0] status_word;
+
+  always_comb begin
+    status_word = '0;
+    status_word[0] = active_q;
+    status_word[1] = active_valid_q;
+    status_word[2] = sealed_q;
+    status_word[3] = check_busy_q;
+    status_word[4] = check_passed_q;
+    status_word[5] = check_failed_q;
+    status_word[6] = pending_q;
+    status_word[7] = locked;
+    status_word[16+:TAG_W] = target_q;
+  end
+
+  // SHADOW BANK WRITES
+  // A taken write lands one cycle later from registers, which keeps the bank decode off the bus
+  // inputs. Nothing can read or swap the shadow in that cycle because the bus is still busy.
+  logic [   NUM_BANKS-1:0] write_bank_q;
+  logic                    write_node_q;
+  logic                    write_wp_q;
+  logic                    write_leaf_q;
+  logic [ BANK_ADDR_W-1:0] write_addr_q;
+  logic [WRITE_DATA_W-1:0] write_data_q;
+  logic [ BANK_ADDR_W-1:0] leaf_index;
+  logic [  WP_INDEX_W-1:0] wp_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bank_q <= '0;
+      write_node_q <= 1'b0;
+      write_wp_q   <= 1'b0;
+      write_leaf_q <= 1'b0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        write_bank_q[b] <= bank_write && (32'(shadow) == b);
+      end
+      write_node_q <= is_node;
+      write_wp_q   <= is_wp;
+      write_leaf_q <= is_leaf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_addr_q <= bank_addr;
+    write_data_q <= rbus_req_i.wdata[WRITE_DATA_W-1:0];
+  end
+
+  assign leaf_index = write_addr_q - BANK_ADDR_W'(LEAF_BASE);
+  assign wp_index   = write_addr_q[WP_INDEX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        for (int unsigned n = 0; n < NUM_NODES; n++) begin
+          node_feature_q[b][n]   <= '0;
+          node_threshold_q[b][n] <= '0;
+        end
+        for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
+          leaf_q[b][l] <= '0;
+        end
+        for (int unsigned k = 0; k < NUM_WP; k++) begin
+          wp_q[b][k] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (write_bank_q[b]) begin
+          for (int unsigned n = 0; n < NUM_NODES; n++) begin
+            if (write_node_q && (32'(write_addr_q) == n)) begin
+              node_threshold_q[b][n] <= write_data_q[THRESH_W-1:0];
+              node_feature_q[b][n]   <= write_data_q[THRESH_W+:FEAT_IDX_W];
+            end
+          end
+          for (int unsigned k = 0; k < NUM_WP; k++) begin
+            if (write_wp_q && (32'(wp_index) == k)) begin
+              wp_q[b][k] <= write_data_q[SCORE_W-1:0];
+            end
+          end
+          for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
+            if (write_leaf_q && (32'(leaf_index) == l)) begin
+              leaf_q[b][l] <= write_data_q[LEAF_W-1:0];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // SHADOW VIEW
+  // Every mapped word as its zero-extended register value, unmapped words read zero.
+  logic [WORD_W-1:0] shadow_word[BANK_WORDS];
+
+  always_comb begin
+    for (int unsigned a = 0; a < BANK_WORDS; a++) begin
+      shadow_word[a] = '0;
+    end
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      shadow_word[n] = active_q ? WORD_W'({node_feature_q[0][n], node_threshold_q[0][n]}) :
+          WORD_W'({node_feature_q[1][n], node_threshold_q[1][n]});
+    end
+    for (int unsigned k = 0; k < NUM_WP; k++) begin
+      shadow_word[WP_BASE+k] = active_q ? WORD_W'(wp_q[0][k]) : WORD_W'(wp_q[1][k]);
+    end
+    for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
+      shadow_word[LEAF_BASE+l] = active_q ? WORD_W'(leaf_q[0][l]) : WORD_W'(leaf_q[1][l]);
+    end
+  end
+
+  // READ PORT
+  // A host read takes the port in the cycle it is accepted and the scan waits one cycle.
+  logic                   scan_issue;
+  logic                   scan_last;
+  logic [BANK_ADDR_W-1:0] scan_next_addr;
+  logic                   port_issue;
+  logic [BANK_ADDR_W-1:0] port_addr;
+
+  logic                   port_valid_q;
+  logic                   port_scan_q;
+  logic                   port_last_q;
+  logic [BANK_ADDR_W-1:0] port_addr_q;
+
+  logic [     WORD_W-1:0] group_word_q   [NUM_GROUPS];
+  logic                   group_valid_q;
+  logic                   group_scan_q;
+  logic                   group_last_q;
+  logic [GROUP_SEL_W-1:0] group_sel_q;
+
+  logic [     WORD_W-1:0] read_word_q;
+  logic                   read_valid_q;
+  logic                   read_scan_q;
+  logic                   read_last_q;
+
+  assign scan_issue = scan_issue_q && !bank_read;
+  assign scan_last  = (32'(scan_addr_q) == LEAF_BASE + NUM_LEAVES - 1);
+
+  always_comb begin
+    scan_next_addr = scan_addr_q + 1'b1;
+    if (32'(scan_addr_q) == NUM_NODES - 1) begin
+      scan_next_addr = BANK_ADDR_W'(WP_BASE);
+    end
+    if (32'(scan_addr_q) == WP_BASE + NUM_WP - 1) begin
+      scan_next_addr = BANK_ADDR_W'(LEAF_BASE);
+    end
+  end
+
+  assign port_issue = bank_read || scan_issue;
+  assign port_addr  = bank_read ? bank_addr : scan_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q  <= 1'b0;
+      port_scan_q   <= 1'b0;
+      port_last_q   <= 1'b0;
+      group_valid_q <= 1'b0;
+      group_scan_q  <= 1'b0;
+      group_last_q  <= 1'b0;
+      read_valid_q  <= 1'b0;
+      read_scan_q   <= 1'b0;
+      read_last_q   <= 1'b0;
+    end else begin
+      port_valid_q  <= port_issue;
+      port_scan_q   <= !bank_read;
+      port_last_q   <= scan_issue && scan_last;
+      group_valid_q <= port_valid_q;
+      group_scan_q  <= port_scan_q;
+      group_last_q  <= port_last_q;
+      read_valid_q  <= group_valid_q;
+      read_scan_q   <= group_scan_q;
+      read_last_q   <= group_last_q;
+    end
+  end
+
+  // Both read steps are AND-OR selects on a decoded address
+  logic [WORD_W-1:0] group_word[NUM_GROUPS];
+  logic [WORD_W-1:0] read_word;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_word[g] = '0;
+      for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+        group_word[g] = group_word[g] | (shadow_word[g*GROUP_WORDS+w] &
+            {WORD_W{port_addr_q[GROUP_ADDR_W-1:0] == GROUP_ADDR_W'(w)}});
+      end
+    end
+    read_word = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      read_word = read_word | (group_word_q[g] & {WORD_W{group_sel_q == GROUP_SEL_W'(g)}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    port_addr_q  <= port_addr;
+    group_word_q <= group_word;
+    group_sel_q  <= port_addr_q[BANK_ADDR_W-1:GROUP_ADDR_W];
+    read_word_q  <= read_word;
+  end
+
+  // SEAL CHECK
+  // A rewrite of the expected CRC during a scan counts if it lands before the last word.
+  logic             scan_word;
+  logic             check_done;
+  logic [CRC_W-1:0] crc_next;
+  logic [CRC_W-1:0] crc_final;
+  logic             check_pass;
+
+  assign scan_word  = read_valid_q && read_scan_q;
+  assign check_done = scan_word && read_last_q;
+  assign crc_next   = crc32_word(crc_q, read_word_q);
+  assign crc_final  = ~crc_next;
+  assign check_pass = (crc_final == expected_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_busy_q <= 1'b0;
+      check_passed_q <= 1'b0;
+      check_failed_q <= 1'b0;
+      check_fail_o <= 1'b0;
+      expected_q <= '0;
+      computed_q <= '0;
+      crc_q <= CRC_INIT;
+      scan_issue_q <= 1'b0;
+      scan_addr_q <= '0;
+    end else begin
+      check_fail_o <= 1'b0;
+      if (expected_write) begin
+        expected_q <= rbus_req_i.wdata;
+      end
+      if (check_start) begin
+        check_busy_q <= 1'b1;
+        check_passed_q <= 1'b0;
+        check_failed_q <= 1'b0;
+        crc_q <= CRC_INIT;
+        scan_issue_q <= 1'b1;
+        scan_addr_q <= '0;
+      end else begin
+        if (scan_issue) begin
+          scan_addr_q <= scan_next_addr;
+          if (scan_last) begin
+            scan_issue_q <= 1'b0;
+          end
+        end
+        if (scan_word) begin
+          crc_q <= crc_next;
+        end
+        if (check_done) begin
+          check_busy_q <= 1'b0;
+          computed_q <= crc_final;
+          check_passed_q <= check_pass;
+          check_failed_q <= !check_pass;
+          check_fail_o <= !check_pass;
+        end
+      end
+    end
+  end
+
+  // SEAL, SWAP AND DRAIN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      active_valid_q <= 1'b0;
+      sealed_q <= 1'b0;
+      pending_q <= 1'b0;
+      target_q <= '0;
+      drain_q <= '0;
+      swap_fired_o <= 1'b0;
+    end else begin
+      swap_fired_o <= fire;
+      if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+      if (bank_write || check_start) begin
+        sealed_q <= 1'b0;
+      end
+      if (check_done) begin
+        sealed_q <= check_pass;
+      end
+      if (swap_accept) begin
+        pending_q <= 1'b1;
+        target_q  <= rbus_req_i.wdata[TAG_W-1:0];
+      end
+      if (cancel_accept) begin
+        pending_q <= 1'b0;
+      end
+      if (fire) begin
+        active_q <= shadow;
+        active_valid_q <= 1'b1;
+        sealed_q <= 1'b0;
+        pending_q <= 1'b0;
+        drain_q <= DRAIN_W'(DRAIN);
+      end
+    end
+  end
+
+  // BUS RESPONSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_state_q <= BUS_IDLE;
+      rsp_ready_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_ready_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      unique case (bus_state_q)
+        BUS_IDLE: begin
+          if (bank_read) begin
+            bus_state_q <= BUS_READ;
+          end else if (accept) begin
+            bus_state_q <= BUS_DONE;
+            rsp_ready_q <= 1'b1;
+            rsp_rdata_q <= '0;
+            if (rbus_req_i.write) begin
+              rsp_err_q <= reg_write_err;
+            end else begin
+              rsp_err_q <= 1'b0;
+              case (addr)
+                REG_STATUS:                      rsp_rdata_q <= status_word;
+                REG_EXPECTED:                    rsp_rdata_q <= expected_q;
+                REG_COMPUTED:                    rsp_rdata_q <= computed_q;
+                REG_CHECK, REG_SWAP, REG_CANCEL: rsp_rdata_q <= '0;
+                default:                         rsp_err_q <= 1'b1;
+              endcase
+            end
+          end
+        end
+        BUS_READ: begin
+          if (read_valid_q && !read_scan_q) begin
+            bus_state_q <= BUS_DONE;
+            rsp_ready_q <= 1'b1;
+            rsp_err_q   <= 1'b0;
+            rsp_rdata_q <= read_word_q;
+          end
+        end
+        BUS_DONE: begin
+          bus_state_q <= BUS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    rbus_rsp_o = '0;
+    rbus_rsp_o.ready = rsp_ready_q;
+    rbus_rsp_o.err = rsp_err_q;
+    rbus_rsp_o.rdata = rsp_rdata_q;
+  end
+
+  // Only orbit_len of the timing bundle matters here
+  logic unused_timing;
+  assign unused_timing = ^{timing_i.running, timing_i.flush, timing_i.phase, timing_i.crossing,
+                           timing_i.crossing_start, timing_i.align_depth, timing_i.resync};
+
+  // ELABORATION CHECKS
+  if (NUM_NODES > WP_BASE) begin : g_nodes_fit
+    $error("mzg_model_store: %0d node words overlap the working points", NUM_NODES);
+  end
+  if (NUM_LEAVES > BANK_WORDS - LEAF_BASE) begin : g_leaves_fit
+    $error("mzg_model_store: %0d leaves do not fit the leaf window", NUM_LEAVES);
+  end
+  if (LEAF_W > WORD_W) begin : g_leaf_width
+    $error("mzg_model_store: leaf width %0d exceeds a register", LEAF_W);
+  end
+
+  // ASSERTIONS
+  a_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready |=> !rbus_rsp_o.ready);
+
+  a_ready_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready |-> rbus_req_i.valid);
+
+  a_err_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.err |-> rbus_rsp_o.ready);
+
+  a_no_write_while_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write |-> !locked);
+
+  a_no_check_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !check_busy_q);
+
+  a_active_stays_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) active_valid_q |=> active_valid_q);
+
+  a_bank_flips_only_on_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) !fire |=> $stable(active_q));
+
+  a_drain_after_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> (drain_q == DRAIN_W'(DRAIN)));
+
+  a_scan_port_single_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && scan_issue));
+
+endmodule
