@@ -8,7 +8,7 @@ RTL_F  := rtl/mzg.f
 include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
-UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp
+UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  :=
@@ -63,6 +63,19 @@ vl-top-%: $(BUILD)/vl_top/Vtb_top
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+
+# MEASUREMENTS
+met-accuracy:
+	@mkdir -p $(BUILD)
+	rm -f $(BUILD)/met_accuracy.txt
+	$(call sim_run,dv/unit/energy_sums/tb.f,tb_energy_sums,$(SEED),+met_dump=$(BUILD)/met_accuracy.txt)
+	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
+
+agreement:
+	bash dv/agreement/run.sh $(BUILD)/model
+
+mutants:
+	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)

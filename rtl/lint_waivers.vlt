@@ -6,3 +6,5 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_sync_n'*"
 // Geometry constants of the package are shared, and each build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*/mzg_pkg.sv"
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_i'*"
+lint_off -rule UNUSEDPARAM -file "*/mzg_sums_pkg.sv"

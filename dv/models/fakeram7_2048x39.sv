@@ -1,0 +1,25 @@
+// Simulation model of the ASAP7 2048x39 one-port memory macro, never synthesized.
+module fakeram7_2048x39 (
+    output logic [38:0] rd_out,
+    input  logic [10:0] addr_in,
+    input  logic        we_in,
+    input  logic [38:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  logic [38:0] mem[2048];
+
+  // The read port is undefined after a write, so a user that relies on it sees X.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

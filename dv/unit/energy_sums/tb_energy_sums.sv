@@ -1,0 +1,424 @@
+// Self-checking testbench of the energy sums against a reference written from the specification.
+module tb_energy_sums
+  import mzg_pkg::*;
+  import sums_ref_pkg::*;
+#(
+    // Stage counts that move the sums' delay line, for runs outside the default configuration
+    parameter int unsigned FEATURE_STAGES = MZG_CFG_DEFAULT.feature_stages,
+    parameter int unsigned SUMS_STAGES    = MZG_CFG_DEFAULT.sums_stages
+);
+
+  localparam mzg_cfg_t CFG = '{
+      num_trees: MZG_CFG_DEFAULT.num_trees,
+      tree_depth: MZG_CFG_DEFAULT.tree_depth,
+      leaf_w: MZG_CFG_DEFAULT.leaf_w,
+      seeds_per_quad: MZG_CFG_DEFAULT.seeds_per_quad,
+      rx_stages: MZG_CFG_DEFAULT.rx_stages,
+      align_stages: MZG_CFG_DEFAULT.align_stages,
+      calib_stages: MZG_CFG_DEFAULT.calib_stages,
+      cluster_stages: MZG_CFG_DEFAULT.cluster_stages,
+      feature_stages: FEATURE_STAGES,
+      tree_stages: MZG_CFG_DEFAULT.tree_stages,
+      sorter_stages: MZG_CFG_DEFAULT.sorter_stages,
+      sums_stages: SUMS_STAGES,
+      framer_stages: MZG_CFG_DEFAULT.framer_stages
+  };
+  localparam int unsigned LATENCY = (CFG.seeds_per_quad - 1) + CFG.feature_stages
+                                  + CFG.tree_stages + CFG.sorter_stages;
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  typedef struct {
+    longint    due;
+    mzg_sums_t sums;
+    logic      dropped;
+    string     columns;  // column sums for the missing-ET accuracy file
+  } expect_t;
+
+  // CLOCK, RESET AND DUT
+  logic                        clk;
+  logic                        rst_n;
+  mzg_timing_t                 timing;
+  mzg_cluster_t                cluster;
+  logic         [CAL_ET_W-1:0] noise_thr;
+  logic         [CAL_ET_W-1:0] ht_thr;
+  mzg_sums_t                   sums;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  mzg_energy_sums #(
+      .CFG  (CFG),
+      .req_t(mzg_cluster_t),
+      .rsp_t(mzg_sums_t)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .timing_i   (timing),
+      .cluster_i  (cluster),
+      .noise_thr_i(noise_thr),
+      .ht_thr_i   (ht_thr),
+      .sums_o     (sums)
+  );
+
+  // DRIVER AND MONITOR
+  sums_crossing             ev;
+  longint                   cycle;
+  expect_t                  expected [$];
+  int                       passed;
+  int                       failed;
+  int                       dump_fd;
+  logic         [TAG_W-1:0] next_tag;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic idle_inputs();
+    cluster.valid = 1'b0;
+    // Everything but the event cycle is noise that the unit must ignore
+    cluster.tag = TAG_W'($urandom);
+    cluster.grid = sums_crossing::noise_grid();
+    noise_thr = CAL_ET_W'($urandom);
+    ht_thr    = CAL_ET_W'($urandom);
+  endtask
+
+  // Drives one cluster event and eight idle cycles after it, at the next falling edge or, with
+  // at_once, in the current cycle
+  task automatic send_event(int gap = FRAME_WORDS - 1, bit at_once = 1'b0);
+    expect_t x;
+    if (!at_once) @(negedge clk);
+    cluster           = '0;
+    cluster.valid     = 1'b1;
+    cluster.tag       = next_tag;
+    cluster.grid      = ev.packed_grid();
+    cluster.seeds     = '1;
+    cluster.overflow  = ev.overflow;
+    cluster.unlocked  = ev.unlocked;
+    cluster.bad_frame = ev.bad_frame;
+    noise_thr         = CAL_ET_W'(ev.noise_thr);
+    ht_thr            = CAL_ET_W'(ev.ht_thr);
+    x.due             = cycle + LATENCY;
+    x.sums            = ev.reference(next_tag);
+    x.dropped         = 1'b0;
+    x.columns         = "";
+    if (dump_fd != 0) begin
+      for (int c = 0; c < PHI_COLS; c++) x.columns = {x.columns, $sformatf(" %0d", ev.column[c])};
+    end
+    expected.push_back(x);
+    next_tag = (next_tag == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 : next_tag + 1;
+    repeat (gap) begin
+      @(negedge clk);
+      idle_inputs();
+    end
+  endtask
+
+  task automatic check_field(string name, longint seen, longint want, logic [TAG_W-1:0] tag);
+    if (seen != want) begin
+      failed++;
+      $error("tag %0d %s: expected %0d, seen %0d", tag, name, want, seen);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      while (expected.size() > 0 && expected[0].dropped) void'(expected.pop_front());
+      if (sums.valid) begin
+        if (expected.size() == 0) begin
+          failed++;
+          $error("cycle %0d: sums valid with nothing expected", cycle);
+        end else begin
+          expect_t x;
+          x = expected.pop_front();
+          check_field("latency", cycle - (x.due - LATENCY), LATENCY, x.sums.tag);
+          check_field("tag", sums.tag, x.sums.tag, x.sums.tag);
+          check_field("total ET", sums.total_et, x.sums.total_et, x.sums.tag);
+          check_field("HT", sums.ht, x.sums.ht, x.sums.tag);
+          check_field("MET", sums.met, x.sums.met, x.sums.tag);
+          check_field("MET phi", sums.met_phi, x.sums.met_phi, x.sums.tag);
+          check_field("overflow", sums.cluster_overflow, x.sums.cluster_overflow, x.sums.tag);
+          check_field("unlocked", sums.unlocked, x.sums.unlocked, x.sums.tag);
+          check_field("bad frame", sums.bad_frame, x.sums.bad_frame, x.sums.tag);
+          if (sums == x.sums) passed++;
+          // The accuracy file takes the missing ET as the unit computed it
+          if (dump_fd != 0) begin
+            $fwrite(dump_fd, "%0d%s %0d %0d\n", sums.tag, x.columns, sums.met, sums.met_phi);
+          end
+        end
+      end else if (expected.size() > 0 && expected[0].due < cycle) begin
+        failed++;
+        $error("cycle %0d: sums of tag %0d missing", cycle, expected[0].sums.tag);
+        void'(expected.pop_front());
+      end
+    end
+  end
+
+  // Flush in the current cycle drops every event sent in the last LATENCY cycles
+  task automatic flush_now();
+    @(negedge clk);
+    idle_inputs();
+    timing.flush = 1'b1;
+    foreach (expected[i]) begin
+      if (expected[i].due > cycle) expected[i].dropped = 1'b1;
+    end
+    @(negedge clk);
+    timing.flush = 1'b0;
+  endtask
+
+  task automatic drain();
+    repeat (LATENCY + 2) @(negedge clk);
+    if (expected.size() != 0) begin
+      failed++;
+      $error("%0d sums still expected after draining", expected.size());
+      expected.delete();
+    end
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles without finishing", WATCHDOG_CYCLES);
+  end
+
+  // TESTS
+  task automatic test_constants();
+    for (int c = 0; c < PHI_COLS; c++) begin
+      check_field($sformatf("cos %0d", c), longint'(mzg_sums_pkg::TRIG_COS[c]),
+                  sums_crossing::cos_ref[c], 0);
+      check_field($sformatf("sin %0d", c), longint'(mzg_sums_pkg::TRIG_SIN[c]),
+                  sums_crossing::sin_ref[c], 0);
+    end
+    for (int i = 0; i < 16; i++) begin
+      check_field($sformatf("atan %0d", i), longint'(mzg_sums_pkg::CORDIC_ATAN[i]),
+                  sums_crossing::atan_ref[i], 0);
+    end
+    check_field("gain", longint'(mzg_sums_pkg::CORDIC_GAIN), sums_crossing::gain_ref, 0);
+    passed++;
+  endtask
+
+  // Spreads a column sum over towers of at most 4095 from eta 0 up
+  task automatic fill_column(int column, int unsigned total);
+    for (int e = 0; e < ETA_ROWS && total > 0; e++) begin
+      ev.et[e][column] = (total > MAX_ET) ? MAX_ET : total;
+      total -= ev.et[e][column];
+    end
+  endtask
+
+  task automatic test_directed();
+
+    // Empty grid
+    ev.clear();
+    send_event();
+
+    // One tower in each column, each eta
+    for (int c = 0; c < PHI_COLS; c++) begin
+      ev.clear();
+      ev.et[(c*5)%ETA_ROWS][c] = 100 + 97 * c;
+      ev.random_flags();
+      send_event();
+    end
+
+    // Towers below, at and above the thresholds
+    ev.clear();
+    ev.noise_thr = 300;
+    ev.ht_thr    = 1000;
+    ev.et[0][0]  = 299;
+    ev.et[1][0]  = 300;
+    ev.et[2][0]  = 301;
+    ev.et[3][9]  = 999;
+    ev.et[4][9]  = 1000;
+    ev.et[5][9]  = 1001;
+    ev.et[23][31] = 1;
+    send_event();
+    ev.noise_thr = 4095;
+    ev.ht_thr    = 4095;
+    ev.et[7][17] = 4095;
+    ev.et[8][17] = 4094;
+    send_event();
+    ev.noise_thr = 0;
+    ev.ht_thr    = 0;
+    send_event();
+
+    // Total ET at 65535 and one count above
+    ev.clear();
+    for (int e = 0; e < 16; e++) ev.et[e][3] = 4095;
+    ev.et[20][3] = 15;
+    send_event();
+    ev.et[20][3] = 16;
+    send_event();
+
+    // Whole grid saturated, and the largest vector
+    ev.clear();
+    for (int e = 0; e < ETA_ROWS; e++) begin
+      for (int c = 0; c < PHI_COLS; c++) ev.et[e][c] = MAX_ET;
+    end
+    send_event();
+    for (int first = 0; first < PHI_COLS; first += 5) begin
+      ev.clear();
+      for (int e = 0; e < ETA_ROWS; e++) begin
+        for (int c = 0; c < PHI_COLS / 2; c++) ev.et[e][(first+c)%PHI_COLS] = MAX_ET;
+      end
+      send_event();
+    end
+
+    // 21.731 GeV: 40 counts in column 0 and 17 in column 8
+    ev.clear();
+    ev.et[11][0] = 40;
+    ev.et[12][8] = 17;
+    send_event();
+
+    // Ties when Ex or Ey is scaled to 1/64 GeV
+    for (int c = 0; c < PHI_COLS; c++) begin
+      for (int e = 256; e <= 1536; e += 256) begin
+        ev.clear();
+        ev.et[c%ETA_ROWS][c] = e;
+        send_event();
+      end
+    end
+
+    // Ties in the final rounding of the magnitude, X = 2^18 rounding down and 3 * 2^18 up
+    ev.clear();
+    fill_column(6, 980);
+    fill_column(21, 5932);
+    send_event();
+    ev.clear();
+    fill_column(28, 17203);
+    fill_column(15, 2842);
+    send_event();
+
+    // Vectors on each axis and diagonal, where the CORDIC starts on a boundary
+    for (int c = 0; c < PHI_COLS; c += 4) begin
+      ev.clear();
+      ev.et[6][c]                       = 500;
+      ev.et[6][(c+PHI_COLS-1)%PHI_COLS] = 500;
+      send_event();
+    end
+    drain();
+  endtask
+
+  task automatic test_random(int count);
+    repeat (count) begin
+      ev.make_random();
+      send_event();
+    end
+    drain();
+  endtask
+
+  task automatic test_flush();
+    repeat (6) begin
+      ev.make_random();
+      send_event();
+    end
+    flush_now();
+    repeat (3) begin
+      ev.make_random();
+      send_event();
+    end
+    drain();
+    passed++;
+  endtask
+
+  task automatic test_reset();
+    repeat (5) begin
+      ev.make_random();
+      send_event();
+    end
+    #3;
+    rst_n = 1'b0;
+    expected.delete();
+    #1;
+    if (sums.valid !== 1'b0 || sums !== '0) begin
+      failed++;
+      $error("sums not cleared by reset: %p", sums);
+    end
+    // An event during reset must leave no trace
+    @(negedge clk);
+    cluster.valid = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    if (sums !== '0) begin
+      failed++;
+      $error("sums not held clear in reset");
+    end
+    // Event in the first cycle after reset
+    rst_n = 1'b1;
+    ev.make_random();
+    send_event(FRAME_WORDS - 1, 1'b1);
+    repeat (4) begin
+      ev.make_random();
+      send_event();
+    end
+    drain();
+    passed++;
+  endtask
+
+  task automatic test_accuracy(int count);
+    ev.clear();
+    ev.et[11][0] = 40;
+    ev.et[12][8] = 17;
+    send_event();
+    // Largest relative error of the CORDIC found near 20 GeV, 0.84 %
+    ev.clear();
+    ev.et[3][0]  = 16;
+    ev.et[9][22] = 44;
+    send_event();
+    for (int c = 0; c < PHI_COLS; c++) begin
+      for (int e = 40; e <= 50; e++) begin
+        ev.clear();
+        ev.et[(c+e)%ETA_ROWS][c] = e;
+        send_event();
+      end
+      for (int e = 60; e <= 4095; e = e * 3 / 2) begin
+        ev.clear();
+        ev.et[c%ETA_ROWS][c] = e;
+        send_event();
+      end
+    end
+    repeat (count) begin
+      ev.make_accuracy();
+      send_event();
+    end
+    drain();
+  endtask
+
+  initial begin
+    string dump_name;
+    int    random_count;
+    sums_crossing::init_constants();
+    ev           = new();
+    cycle        = 0;
+    passed       = 0;
+    failed       = 0;
+    dump_fd      = 0;
+    next_tag     = '0;
+    timing       = '0;
+    random_count = 400;
+    void'($value$plusargs("random=%d", random_count));
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    if ($value$plusargs("met_dump=%s", dump_name)) begin
+      int accuracy_count;
+      accuracy_count = 4000;
+      void'($value$plusargs("met_events=%d", accuracy_count));
+      dump_fd = $fopen(dump_name, "w");
+      if (dump_fd == 0) $fatal(1, "cannot open %s", dump_name);
+      test_accuracy(accuracy_count);
+      $fclose(dump_fd);
+      dump_fd = 0;
+    end else begin
+      test_constants();
+      test_directed();
+      test_random(random_count);
+      test_flush();
+      test_reset();
+    end
+
+    $display("latency %0d cycles from the cluster event", LATENCY);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "energy sums bench failed");
+    $finish;
+  end
+
+endmodule
