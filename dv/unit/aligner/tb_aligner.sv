@@ -1,0 +1,726 @@
+// Self-checking testbench of the control block, link receiver and aligner together.
+module tb_aligner;
+  import mzg_pkg::*;
+
+  localparam int ORBIT = 16;
+  localparam int HIST = 256;
+  localparam int MAX_ABS = 400;
+  localparam int WATCHDOG = 6000;
+  localparam int R = int'(release_offset(MZG_CFG_DEFAULT));
+  localparam int L = int'(latency(MZG_CFG_DEFAULT));
+
+  logic                           clk;
+  logic                           rst_n;
+
+  // DESIGN
+  mzg_fc_t                        fc;
+  logic         [      TAG_W-1:0] orbit_len_reg;
+  logic         [ WORD_IDX_W-1:0] align_depth_reg;
+  mzg_timing_t                    timing;
+  logic                           armed;
+  logic         [ORBIT_CNT_W-1:0] orbit_count;
+  logic                           misplaced;
+  logic                           test_enable;
+  logic                           out_sof;
+  logic         [      TAG_W-1:0] out_tag;
+  logic                           tag_err;
+
+  mzg_lane_t                      lane            [NUM_LANES];
+  logic                           lane_mask       [NUM_LANES];
+  logic                           mask_now        [NUM_LANES];
+  logic                           word_write      [NUM_LANES];
+  logic         [ WORD_IDX_W-1:0] word_index      [NUM_LANES];
+  logic         [     LANE_W-1:0] word_data       [NUM_LANES];
+  mzg_verdict_t                   verdict         [NUM_LANES];
+  logic                           frame_good      [NUM_LANES];
+  logic                           frame_locked    [NUM_LANES];
+  logic         [NUM_CLASSES-1:0] class_pulse     [NUM_LANES];
+  logic                           rx_lock         [NUM_LANES];
+  logic         [    PHASE_W-1:0] rx_skew         [NUM_LANES];
+  logic                           rx_skew_err     [NUM_LANES];
+  logic                           rx_lock_lost    [NUM_LANES];
+  mzg_release_t                   release_word;
+  logic                           lock            [NUM_LANES];
+  logic         [    PHASE_W-1:0] skew            [NUM_LANES];
+  logic                           skew_err        [NUM_LANES];
+  logic                           lock_lost;
+
+  mzg_control #(
+      .CFG(MZG_CFG_DEFAULT)
+  ) u_control (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fc_i              (fc),
+      .orbit_len_i       (orbit_len_reg),
+      .align_depth_i     (align_depth_reg),
+      .timing_o          (timing),
+      .armed_o           (armed),
+      .orbit_count_o     (orbit_count),
+      .misplaced_marker_o(misplaced),
+      .test_enable_o     (test_enable),
+      .out_sof_i         (out_sof),
+      .out_tag_i         (out_tag),
+      .tag_err_o         (tag_err)
+  );
+
+  mzg_link_rx #(
+      .CFG(MZG_CFG_DEFAULT)
+  ) u_rx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .timing_i      (timing),
+      .lane_i        (lane),
+      .mask_i        (mask_now),
+      .word_write_o  (word_write),
+      .word_index_o  (word_index),
+      .word_data_o   (word_data),
+      .verdict_o     (verdict),
+      .frame_good_o  (frame_good),
+      .frame_locked_o(frame_locked),
+      .class_pulse_o (class_pulse),
+      .lock_o        (rx_lock),
+      .skew_o        (rx_skew),
+      .skew_err_o    (rx_skew_err),
+      .lock_lost_o   (rx_lock_lost)
+  );
+
+  mzg_aligner #(
+      .CFG(MZG_CFG_DEFAULT)
+  ) u_aligner (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .lane_mask_i     (lane_mask),
+      .word_write_i    (word_write),
+      .word_index_i    (word_index),
+      .word_data_i     (word_data),
+      .verdict_i       (verdict),
+      .frame_good_i    (frame_good),
+      .frame_locked_i  (frame_locked),
+      .lane_lock_i     (rx_lock),
+      .lane_skew_i     (rx_skew),
+      .lane_skew_err_i (rx_skew_err),
+      .lane_lock_lost_i(rx_lock_lost),
+      .mask_o          (mask_now),
+      .release_o       (release_word),
+      .lock_o          (lock),
+      .skew_o          (skew),
+      .skew_err_o      (skew_err),
+      .lock_lost_o     (lock_lost)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned passed;
+  int unsigned failed;
+  int lanes;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  // CRC REFERENCE
+  int crc_bits_word;
+  int crc_bits_half;
+  int crc_words;
+
+  function automatic logic [15:0] crc_bits(logic [15:0] crc, logic [31:0] value, int bits);
+    logic [15:0] c;
+    c = crc;
+    for (int i = bits - 1; i >= 0; i--) begin
+      if (c[15] ^ value[i]) c = {c[14:0], 1'b0} ^ 16'h1021;
+      else c = {c[14:0], 1'b0};
+    end
+    return c;
+  endfunction
+
+  function automatic logic [31:0] towers(int lane_id, int abs_crossing, int j);
+    logic [31:0] x;
+    x = 32'h9E37_79B9 * (lane_id + 1) ^ 32'h85EB_CA6B * (abs_crossing + 11) ^ 32'hC2B2_AE35 * (j + 3);
+    return x ^ (x >> 13);
+  endfunction
+
+  // LANE SOURCES
+  // Lanes follow the true crossing schedule, which starts one cycle after the bench issues
+  // its orbit marker. The design timing can differ from it when the marker is misplaced.
+  logic        line_valid   [NUM_LANES] [HIST];
+  logic        line_sof     [NUM_LANES] [HIST];
+  logic [31:0] line_data    [NUM_LANES] [HIST];
+  int          src_skew     [NUM_LANES];
+
+  int          cycle;
+  bit          true_running;
+  int          true_phase;
+  int          true_abs;
+
+  // Two lanes go quiet after the resync of the second orbit, so their last verdict is older
+  // than the crossing being released.
+  bit          silence_on;
+
+  function automatic bit silent(int l, int abs_crossing);
+    return silence_on && (l == 45 || l == 46) && abs_crossing >= 43 && abs_crossing <= 50;
+  endfunction
+
+  function automatic void send_frame(int l, int abs_crossing);
+    logic [31:0] w8;
+    logic [15:0] crc;
+    int crossing;
+    int start;
+    if (silent(l, abs_crossing)) return;
+    crossing = abs_crossing % ORBIT;
+    crc = crc_bits(16'hFFFF, {20'h0, 12'(crossing)}, crc_bits_half);
+    for (int j = 0; j < crc_words; j++)
+    crc = crc_bits(crc, towers(l, abs_crossing, j), crc_bits_word);
+    w8 = {16'h0, 6'(l), crossing == 0, 1'b0, 8'h5A};
+    crc = crc_bits(crc, {16'h0, w8[15:0]}, crc_bits_half);
+    w8[31:16] = crc;
+    start = cycle + src_skew[l];
+    for (int j = 0; j < FRAME_WORDS; j++) begin
+      line_valid[l][(start+j)%HIST] = 1'b1;
+      line_sof[l][(start+j)%HIST]   = (j == 0);
+      line_data[l][(start+j)%HIST]  = (j == FRAME_WORDS - 1) ? w8 : towers(l, abs_crossing, j);
+    end
+  endfunction
+
+  // DESIGN TIMING HISTORY
+  // Per cycle: the design crossing count since its timing started, phase and A in force.
+  bit hist_running                                                [     HIST];
+  int hist_abs                                                    [     HIST];
+  int hist_phase                                                  [     HIST];
+  int hist_depth                                                  [     HIST];
+  int flush_cycle;
+  int local_abs;
+
+  // LOCK MODEL
+  // All frames in this bench are good, so a lane is good for crossing N when it is unmasked
+  // and locked: it locks on a crossing-0 frame whose sof lands at a design phase up to A in
+  // the same design crossing, and a resync in crossing R unlocks it from R+1.
+  bit model_lock                                                  [NUM_LANES];
+  bit exp_good                                                    [NUM_LANES] [MAX_ABS];
+  bit exp_masked                                                  [NUM_LANES] [MAX_ABS];
+  bit exp_skew_err                                                [NUM_LANES];
+  int offset;  // design phase of a lane's sof minus its true skew
+  int offset_after_flush;
+  int resync_abs;
+  int mask_from                                                   [NUM_LANES];
+  int mask_to                                                     [NUM_LANES];
+
+  function automatic void model_crossing(int n);
+    for (int l = 0; l < lanes; l++) begin
+      int s;
+      bit masked;
+      s = src_skew[l] + offset;
+      masked = (n >= mask_from[l]) && (n <= mask_to[l]);
+      if (resync_abs >= 0 && n == resync_abs + 1) model_lock[l] = 1'b0;
+      if (masked) begin
+        model_lock[l] = 1'b0;
+      end else if ((n % ORBIT) == 0 && s >= 0 && !model_lock[l] && !silent(l, n)) begin
+        if (s <= int'(timing.align_depth)) model_lock[l] = 1'b1;
+        else exp_skew_err[l] = 1'b1;
+      end
+      exp_good[l][n]   = model_lock[l] && !masked;
+      exp_masked[l][n] = masked;
+    end
+    if (resync_abs >= 0 && n == resync_abs + 1) resync_abs = -1;
+  endfunction
+
+  // RELEASE CHECK
+  logic [31:0] rel_data[NUM_LANES][TOWER_WORDS];
+  int released_crossings;
+  int good_crossings;
+
+  task automatic check_release();
+    int x;
+    int y;
+    bit found;
+    x = cycle;
+    found = 1'b0;
+    // the word released now left the lane at design cycle y with y + A + R = x
+    for (int k = R; k <= R + MAX_SKEW; k++) begin
+      int c;
+      c = (x - k + HIST) % HIST;
+      if (x - k >= 0 && hist_running[c] && hist_depth[c] + R == k &&
+          !(x - k < flush_cycle && flush_cycle < x)) begin
+        found = 1'b1;
+        y = x - k;
+      end
+    end
+    check(release_word.valid === found, $sformatf(
+          "cycle %0d: release valid %0b, expected %0b", x, release_word.valid, found));
+    if (!found || !release_word.valid) return;
+    begin
+      int c;
+      int n;
+      c = y % HIST;
+      n = hist_abs[c];
+      check(
+          release_word.word == WORD_IDX_W'(hist_phase[c]) && release_word.tag == TAG_W'(n % ORBIT),
+          $sformatf(
+          "cycle %0d: release word %0d tag %0d, expected %0d %0d",
+          x,
+          release_word.word,
+          release_word.tag,
+          hist_phase[c],
+          n % ORBIT
+          ));
+      if (release_word.word < WORD_IDX_W'(TOWER_WORDS)) begin
+        for (int l = 0; l < lanes; l++) rel_data[l][release_word.word] = release_word.data[l];
+      end else if (n < MAX_ABS) begin
+        bit unlocked;
+        unlocked = 1'b0;
+        released_crossings++;
+        for (int l = 0; l < lanes; l++) begin
+          check(release_word.lane_good[l] === exp_good[l][n], $sformatf(
+                "crossing %0d lane %0d: lane_good %0b, expected %0b",
+                n,
+                l,
+                release_word.lane_good[l],
+                exp_good[l][n]
+                ));
+          if (exp_good[l][n]) begin
+            for (int j = 0; j < TOWER_WORDS; j++) begin
+              check(rel_data[l][j] === towers(l, n, j), $sformatf(
+                    "crossing %0d lane %0d word %0d: data %h, expected %h",
+                    n,
+                    l,
+                    j,
+                    rel_data[l][j],
+                    towers(
+                        l, n, j
+                    )
+                    ));
+            end
+          end
+          if (!exp_good[l][n] && !exp_masked[l][n]) unlocked = 1'b1;
+        end
+        check(release_word.unlocked === unlocked && release_word.bad_frame === 1'b0, $sformatf(
+              "crossing %0d: unlocked %0b bad %0b, expected %0b 0",
+              n,
+              release_word.unlocked,
+              release_word.bad_frame,
+              unlocked
+              ));
+        if (!unlocked) good_crossings++;
+      end
+    end
+  endtask
+
+  // OUTPUT FRAMES FOR THE TAG CHECKER
+  // Word 0 of crossing N is presented at design P(N) + D. The bench can replace the tag or
+  // shift the word to test the checker.
+  int sof_due[$];
+  int sof_tag[$];
+  int tag_errors_expected;
+  int tag_errors_seen;
+  int bad_tag_at;
+  int bad_phase_at;
+  bit expect_err_next;
+  bit checker_on;
+
+  // FAST COMMANDS
+  int marker_at;
+  int resync_at;
+  int true_start_at;
+  int exp_depth;  // ALIGN_DEPTH that the next establishment or re-timing takes
+  int lock_lost_seen;
+  int misplace_at;
+  int misplaced_seen;
+  int test_at;
+  int test_enable_seen;
+  int class_pulses_seen;
+
+  // CLOCKED BENCH
+  // The per-cycle work runs from one always block, and the test sequence waits on its event,
+  // so the C++ model holds one copy of it.
+  event stepped;
+  bit bench_active;
+
+  always @(posedge clk) begin
+    #1;
+    if (bench_active) begin
+      cycle_work();
+      ->stepped;
+    end
+  end
+
+  task automatic step();
+    @(stepped);
+  endtask
+
+  task automatic cycle_work();
+    int c;
+    cycle++;
+
+    // checks on the outputs of the new cycle
+    if (expect_err_next) begin
+      check(tag_err === 1'b1, $sformatf("cycle %0d: tag error not flagged", cycle));
+      expect_err_next = 1'b0;
+    end else begin
+      check(tag_err === 1'b0, $sformatf("cycle %0d: unexpected tag error", cycle));
+    end
+    if (tag_err === 1'b1) tag_errors_seen++;
+    if (lock_lost === 1'b1) lock_lost_seen++;
+    if (misplaced === 1'b1) begin
+      misplaced_seen++;
+      check(cycle == misplace_at + 1, $sformatf("cycle %0d: misplaced-marker pulse", cycle));
+    end
+    if (test_enable === 1'b1) begin
+      test_enable_seen++;
+      check(cycle == test_at + 1, $sformatf("cycle %0d: test-enable pulse", cycle));
+    end
+    for (int l = 0; l < lanes; l++) if (class_pulse[l] != '0) class_pulses_seen++;
+    if (timing.resync === 1'b1) begin
+      for (int l = 0; l < lanes; l++) exp_skew_err[l] = 1'b0;
+    end
+    if (cycle == true_start_at) exp_depth = align_depth_reg;
+    if (timing.flush === 1'b1) begin
+      flush_cycle = cycle;
+      offset = offset_after_flush;
+      for (int l = 0; l < lanes; l++) model_lock[l] = 1'b0;
+      sof_due.delete();
+      sof_tag.delete();
+    end
+
+    // design timing of this cycle
+    c = cycle % HIST;
+    if (timing.crossing_start) begin
+      if (timing.flush || local_abs < 0) local_abs = 0;
+      else local_abs++;
+      if (local_abs < MAX_ABS) model_crossing(local_abs);
+      if (checker_on) begin
+        sof_due.push_back(cycle + int'(anchor(MZG_CFG_DEFAULT, exp_depth)));
+        sof_tag.push_back(local_abs % ORBIT);
+      end
+    end
+    if (timing.running) begin
+      check(
+          timing.align_depth == WORD_IDX_W'(exp_depth), $sformatf(
+          "cycle %0d: ALIGN_DEPTH in force %0d, expected %0d", cycle, timing.align_depth, exp_depth
+          ));
+    end
+    hist_running[c] = timing.running;
+    hist_abs[c] = local_abs;
+    hist_phase[c] = timing.phase;
+    hist_depth[c] = timing.align_depth;
+    check_release();
+
+    // true timing of this cycle
+    if (true_running) begin
+      true_phase++;
+      if (true_phase == FRAME_WORDS) begin
+        true_phase = 0;
+        true_abs++;
+      end
+    end
+    if (cycle == true_start_at) begin
+      true_running = 1'b1;
+      true_phase = 0;
+      true_abs = 0;
+    end
+    if (true_running && offset == 0) begin
+      check(
+          timing.running && timing.phase == PHASE_W'(true_phase) &&
+                timing.crossing == TAG_W'(true_abs % ORBIT),
+          $sformatf(
+          "cycle %0d: design timing %0d/%0d, lanes at %0d/%0d",
+          cycle,
+          timing.crossing,
+          timing.phase,
+          true_abs % ORBIT,
+          true_phase
+          ));
+    end
+    if (true_running && true_phase == 0) begin
+      for (int l = 0; l < lanes; l++) send_frame(l, true_abs);
+    end
+
+    // drive this cycle
+    for (int l = 0; l < lanes; l++) begin
+      lane[l].valid = line_valid[l][c];
+      lane[l].sof = line_sof[l][c];
+      lane[l].data = line_data[l][c];
+      line_valid[l][c] = 1'b0;
+      line_sof[l][c] = 1'b0;
+      lane_mask[l] = (local_abs >= mask_from[l]) && (local_abs <= mask_to[l]);
+    end
+    fc = '0;
+    if (cycle == marker_at) begin
+      fc.valid = 1'b1;
+      fc.code  = FC_ORBIT;
+    end else if (cycle == resync_at) begin
+      fc.valid = 1'b1;
+      fc.code  = FC_RESYNC;
+    end else if (cycle == misplace_at) begin
+      fc.valid = 1'b1;
+      fc.code  = FC_ORBIT;
+    end else if (cycle == test_at) begin
+      fc.valid = 1'b1;
+      fc.code  = FC_TEST_ENABLE;
+    end
+    out_sof = 1'b0;
+    out_tag = '0;
+    if (sof_due.size() > 0 && sof_due[0] == cycle + (cycle == bad_phase_at ? 1 : 0)) begin
+      int tag;
+      void'(sof_due.pop_front());
+      tag = sof_tag.pop_front();
+      out_sof = 1'b1;
+      out_tag = TAG_W'(tag);
+      if (cycle == bad_tag_at) begin
+        out_tag = TAG_W'((tag + 1) % ORBIT);
+        expect_err_next = 1'b1;
+        tag_errors_expected++;
+      end
+      if (cycle == bad_phase_at) begin
+        expect_err_next = 1'b1;
+        tag_errors_expected++;
+      end
+    end
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
+  endtask
+
+  task automatic run_until_design_abs(int n);
+    while (!(timing.running && local_abs >= n)) step();
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) step();
+  endtask
+
+  // Cycle in which the design expects the orbit marker after crossing ORBIT-1 of orbit k
+  function automatic int true_orbit_end(int k);
+    return cycle + (k * ORBIT - true_abs) * FRAME_WORDS - true_phase - 1;
+  endfunction
+
+  task automatic reset_design();
+    rst_n = 1'b0;
+    #1;
+    true_running = 1'b0;
+    local_abs = -1;
+    flush_cycle = -1;
+    resync_abs = -1;
+    offset = 0;
+    offset_after_flush = 0;
+    for (int l = 0; l < lanes; l++) begin
+      model_lock[l]   = 1'b0;
+      exp_skew_err[l] = 1'b0;
+    end
+    sof_due.delete();
+    sof_tag.delete();
+    for (int k = 0; k < HIST; k++) hist_running[k] = 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    passed = 0;
+    failed = 0;
+    bench_active = 1'b0;
+    silence_on = 1'b0;
+    lanes = NUM_LANES;
+    crc_bits_word = LANE_W;
+    crc_bits_half = CRC16_W;
+    crc_words = TOWER_WORDS;
+    cycle = 0;
+    tag_errors_expected = 0;
+    tag_errors_seen = 0;
+    bad_tag_at = -1;
+    bad_phase_at = -100;
+    expect_err_next = 1'b0;
+    checker_on = 1'b1;
+    marker_at = -1;
+    resync_at = -1;
+    true_start_at = -1;
+    exp_depth = 0;
+    lock_lost_seen = 0;
+    misplace_at = -1;
+    misplaced_seen = 0;
+    test_at = -1;
+    test_enable_seen = 0;
+    class_pulses_seen = 0;
+    released_crossings = 0;
+    good_crossings = 0;
+    orbit_len_reg = TAG_W'(ORBIT);
+    align_depth_reg = WORD_IDX_W'(MAX_SKEW);
+    for (int l = 0; l < lanes; l++) begin
+      src_skew[l]  = l % FRAME_WORDS;
+      mask_from[l] = MAX_ABS;
+      mask_to[l]   = -1;
+      for (int k = 0; k < HIST; k++) begin
+        line_valid[l][k] = 1'b0;
+        line_sof[l][k]   = 1'b0;
+        line_data[l][k]  = '0;
+      end
+    end
+
+    // RESET WITH TRAFFIC
+    // Markers, resyncs and frames are presented while reset is held and must change nothing.
+    reset_design();
+    for (int k = 0; k < 20; k++) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      fc.valid = 1'b1;
+      fc.code  = (k % 2) ? FC_ORBIT : FC_RESYNC;
+      for (int l = 0; l < lanes; l++) begin
+        lane[l].valid = 1'b1;
+        lane[l].sof   = (k % 9) == 0;
+        lane[l].data  = towers(l, k, 0);
+      end
+      check(timing.running === 1'b0 && release_word.valid === 1'b0 && lock[0] === 1'b0,
+            "activity during reset");
+      check(
+          timing.orbit_len == TAG_W'(ORBIT_LEN_RESET) && timing.align_depth == WORD_IDX_W'(MAX_SKEW),
+          "timing registers in force after reset");
+    end
+    // The orbit marker comes in the cycle that reset is released
+    rst_n = 1'b1;
+    fc.valid = 1'b1;
+    fc.code = FC_ORBIT;
+    true_start_at = cycle + 1;
+    bench_active <= 1'b1;
+
+    // SKEWS 0 TO 8 AT ALIGN_DEPTH 8, MASKS AND THE TAG CHECKER
+    mask_from[7] = 20;
+    mask_to[7] = 25;
+    mask_from[40] = 5;
+    mask_to[40] = 5;
+    step();
+    check(timing.running === 1'b1 && timing.phase == 0 && timing.crossing == 0,
+          "timing starts in the cycle after the marker");
+    bad_tag_at = -1;
+    run_until_design_abs(29);
+    bad_tag_at = sof_due[0];
+    run_until_design_abs(31);
+    bad_phase_at = sof_due[0] - 1;
+    run_until_design_abs(34);
+    // a marker in the middle of an orbit is counted and moves nothing
+    misplace_at = cycle + 3;
+    test_at = cycle + 5;
+    run_until_design_abs(40);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === 1'b1 && skew[l] == PHASE_W'(src_skew[l]) && skew_err[l] === 1'b0, $sformatf(
+            "lane %0d not locked at skew %0d", l, src_skew[l]));
+    end
+    check(misplaced === 1'b0 && armed === 1'b0, "control state in steady traffic");
+    check(orbit_count == 2, $sformatf("orbit count %0d after two orbits", orbit_count));
+
+    // RESYNC UNDER TRAFFIC, MARKER AGREES
+    while (!(local_abs == 42 && timing.phase == 4)) step();
+    resync_at  = cycle + 1;
+    resync_abs = 42;
+    silence_on = 1'b1;
+    step();
+    step();
+    check(armed === 1'b1, "armed after resync");
+    marker_at = true_orbit_end(3);
+    run_until_design_abs(50);
+    check(misplaced === 1'b0 && flush_cycle < 0, "agreeing marker moved the timing");
+    check(armed === 1'b0, "marker ends the armed state");
+    check(flush_cycle < 0, "agreeing marker flushed the pipeline");
+    check(orbit_count == 3, $sformatf("orbit count %0d after an agreeing marker", orbit_count));
+
+    silence_on = 1'b0;
+    for (int l = 45; l <= 46; l++) begin
+      check(lock[l] === 1'b0, $sformatf("lane %0d locked after a silent marker crossing", l));
+    end
+
+    // ALIGN_DEPTH WRITTEN IN MID-TRAFFIC
+    align_depth_reg = 4;
+    run_until_design_abs(58);
+    check(timing.align_depth == 4'd8, "ALIGN_DEPTH took effect before re-timing");
+    while (!(local_abs == 60 && timing.phase == 7)) step();
+    resync_at  = cycle + 1;
+    resync_abs = 60;
+    step();
+    marker_at = true_orbit_end(4);
+    true_start_at = marker_at + 1;
+    while (cycle <= marker_at) step();
+    check(timing.flush === 1'b1 && timing.align_depth == 4'd4 && timing.crossing == 0,
+          "re-timing with flush and the new ALIGN_DEPTH");
+    // after the flush the lanes are framed against the same true timing with A = 4
+    for (int l = 0; l < lanes; l++) begin
+      if (src_skew[l] > 4) begin
+        mask_from[l] = 8;
+        mask_to[l]   = MAX_ABS;
+      end
+    end
+    run_until_design_abs(20);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === (src_skew[l] <= 4) && skew_err[l] === (src_skew[l] > 4), $sformatf(
+            "lane %0d at skew %0d after re-timing at depth 4", l, src_skew[l]));
+    end
+    bad_tag_at = sof_due[0];
+    run_until_design_abs(34);
+    check(orbit_count == 2, $sformatf("orbit count %0d restarted at re-timing", orbit_count));
+
+    // RESET IN MID-TRAFFIC, MISPLACED FIRST MARKER
+    // The marker comes one cycle late, so the design timing trails the lanes by a cycle.
+    reset_design();
+    step();
+    for (int l = 0; l < lanes; l++) begin
+      mask_from[l] = MAX_ABS;
+      mask_to[l]   = -1;
+    end
+    rst_n = 1'b1;
+    check(timing.running === 1'b0 && release_word.valid === 1'b0 && lock[3] === 1'b0,
+          "state cleared by reset");
+    align_depth_reg = 8;
+    checker_on = 1'b0;
+    run_cycles(4);
+    true_start_at = cycle + 1;
+    marker_at = cycle + 1;
+    offset = -1;
+    run_until_design_abs(20);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === (src_skew[l] > 0), $sformatf("lane %0d lock under misplaced timing", l));
+    end
+    while (!(local_abs == 22 && timing.phase == 2)) step();
+    resync_at = cycle + 1;
+    resync_abs = 22;
+    align_depth_reg = 0;
+    step();
+    // the correct marker is one cycle before the design expects it
+    marker_at = true_orbit_end(2);
+    true_start_at = marker_at + 1;
+    while (cycle <= marker_at) step();
+    check(timing.flush === 1'b1 && timing.align_depth == 4'd0, "misplaced timing corrected");
+    checker_on = 1'b1;
+    for (int l = 0; l < lanes; l++) begin
+      if (src_skew[l] > 0) begin
+        mask_from[l] = 1;
+        mask_to[l]   = MAX_ABS;
+      end
+    end
+    run_until_design_abs(36);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === (src_skew[l] == 0), $sformatf("lane %0d lock after correction", l));
+    end
+    check(misplaced_seen == 1 && test_enable_seen == 1, $sformatf(
+          "%0d misplaced-marker and %0d test-enable pulses, expected 1 and 1",
+          misplaced_seen,
+          test_enable_seen
+          ));
+    check(lock_lost_seen == 0 && class_pulses_seen == 0, $sformatf(
+          "%0d lock-lost pulses and %0d class pulses in clean traffic",
+          lock_lost_seen,
+          class_pulses_seen
+          ));
+
+    check(tag_errors_seen == tag_errors_expected && tag_errors_expected == 3, $sformatf(
+          "tag errors %0d, expected %0d", tag_errors_seen, tag_errors_expected));
+    check(released_crossings > 100 && good_crossings > 60, $sformatf(
+          "released %0d crossings, %0d with every lane locked", released_crossings, good_crossings
+          ));
+    $display("released %0d crossings, %0d with every unmasked lane locked", released_crossings,
+             good_crossings);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "aligner test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,265 @@
+// Lane deskew buffers and the lockstep release of every crossing.
+module mzg_aligner
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter type rel_t = mzg_release_t,
+    parameter type verdict_t = mzg_verdict_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input mzg_timing_t timing_i,
+    input logic lane_mask_i[NUM_LANES],
+    input logic word_write_i[NUM_LANES],
+    input logic [WORD_IDX_W-1:0] word_index_i[NUM_LANES],
+    input logic [LANE_W-1:0] word_data_i[NUM_LANES],
+    input verdict_t verdict_i[NUM_LANES],
+    input logic frame_good_i[NUM_LANES],
+    input logic frame_locked_i[NUM_LANES],
+    input logic lane_lock_i[NUM_LANES],
+    input logic [PHASE_W-1:0] lane_skew_i[NUM_LANES],
+    input logic lane_skew_err_i[NUM_LANES],
+    input logic lane_lock_lost_i[NUM_LANES],
+    output logic mask_o[NUM_LANES],  // mask of the current crossing
+    output rel_t release_o,
+    output logic lock_o[NUM_LANES],
+    output logic [PHASE_W-1:0] skew_o[NUM_LANES],
+    output logic skew_err_o[NUM_LANES],
+    output logic lock_lost_o
+);
+
+  // The release reads word j of crossing N at P(N) + ALIGN_DEPTH + j + rx_stages from a copy of
+  // the timing delayed by ALIGN_DEPTH + rx_stages cycles.
+  localparam int unsigned SCHED_DEPTH = MAX_SKEW + CFG.rx_stages;
+  localparam int unsigned MASK_DEPTH = (MAX_SKEW + FRAME_WORDS - 2 + CFG.rx_stages) / FRAME_WORDS + 1;
+  localparam int unsigned MASK_IDX_W = (MASK_DEPTH > 1) ? unsigned'($clog2(MASK_DEPTH)) : 1;
+  localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
+  localparam int unsigned BUF_IDX_W = unsigned'($clog2(TOWER_WORDS));
+
+  if (CFG.align_stages < 1) begin : g_stage_check
+    $error("mzg_aligner: the release needs at least one register");
+  end
+
+  typedef struct packed {
+    logic                  valid;
+    logic [WORD_IDX_W-1:0] word;
+    logic [TAG_W-1:0]      crossing;
+  } slot_t;
+
+  // LANE MASKS
+  // Masks are taken at phase 0 and kept for as many crossings as a frame stays in flight.
+  logic [NUM_LANES-1:0] mask_q[MASK_DEPTH];
+  logic [NUM_LANES-1:0] mask_now;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_mask_now
+    assign mask_now[l] = timing_i.crossing_start ? lane_mask_i[l] : mask_q[0][l];
+    assign mask_o[l]   = mask_now[l];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < MASK_DEPTH; k++) begin
+        mask_q[k] <= '0;
+      end
+    end else if (timing_i.crossing_start) begin
+      mask_q[0] <= mask_now;
+      for (int unsigned k = 1; k < MASK_DEPTH; k++) begin
+        mask_q[k] <= mask_q[k-1];
+      end
+    end
+  end
+
+  // DESKEW BUFFERS
+  // The receiver writes each word at its index in the frame, so the lane skew needs no tap
+  // select here. A locked lane at skew s <= ALIGN_DEPTH is read 2 to 10 cycles after the write.
+  logic [LANE_W-1:0] buffer_q[NUM_LANES][TOWER_WORDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        for (int unsigned j = 0; j < TOWER_WORDS; j++) begin
+          buffer_q[l][j] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        for (int unsigned j = 0; j < TOWER_WORDS; j++) begin
+          if (word_write_i[l] && (word_index_i[l] == WORD_IDX_W'(j))) begin
+            buffer_q[l][j] <= word_data_i[l];
+          end
+        end
+      end
+    end
+  end
+
+  // RELEASE SCHEDULE
+  slot_t sched_q[SCHED_DEPTH];
+  slot_t read_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < SCHED_DEPTH; k++) begin
+        sched_q[k] <= '0;
+      end
+    end else begin
+      sched_q[0].valid    <= timing_i.running;
+      sched_q[0].word     <= timing_i.phase;
+      sched_q[0].crossing <= timing_i.crossing;
+      for (int unsigned k = 1; k < SCHED_DEPTH; k++) begin
+        sched_q[k]       <= sched_q[k-1];
+        sched_q[k].valid <= sched_q[k-1].valid & ~timing_i.flush;
+      end
+    end
+  end
+
+  logic [WORD_IDX_W-1:0] depth;
+
+  assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
+      timing_i.align_depth;
+
+  always_comb begin
+    read_slot = sched_q[0];
+    for (int unsigned k = 0; k < SCHED_DEPTH; k++) begin
+      if (32'(depth) + CFG.rx_stages - 32'd1 == k) begin
+        read_slot = sched_q[k];
+      end
+    end
+  end
+
+  // Mask of the crossing being read. History entry k holds it when the read comes 9k+1 to
+  // 9k+9 cycles after phase 0.
+  logic [MASK_IDX_W-1:0] mask_back;
+  logic [ NUM_LANES-1:0] read_mask;
+
+  always_comb begin
+    mask_back = '0;
+    for (int unsigned k = 1; k < MASK_DEPTH; k++) begin
+      if (32'(depth) + FRAME_WORDS - 32'd2 + CFG.rx_stages >= FRAME_WORDS * k) begin
+        mask_back = MASK_IDX_W'(k);
+      end
+    end
+  end
+
+  assign read_mask = mask_q[mask_back];
+
+  // VERDICT HOLD
+  // A locked lane's verdict for crossing N arrives between two reads of word 8, so each lane
+  // holds one verdict and drops it once word 8 has been read.
+  logic [NUM_LANES-1:0] held_q;
+  logic [NUM_LANES-1:0] held_good_q;
+  logic [NUM_LANES-1:0] held_locked_q;
+  logic [NUM_LANES-1:0] read_good;
+  logic [NUM_LANES-1:0] read_locked;
+  logic                 read_last;
+
+  assign read_last = read_slot.valid & (read_slot.word == LAST_WORD);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold
+    assign read_good[l]   = verdict_i[l].valid ? frame_good_i[l] : held_q[l] & held_good_q[l];
+    assign read_locked[l] = verdict_i[l].valid ? frame_locked_i[l] : held_q[l] & held_locked_q[l];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[l]        <= 1'b0;
+        held_good_q[l]   <= 1'b0;
+        held_locked_q[l] <= 1'b0;
+      end else if (timing_i.flush | read_last) begin
+        held_q[l] <= 1'b0;
+      end else if (verdict_i[l].valid) begin
+        held_q[l]        <= 1'b1;
+        held_good_q[l]   <= frame_good_i[l];
+        held_locked_q[l] <= frame_locked_i[l];
+      end
+    end
+
+    a_one_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_i[l].valid && frame_locked_i[l] && !timing_i.flush |-> !held_q[l] || read_last);
+  end
+
+  // RELEASE REGISTERS
+  rel_t release_d;
+  rel_t release_q [CFG.align_stages];
+
+  always_comb begin
+    release_d       = '0;
+    release_d.valid = read_slot.valid & ~timing_i.flush;
+    release_d.word  = read_slot.word;
+    release_d.tag   = read_slot.crossing;
+    if (read_slot.word != LAST_WORD) begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        release_d.data[l] = buffer_q[l][read_slot.word[BUF_IDX_W-1:0]];
+      end
+    end else begin
+      release_d.lane_good = read_good;
+      release_d.unlocked  = |(~read_mask & ~read_locked);
+      release_d.bad_frame = |(read_locked & ~read_good);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < CFG.align_stages; k++) begin
+        release_q[k] <= '0;
+      end
+    end else begin
+      release_q[0] <= release_d;
+      for (int unsigned k = 1; k < CFG.align_stages; k++) begin
+        release_q[k]       <= release_q[k-1];
+        release_q[k].valid <= release_q[k-1].valid & ~timing_i.flush;
+      end
+    end
+  end
+
+  assign release_o = release_q[CFG.align_stages-1];
+
+  // LOCK STATE
+  logic lock_lost_any;
+  logic lock_lost_q;
+
+  always_comb begin
+    lock_lost_any = 1'b0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      lock_lost_any = lock_lost_any | lane_lock_lost_i[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_lost_q <= 1'b0;
+    end else begin
+      lock_lost_q <= lock_lost_any;
+    end
+  end
+
+  assign lock_o      = lane_lock_i;
+  assign skew_o      = lane_skew_i;
+  assign skew_err_o  = lane_skew_err_i;
+  assign lock_lost_o = lock_lost_q;
+
+  // ASSERTIONS
+  a_timing_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_i.running |-> timing_i.crossing < timing_i.orbit_len);
+
+  a_resync_running :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_i.resync |-> timing_i.running);
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_d.valid && release_d.word != LAST_WORD |=>
+      timing_i.flush || !release_d.valid ||
+      (release_d.word == $past(
+      release_d.word
+  ) + 1'b1 && release_d.tag == $past(
+      release_d.tag
+  )));
+
+  a_release_word_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_d.valid |-> release_d.word <= LAST_WORD);
+
+  a_good_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n) read_last |-> (read_good & read_mask) == '0);
+
+endmodule
