@@ -17,15 +17,23 @@ VERILATOR      ?= verilator
 SLANG          ?= slang
 PYTHON         ?= python3
 VL_LINT_FLAGS  := --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
+# slang waivers: loop indices mix int and int unsigned constants at elaboration only, the
+# unused_* sinks exist for Verilator's unused-signal check, and package functions serve
+# several units, so one build does not call them all.
+SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
+                  -Wno-unused-but-set-variable -Wno-unused-package-subroutine
 VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique
 
+# Measurements of the stated targets run as tests too
+MEASUREMENTS := met-accuracy agreement
+
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
-                $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS))
+                $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab clean units vl-units tests-list
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test mutants
 
 tests-list:
 	@echo $(TEST_TARGETS)
@@ -33,7 +41,7 @@ tests-list:
 # LINT
 lint:
 	$(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F)
-	$(SLANG) --top $(TOP) -Weverything -f $(RTL_F)
+	$(SLANG) --top $(TOP) $(SLANG_FLAGS) -f $(RTL_F)
 
 # ELABORATION FOR SYNTHESIS
 elab:

@@ -8,3 +8,5 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_sync_n'*"
 lint_off -rule UNUSEDPARAM -file "*/mzg_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n_i'*"
 lint_off -rule UNUSEDPARAM -file "*/mzg_sums_pkg.sv"
+// The synchronizer's last flop is the block's reset, so assertions read it synchronously too.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'mzg_top.u_reset_sync.sync_q'*"

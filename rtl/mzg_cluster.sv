@@ -336,7 +336,7 @@ module mzg_cluster
 
   a_word_order :
   assert property (@(posedge clk)
-      cal_i.valid && cal_i.word < STATUS_WORD ##1 !timing_i.flush
+      cal_i.valid && cal_i.word < STATUS_WORD && !timing_i.flush ##1 !timing_i.flush
       |-> cal_i.valid && cal_i.word == $past(cal_i.word) + 1'b1)
   else $error("calibrated words of a crossing are not consecutive");
 

@@ -71,7 +71,8 @@ module mzg_feature_window
         end
       end
     end else if (run_q) begin
-      seeds_q <= {mzg_seed_t'('0), seeds_q[MAX_SEEDS-1:1]};
+      seeds_q[MAX_SEEDS-2:0]   <= seeds_q[MAX_SEEDS-1:1];
+      seeds_q[MAX_SEEDS-1]     <= '0;
     end
   end
 
