@@ -21,9 +21,10 @@ Units
      - phase, crossing and orbit counters, fast-command decode, re-timing and the tag
        checker
    * - ``mzg_link_rx``
-     - per-lane framing, crossing-seeded CRC-16 one word a cycle, verdict and class
+     - per-lane framing, crossing-seeded CRC-16 one word a cycle, verdict, class, and the
+       lock and skew state of each lane
    * - ``mzg_aligner``
-     - lock per lane, small per-lane delay lines, lockstep release at phase A+j+R
+     - small per-lane delay lines, lockstep release at phase A+j+R, lane masks
    * - ``mzg_calib``
      - ET bin, factor table in flops, rounded and saturated product, table window
    * - ``mzg_cluster``
