@@ -1,0 +1,428 @@
+// Top level of the trigger decision block.
+module mzg_top
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    localparam int unsigned OUT_LANES = 2,
+    localparam int unsigned APB_ADDR_W = 16,
+    localparam int unsigned APB_DATA_W = 32,
+    localparam int unsigned APB_STRB_W = APB_DATA_W / 8,
+    localparam int unsigned APB_PROT_W = 3,
+    localparam int unsigned FC_CODE_W = 2
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [NUM_LANES-1:0]                  link_valid_i,
+    input  logic [NUM_LANES-1:0]                  link_sof_i,
+    input  logic [NUM_LANES-1:0][     LANE_W-1:0] link_data_i,
+    input  logic                                  fc_valid_i,
+    input  logic [ FC_CODE_W-1:0]                 fc_code_i,
+    output logic [ OUT_LANES-1:0]                 out_valid_o,
+    output logic [ OUT_LANES-1:0]                 out_sof_o,
+    output logic [ OUT_LANES-1:0][     LANE_W-1:0] out_data_o,
+    input  logic [APB_ADDR_W-1:0]                 paddr_i,
+    input  logic                                  psel_i,
+    input  logic                                  penable_i,
+    input  logic                                  pwrite_i,
+    input  logic [APB_DATA_W-1:0]                 pwdata_i,
+    input  logic [APB_STRB_W-1:0]                 pstrb_i,
+    input  logic [APB_PROT_W-1:0]                 pprot_i,
+    output logic [APB_DATA_W-1:0]                 prdata_o,
+    output logic                                  pready_o,
+    output logic                                  pslverr_o,
+    output logic                                  irq_o
+);
+
+  localparam int unsigned LATENCY = latency(CFG);
+  localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
+
+  // RESET
+  logic rst_sync_n;
+
+  mzg_reset_sync u_reset_sync (
+      .clk    (clk),
+      .rst_n_i(rst_n),
+      .rst_n_o(rst_sync_n)
+  );
+
+  // REGISTERS
+  logic [     TAG_W-1:0] reg_orbit_len;
+  logic [WORD_IDX_W-1:0] reg_align_depth;
+  logic [ NUM_LANES-1:0] reg_lane_mask;
+  logic [  CAL_ET_W-1:0] reg_seed_thr;
+  logic [  CAL_ET_W-1:0] reg_noise_thr;
+  logic [  CAL_ET_W-1:0] reg_ht_thr;
+  logic [  WP_SEL_W-1:0] reg_wp_sel;
+  logic                  lane_counter_clear;
+
+  mzg_rbus_req_t calib_bus_req;
+  mzg_rbus_rsp_t calib_bus_rsp;
+  mzg_rbus_req_t counters_bus_req;
+  mzg_rbus_rsp_t counters_bus_rsp;
+  mzg_rbus_req_t model_bus_req;
+  mzg_rbus_rsp_t model_bus_rsp;
+
+  // CONTROL
+  mzg_fc_t                   fast_command;
+  mzg_timing_t               timing;
+  logic                      timing_armed;
+  logic    [ORBIT_CNT_W-1:0] orbit_count;
+  logic                      misplaced_marker;
+  logic                      test_enable;
+  logic                      tag_err;
+  logic    [      TAG_W-1:0] out_tag;
+
+  assign fast_command.valid = fc_valid_i;
+  assign fast_command.code  = mzg_fc_code_e'(fc_code_i);
+
+  mzg_control #(
+      .CFG(CFG)
+  ) u_control (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .fc_i              (fast_command),
+      .orbit_len_i       (reg_orbit_len),
+      .align_depth_i     (reg_align_depth),
+      .timing_o          (timing),
+      .armed_o           (timing_armed),
+      .orbit_count_o     (orbit_count),
+      .misplaced_marker_o(misplaced_marker),
+      .test_enable_o     (test_enable),
+      .out_sof_i         (out_sof_o[0]),
+      .out_tag_i         (out_tag),
+      .tag_err_o         (tag_err)
+  );
+
+  // LINK RECEIVER
+  mzg_lane_t                     lane_in         [NUM_LANES];
+  logic                          lane_mask_in_use[NUM_LANES];
+  logic                          rx_word_write   [NUM_LANES];
+  logic         [WORD_IDX_W-1:0] rx_word_index   [NUM_LANES];
+  logic         [    LANE_W-1:0] rx_word_data    [NUM_LANES];
+  mzg_verdict_t                  rx_verdict      [NUM_LANES];
+  logic                          rx_frame_good   [NUM_LANES];
+  logic                          rx_frame_locked [NUM_LANES];
+  logic         [NUM_CLASSES-1:0] rx_class_pulse [NUM_LANES];
+  logic                          rx_lock         [NUM_LANES];
+  logic         [   PHASE_W-1:0] rx_skew         [NUM_LANES];
+  logic                          rx_skew_err     [NUM_LANES];
+  logic                          rx_lock_lost    [NUM_LANES];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_in
+    assign lane_in[lane].valid = link_valid_i[lane];
+    assign lane_in[lane].sof   = link_sof_i[lane];
+    assign lane_in[lane].data  = link_data_i[lane];
+  end
+
+  mzg_link_rx #(
+      .CFG(CFG)
+  ) u_link_rx (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .timing_i      (timing),
+      .lane_i        (lane_in),
+      .mask_i        (lane_mask_in_use),
+      .word_write_o  (rx_word_write),
+      .word_index_o  (rx_word_index),
+      .word_data_o   (rx_word_data),
+      .verdict_o     (rx_verdict),
+      .frame_good_o  (rx_frame_good),
+      .frame_locked_o(rx_frame_locked),
+      .class_pulse_o (rx_class_pulse),
+      .lock_o        (rx_lock),
+      .skew_o        (rx_skew),
+      .skew_err_o    (rx_skew_err),
+      .lock_lost_o   (rx_lock_lost)
+  );
+
+  // ALIGNER
+  logic                        lane_mask_reg  [NUM_LANES];
+  mzg_release_t                release_stream;
+  logic                        align_lock     [NUM_LANES];
+  logic         [PHASE_W-1:0]  align_skew     [NUM_LANES];
+  logic                        align_skew_err [NUM_LANES];
+  logic                        align_lock_lost;
+
+  logic [NUM_LANES-1:0]              lock_vector;
+  logic [NUM_LANES-1:0][PHASE_W-1:0] skew_vector;
+  logic [NUM_LANES-1:0]              skew_err_vector;
+  logic [NUM_LANES-1:0][NUM_CLASSES-1:0] class_pulse_vector;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_status
+    assign lane_mask_reg[lane]      = reg_lane_mask[lane];
+    assign lock_vector[lane]        = align_lock[lane];
+    assign skew_vector[lane]        = align_skew[lane];
+    assign skew_err_vector[lane]    = align_skew_err[lane];
+    assign class_pulse_vector[lane] = rx_class_pulse[lane];
+  end
+
+  mzg_aligner #(
+      .CFG(CFG)
+  ) u_aligner (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .timing_i        (timing),
+      .lane_mask_i     (lane_mask_reg),
+      .word_write_i    (rx_word_write),
+      .word_index_i    (rx_word_index),
+      .word_data_i     (rx_word_data),
+      .verdict_i       (rx_verdict),
+      .frame_good_i    (rx_frame_good),
+      .frame_locked_i  (rx_frame_locked),
+      .lane_lock_i     (rx_lock),
+      .lane_skew_i     (rx_skew),
+      .lane_skew_err_i (rx_skew_err),
+      .lane_lock_lost_i(rx_lock_lost),
+      .mask_o          (lane_mask_in_use),
+      .release_o       (release_stream),
+      .lock_o          (align_lock),
+      .skew_o          (align_skew),
+      .skew_err_o      (align_skew_err),
+      .lock_lost_o     (align_lock_lost)
+  );
+
+  // CALIBRATION
+  mzg_cal_word_t cal_stream;
+
+  mzg_calib #(
+      .CFG(CFG)
+  ) u_calib (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .timing_i  (timing),
+      .release_i (release_stream),
+      .cal_o     (cal_stream),
+      .rbus_req_i(calib_bus_req),
+      .rbus_rsp_o(calib_bus_rsp)
+  );
+
+  // CLUSTER FINDER
+  mzg_cluster_t cluster_event;
+
+  mzg_cluster #(
+      .CFG(CFG)
+  ) u_cluster (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .timing_i  (timing),
+      .cal_i     (cal_stream),
+      .seed_thr_i(reg_seed_thr),
+      .cluster_o (cluster_event)
+  );
+
+  // FEATURE BUILDER
+  mzg_cand_t candidate[NUM_QUADS];
+
+  mzg_feature #(
+      .CFG(CFG)
+  ) u_feature (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .timing_i (timing),
+      .cluster_i(cluster_event),
+      .cand_o   (candidate)
+  );
+
+  // ENERGY SUMS
+  mzg_sums_t energy_sums;
+
+  mzg_energy_sums #(
+      .CFG(CFG)
+  ) u_energy_sums (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .timing_i   (timing),
+      .cluster_i  (cluster_event),
+      .noise_thr_i(reg_noise_thr),
+      .ht_thr_i   (reg_ht_thr),
+      .sums_o     (energy_sums)
+  );
+
+  // MODEL STORE
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_NODES = num_nodes(CFG);
+  localparam int unsigned NUM_LEAVES = num_leaves(CFG);
+  localparam int unsigned LEAF_W = CFG.leaf_w;
+
+  logic                                                   crossing_enter;
+  logic                                                   bank_sel;
+  logic                                                   bank_valid;
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0]   node_feature;
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0]   node_threshold;
+  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0]   leaf_value;
+  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0]   working_point;
+  logic                                                   seal_fail;
+  logic                                                   swap_fired;
+
+  // Every lane starts a crossing on the same cycle, so lane 0 names the entry
+  assign crossing_enter = candidate[0].active && (candidate[0].slot == '0);
+
+  mzg_model_store #(
+      .CFG(CFG)
+  ) u_model_store (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .timing_i        (timing),
+      .rbus_req_i      (model_bus_req),
+      .rbus_rsp_o      (model_bus_rsp),
+      .xing_enter_i    (crossing_enter),
+      .xing_tag_i      (candidate[0].tag),
+      .bank_sel_o      (bank_sel),
+      .bank_valid_o    (bank_valid),
+      .node_feature_o  (node_feature),
+      .node_threshold_o(node_threshold),
+      .leaf_o          (leaf_value),
+      .wp_o            (working_point),
+      .check_fail_o    (seal_fail),
+      .swap_fired_o    (swap_fired)
+  );
+
+  // TREE ENGINES
+  mzg_score_t score[NUM_QUADS];
+
+  for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
+    mzg_tree_engine #(
+        .CFG(CFG)
+    ) u_tree_engine (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .timing_i        (timing),
+        .cand_i          (candidate[engine]),
+        .bank_sel_i      (bank_sel),
+        .bank_valid_i    (bank_valid),
+        .node_feature_i  (node_feature),
+        .node_threshold_i(node_threshold),
+        .leaf_i          (leaf_value),
+        .wp_i            (working_point),
+        .score_o         (score[engine])
+    );
+  end
+
+  // SORTER
+  mzg_sorted_t sorted_list;
+
+  mzg_sorter #(
+      .CFG(CFG)
+  ) u_sorter (
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .timing_i(timing),
+      .score_i (score),
+      .wp_sel_i(reg_wp_sel),
+      .sorted_o(sorted_list)
+  );
+
+  // OUTPUT FRAMER
+  mzg_out_framer #(
+      .CFG(CFG)
+  ) u_out_framer (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .timing_i   (timing),
+      .sorted_i   (sorted_list),
+      .sums_i     (energy_sums),
+      .tag_err_i  (tag_err),
+      .out_valid_o(out_valid_o),
+      .out_sof_o  (out_sof_o),
+      .out_data_o (out_data_o),
+      .out_tag_o  (out_tag)
+  );
+
+  // COUNTERS
+  mzg_counters #(
+      .CFG(CFG)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .class_pulse_i(class_pulse_vector),
+      .clear_i      (lane_counter_clear),
+      .rbus_req_i   (counters_bus_req),
+      .rbus_rsp_o   (counters_bus_rsp)
+  );
+
+  // REGISTER FILE
+  logic flag_bad_frame;
+  logic flag_cluster_overflow;
+  logic flag_sorter_overflow;
+  logic flag_skew_err;
+
+  assign flag_bad_frame        = energy_sums.valid && energy_sums.bad_frame;
+  assign flag_cluster_overflow = energy_sums.valid && (|energy_sums.cluster_overflow);
+  assign flag_sorter_overflow  = sorted_list.valid && sorted_list.overflow;
+  // STATUS wants an event, and the per-lane skew errors are levels held until resync
+  logic [NUM_LANES-1:0] skew_err_seen_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      skew_err_seen_q <= '0;
+    end else begin
+      skew_err_seen_q <= skew_err_vector;
+    end
+  end
+
+  assign flag_skew_err = |(skew_err_vector & ~skew_err_seen_q);
+
+  mzg_regfile #(
+      .CFG(CFG)
+  ) u_regfile (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .paddr_i             (paddr_i),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_o               (irq_o),
+      .orbit_len_o         (reg_orbit_len),
+      .align_depth_o       (reg_align_depth),
+      .lane_mask_o         (reg_lane_mask),
+      .seed_thr_o          (reg_seed_thr),
+      .noise_thr_o         (reg_noise_thr),
+      .ht_thr_o            (reg_ht_thr),
+      .wp_sel_o            (reg_wp_sel),
+      .lane_counter_clear_o(lane_counter_clear),
+      .timing_i            (timing),
+      .armed_i             (timing_armed),
+      .orbit_count_i       (orbit_count),
+      .lane_lock_i         (lock_vector),
+      .lane_skew_i         (skew_vector),
+      .lane_skew_err_i     (skew_err_vector),
+      .tag_err_i           (tag_err),
+      .misplaced_marker_i  (misplaced_marker),
+      .bad_frame_i         (flag_bad_frame),
+      .lock_lost_i         (align_lock_lost),
+      .cluster_overflow_i  (flag_cluster_overflow),
+      .sorter_overflow_i   (flag_sorter_overflow),
+      .skew_err_i          (flag_skew_err),
+      .seal_fail_i         (seal_fail),
+      .swap_fired_i        (swap_fired),
+      .score_i             (score),
+      .calib_req_o         (calib_bus_req),
+      .calib_rsp_i         (calib_bus_rsp),
+      .counters_req_o      (counters_bus_req),
+      .counters_rsp_i      (counters_bus_rsp),
+      .model_req_o         (model_bus_req),
+      .model_rsp_i         (model_bus_rsp)
+  );
+
+  // ASSERTIONS
+  if (LATENCY > LATENCY_MAX) begin : g_latency_check
+    $error("fixed latency %0d exceeds the limit of %0d cycles", LATENCY, LATENCY_MAX);
+  end
+
+  // The test-enable command has no effect until the monitoring block exists
+  logic unused_test_enable;
+  assign unused_test_enable = test_enable;
+
+  a_frames_aligned :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o[0] == out_valid_o[1] && out_sof_o[0] == out_sof_o[1]);
+
+  a_sums_meet_sorter :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) sorted_list.valid == energy_sums.valid);
+
+endmodule
