@@ -85,6 +85,10 @@ agreement:
 mutants:
 	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh
 
+mutant-proofs:
+	bash dv/mutants/formal/prove.sh m02
+	bash dv/mutants/eqy/prove.sh m17
+
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
 

@@ -128,8 +128,22 @@ for id in $(cut -f1 <<<"$rows"); do
   fi
 done
 awk -F'\t' '{ printf "%-5s %-30s %-18s %-14s %5s s\n", $1, $2, $3, $4, $5 }' "$WORK/results.tsv"
+# A survivor listed in equivalent.tsv has a committed equivalence proof; the proofs run by
+# `make mutant-proofs`, not here, because they take minutes each.
+proved=$(grep -v -e '^#' -e '^id	' dv/mutants/equivalent.tsv | cut -f1)
 killed=$(awk -F'\t' '$4 == "killed"' "$WORK/results.tsv" | wc -l)
+equivalent=0
+open=0
+while IFS=$'\t' read -r id file unit result seconds; do
+  [ "$result" = killed ] && continue
+  if [ "$result" = survived ] && grep -qx "$id" <<<"$proved"; then
+    equivalent=$((equivalent + 1))
+    echo "equivalent (proved, see dv/mutants/equivalent.tsv): $id"
+  else
+    open=$((open + 1))
+    echo "not killed: $id $result"
+  fi
+done <"$WORK/results.tsv"
 total=$(wc -l <"$WORK/results.tsv")
-echo "$killed killed of $total"
-awk -F'\t' '$4 != "killed" { print "not killed: " $1 " " $4 }' "$WORK/results.tsv"
-[ "$killed" -eq "$total" ]
+echo "$killed killed, $equivalent proved equivalent, $open open, of $total"
+[ "$open" -eq 0 ]

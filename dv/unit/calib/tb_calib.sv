@@ -30,6 +30,33 @@ module tb_calib;
       .rbus_rsp_o(bus_rsp)
   );
 
+  // Second instance with extra padding stages, which must show the same words later
+  localparam int PAD_EXTRA = 2;
+
+  function automatic mzg_cfg_t padded_cfg();
+    mzg_cfg_t cfg;
+    cfg = CFG;
+    cfg.calib_stages = CFG.calib_stages + PAD_EXTRA;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG_PADDED = padded_cfg();
+
+  mzg_cal_word_t cal_padded;
+  mzg_rbus_rsp_t bus_rsp_padded;
+
+  mzg_calib #(
+      .CFG(CFG_PADDED)
+  ) dut_padded (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing),
+      .release_i (release_word),
+      .cal_o     (cal_padded),
+      .rbus_req_i(bus_req),
+      .rbus_rsp_o(bus_rsp_padded)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -157,6 +184,60 @@ module tb_calib;
         end
       end
     end
+  end
+
+  // PADDED INSTANCE
+  // Both instances take the same register writes, so their tables stay equal. The padded
+  // output equals the first one's from PAD_EXTRA cycles before, unless a flush was sampled in
+  // one of those cycles, and its register answers equal the first one's in the same cycle.
+  mzg_cal_word_t history[PAD_EXTRA];
+  bit flush_history[PAD_EXTRA];
+  int padded_checked = 0;
+  int padded_failed = 0;
+
+  initial begin
+    foreach (history[i]) history[i] = '0;
+    foreach (flush_history[i]) flush_history[i] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    for (int i = PAD_EXTRA - 1; i > 0; i--) begin
+      flush_history[i] <= flush_history[i-1];
+    end
+    flush_history[0] <= timing.flush;
+  end
+
+  always @(negedge clk) begin
+    bit flushed;
+    if (!rst_n) begin
+      foreach (history[i]) history[i] = '0;
+    end
+    flushed = 1'b0;
+    foreach (flush_history[i]) flushed |= flush_history[i];
+    if (rst_n !== 1'b1) begin
+      // the reset may land in this same time step, after the outputs were read
+    end else if (!history[PAD_EXTRA-1].valid || flushed) begin
+      if (cal_padded.valid !== 1'b0) begin
+        padded_failed++;
+        $error("padded instance: word %0d tag %0d at cycle %0d with none %0d cycles before",
+               cal_padded.word, cal_padded.tag, cycle, PAD_EXTRA);
+      end
+    end else if (cal_padded !== history[PAD_EXTRA-1]) begin
+      padded_failed++;
+      $error("padded instance: word %0d tag %0d at cycle %0d, expected word %0d tag %0d%s",
+             cal_padded.word, cal_padded.tag, cycle, history[PAD_EXTRA-1].word,
+             history[PAD_EXTRA-1].tag, (cal_padded.towers !== history[PAD_EXTRA-1].towers) ?
+             " (towers differ)" : "");
+    end
+    if (rst_n === 1'b1 && bus_rsp_padded !== bus_rsp) begin
+      padded_failed++;
+      $error("padded instance: register answer differs at cycle %0d", cycle);
+    end
+    if (rst_n === 1'b1) padded_checked++;
+    for (int i = PAD_EXTRA - 1; i > 0; i--) begin
+      history[i] = history[i-1];
+    end
+    history[0] = cal.valid ? cal : '0;
   end
 
   // STIMULUS
@@ -501,6 +582,9 @@ module tb_calib;
     test_reset();
 
     repeat (4) @(negedge clk);
+    $display("padded instance (%0d stages): %0d cycles compared, %0d mismatches",
+             CFG_PADDED.calib_stages, padded_checked, padded_failed);
+    if (padded_failed != 0) fail("padded instance differs from the delayed calibrated words");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "calibration bench failed");
     $finish;

@@ -52,11 +52,37 @@ module tb_sorter
       .sorted_o(sorted)
   );
 
+  // Second instance with extra padding stages, which must show the same lists later
+  localparam int PAD_EXTRA = 2;
+
+  function automatic mzg_cfg_t padded_cfg();
+    mzg_cfg_t cfg;
+    cfg = CFG;
+    cfg.sorter_stages = CFG.sorter_stages + PAD_EXTRA;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG_PADDED = padded_cfg();
+
+  mzg_sorted_t sorted_padded;
+
+  mzg_sorter #(
+      .CFG(CFG_PADDED)
+  ) dut_padded (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing_i(timing),
+      .score_i(score),
+      .wp_sel_i(wp_sel),
+      .sorted_o(sorted_padded)
+  );
+
   int cycle;
   int passed;
   int failed;
   expect_t expected[$];
   cand_t cands[NUM_QUADS][SLOTS];
+  bit quiet;  // reset seen, no crossing since
 
   initial begin
     clk = 1'b0;
@@ -165,6 +191,7 @@ module tb_sorter
     for (int n = 0; n < SLOTS; n++) begin
       @(negedge clk);
       rst_n = 1'b1;
+      if (n == 0) quiet = 1'b0;
       wp_sel = (n == 0) ? 2'(sel) : (n == SLOTS / 2) ? 2'(mid_sel) : wp_sel;
       timing.flush = (n == flush_slot);
       for (int q = 0; q < NUM_QUADS; q++) begin
@@ -246,6 +273,70 @@ module tb_sorter
     end
   end
 
+  // PADDED INSTANCE
+  // Its output equals the first instance's from PAD_EXTRA cycles before, unless a flush was
+  // sampled in one of those cycles. A reset empties the padding stages too.
+  mzg_sorted_t history[PAD_EXTRA];
+  bit flush_history[PAD_EXTRA];
+  int padded_checked = 0;
+  int padded_failed = 0;
+
+  initial begin
+    foreach (history[i]) history[i] = '0;
+    foreach (flush_history[i]) flush_history[i] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    for (int i = PAD_EXTRA - 1; i > 0; i--) begin
+      flush_history[i] <= flush_history[i-1];
+    end
+    flush_history[0] <= timing.flush;
+  end
+
+  always @(negedge clk) begin
+    bit flushed;
+    if (!rst_n) begin
+      foreach (history[i]) history[i] = '0;
+    end
+    flushed = 1'b0;
+    foreach (flush_history[i]) flushed |= flush_history[i];
+    if (cycle == 0) begin
+      // clock edge at time zero, before reset is driven
+    end else if (!history[PAD_EXTRA-1].valid || flushed) begin
+      if (sorted_padded.valid !== 1'b0) begin
+        padded_failed++;
+        $error("padded instance: sorted list at cycle %0d with none %0d cycles before: %s",
+               cycle, PAD_EXTRA, show(sorted_padded));
+      end
+    end else if (sorted_padded !== history[PAD_EXTRA-1]) begin
+      padded_failed++;
+      $error("padded instance: mismatch at cycle %0d\n  seen     %s\n  expected %s", cycle,
+             show(sorted_padded), show(history[PAD_EXTRA-1]));
+    end
+    if (cycle != 0) padded_checked++;
+    for (int i = PAD_EXTRA - 1; i > 0; i--) begin
+      history[i] = history[i-1];
+    end
+    history[0] = sorted.valid ? sorted : '0;
+  end
+
+  // QUIET AFTER RESET
+  // From reset until the first slot of the next crossing neither instance may show a list.
+  int quiet_cycles = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      quiet = 1'b1;
+    end
+    if (quiet && cycle != 0) begin
+      quiet_cycles++;
+      if (sorted.valid !== 1'b0 || sorted_padded.valid !== 1'b0) begin
+        failed++;
+        $error("sorted list valid at cycle %0d, after reset and before any crossing", cycle);
+      end
+    end
+  end
+
   // TESTS
   int tag;
 
@@ -268,7 +359,7 @@ module tb_sorter
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     timing.running = 1'b1;
-    gap(2);
+    gap(LATENCY + PAD_EXTRA + SLOTS);
 
     // Ties on 3x3 ET resolve by position
     directed("all equal", FILL_ALL_EQUAL, 100, 100, 0, 1'b0);
@@ -359,6 +450,33 @@ module tb_sorter
     directed("second after reset", FILL_RANDOM, 100, 70, 1, 1'b0);
     gap(5);
 
+    // Reset just after a last slot, with slot 0 of a crossing offered while reset is held,
+    // then a quiet stretch longer than the pipeline before the next crossing
+    make_crossing(FILL_RANDOM, 100, 100, 3);
+    drive_crossing("lost to held reset", tag++, 1'b1, 1'b0, 3, 3, -1);
+    @(posedge clk);
+    rst_n = 1'b0;
+    void'(expected.pop_back());
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        score[q] = '0;
+        score[q].active = 1'b1;
+        score[q].valid = 1'b1;
+        score[q].tag = TAG_W'(tag);
+        score[q].et3 = OBJ_ET_W'(100 + q);
+        score[q].eta = ETA_W'(q);
+        score[q].wp_pass = '1;
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle_inputs();
+    tag++;
+    gap(LATENCY + PAD_EXTRA + SLOTS);
+    directed("first after held reset", FILL_RANDOM, 100, 80, 3, 1'b0);
+    gap(5);
+
     // Back-to-back and random gaps
     for (int k = 0; k < 300; k++) begin
       int sel;
@@ -374,6 +492,13 @@ module tb_sorter
     if (expected.size() != 0) begin
       failed++;
       $error("%0d sorted lists never appeared", expected.size());
+    end
+    $display("padded instance (%0d stages): %0d cycles compared, %0d mismatches",
+             CFG_PADDED.sorter_stages, padded_checked, padded_failed);
+    $display("%0d cycles checked quiet after reset", quiet_cycles);
+    if (padded_failed != 0) begin
+      failed++;
+      $error("padded instance differs from the delayed sorted lists");
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sorter test failed");
