@@ -11,7 +11,8 @@ include tools/tools.mk
 UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
-TOP_TESTS  :=
+TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
+              registers reset resync resync_edges orbit_change misplaced_marker mask_unmask early_slip
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
@@ -62,13 +63,19 @@ vl-unit-%:
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
 	$(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
+top-random-%:
+	$(call sim_run_random_state,dv/top/tb.f,tb_top,$(SEED),mzg_top) +TEST=$* +SEED=$(SEED)
+
+top-ref-%:
+	$(call sim_run,dv/top/tb_ref.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
+
 top-%:
-	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$*)
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
 
 vl-top-%: $(BUILD)/vl_top/Vtb_top
-	$(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$*
+	$(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
 
-$(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) dv/top/tb.f
+$(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
 

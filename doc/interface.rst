@@ -258,8 +258,9 @@ Lock and alignment
 - A masked lane never locks and its towers are zeroed. Masking a locked lane unlocks it
   without a lock-lost event, and so do a resync and a re-timing.
 - A locked lane whose frame comes one word late has no ``sof`` at the locked phase, so that
-  frame is lost. A frame one word early is slipped. Either way the lane loses lock and is
-  framed again from its next ``sof``.
+  frame is lost. A frame one word early puts its ``sof`` in the word-8 slot of the frame
+  before it, so that earlier frame is slipped. Either way the lane loses lock and is framed
+  again from its next ``sof``.
 - A resync decoded in any cycle of crossing N leaves frames of crossings up to N with the
   lock state they had, and makes every lane unlocked for frames of crossing N+1 onward. Lanes
   re-lock at their next orbit-marker frames. Processing never stops.

@@ -1,0 +1,108 @@
+interface mzg_apb_if (
+  input logic clk
+);
+  logic [15:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface
+
+package mzg_apb_pkg;
+
+  class mzg_apb_host;
+    virtual mzg_apb_if vif;
+    int max_wait;
+    int pass_count_total;
+    int fail_count_total;
+
+    function new(virtual mzg_apb_if bus);
+      vif = bus;
+      max_wait = 5000;
+      pass_count_total = 0;
+      fail_count_total = 0;
+    endfunction
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        pass_count_total++;
+      end else begin
+        fail_count_total++;
+        $display("[%0t] FAIL %s", $time, what);
+      end
+    endfunction
+
+    function void idle();
+      vif.psel    = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+      vif.paddr   = '0;
+      vif.pwdata  = '0;
+      vif.pstrb   = '0;
+      vif.pprot   = '0;
+    endfunction
+
+    // One transfer; timed_out is set when PREADY never came
+    task transfer(input bit write, input int unsigned addr, input bit [31:0] wdata, input bit [3:0] strb,
+                  output bit [31:0] rdata, output bit err, output bit timed_out);
+      int waited;
+      timed_out = 0;
+      @(negedge vif.clk);
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = write;
+      vif.paddr   = 16'(addr);
+      vif.pwdata  = wdata;
+      vif.pstrb   = strb;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > max_wait) begin
+          timed_out = 1;
+          break;
+        end
+      end while (vif.pready !== 1'b1);
+      rdata = vif.prdata;
+      err   = vif.pslverr === 1'b1;
+      @(negedge vif.clk);
+      vif.psel    = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+    endtask
+
+    task write(input int unsigned addr, input bit [31:0] data, input bit expect_err, input bit [3:0] strb);
+      bit [31:0] rdata;
+      bit err;
+      bit timed_out;
+      transfer(1'b1, addr, data, strb, rdata, err, timed_out);
+      check(!timed_out, $sformatf("APB write %04h: PREADY came", addr));
+      check(err == expect_err, $sformatf("APB write %04h <= %08h: PSLVERR %0b, expected %0b", addr, data,
+                                         err, expect_err));
+    endtask
+
+    task read(input int unsigned addr, output bit [31:0] data, input bit expect_err);
+      bit err;
+      bit timed_out;
+      transfer(1'b0, addr, 32'h0, 4'h0, data, err, timed_out);
+      check(!timed_out, $sformatf("APB read %04h: PREADY came", addr));
+      check(err == expect_err, $sformatf("APB read %04h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+    endtask
+
+    task expect_value(input int unsigned addr, input bit [31:0] expected, input bit [31:0] mask,
+                      input string what);
+      bit [31:0] data;
+      read(addr, data, 1'b0);
+      check((data & mask) == (expected & mask),
+            $sformatf("%s: register %04h reads %08h, expected %08h (mask %08h)", what, addr, data, expected, mask));
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,896 @@
+package mzg_ref_chip_pkg;
+  import mzg_ref_pkg::*;
+
+  // CONSTANTS FROM THE CONFIGURATION
+  localparam int REF_L       = int'(mzg_pkg::latency(mzg_pkg::MZG_CFG_DEFAULT));
+  localparam int REF_R       = int'(mzg_pkg::release_offset(mzg_pkg::MZG_CFG_DEFAULT));
+  localparam int REF_ENTRY   = int'(mzg_pkg::cluster_event_delay(mzg_pkg::MZG_CFG_DEFAULT))
+                             + int'(mzg_pkg::MZG_CFG_DEFAULT.feature_stages);
+  localparam int REF_DRAIN   = int'(mzg_pkg::drain_cycles(mzg_pkg::MZG_CFG_DEFAULT));
+  localparam int CHECK_CYCLES = REF_IMAGE_WORDS + 4;
+
+  // REGISTER ADDRESSES
+  localparam int unsigned A_ID            = 32'h000;
+  localparam int unsigned A_VERSION       = 32'h004;
+  localparam int unsigned A_LATENCY       = 32'h008;
+  localparam int unsigned A_ORBIT_LEN     = 32'h010;
+  localparam int unsigned A_ALIGN_DEPTH   = 32'h014;
+  localparam int unsigned A_TIMING_STATUS = 32'h018;
+  localparam int unsigned A_CROSSING      = 32'h01C;
+  localparam int unsigned A_ORBIT_COUNT   = 32'h020;
+  localparam int unsigned A_LANE_MASK0    = 32'h030;
+  localparam int unsigned A_LANE_MASK1    = 32'h034;
+  localparam int unsigned A_LANE_LOCK0    = 32'h038;
+  localparam int unsigned A_LANE_LOCK1    = 32'h03C;
+  localparam int unsigned A_SKEW_ERR0     = 32'h040;
+  localparam int unsigned A_SKEW_ERR1     = 32'h044;
+  localparam int unsigned A_LANE_SKEW0    = 32'h050;
+  localparam int unsigned A_SEED_THR      = 32'h070;
+  localparam int unsigned A_NOISE_THR     = 32'h074;
+  localparam int unsigned A_HT_THR        = 32'h078;
+  localparam int unsigned A_WP_SEL        = 32'h07C;
+  localparam int unsigned A_STATUS        = 32'h080;
+  localparam int unsigned A_IRQ_ENABLE    = 32'h084;
+  localparam int unsigned A_TAG_ERR_COUNT = 32'h088;
+  localparam int unsigned A_MISPLACED     = 32'h08C;
+  localparam int unsigned A_COUNTER_CLEAR = 32'h090;
+  localparam int unsigned A_RATE_COUNT0   = 32'h0A0;
+  localparam int unsigned A_CALIB_FACTOR  = 32'h1000;
+  localparam int unsigned A_BIN_EDGE      = 32'h1800;
+  localparam int unsigned A_LANE_ERR      = 32'h2000;
+  localparam int unsigned A_MODEL_NODE    = 32'h4000;
+  localparam int unsigned A_MODEL_WP      = 32'h4F80;
+  localparam int unsigned A_MODEL_LEAF    = 32'h5000;
+  localparam int unsigned A_MODEL_STATUS  = 32'h6000;
+  localparam int unsigned A_MODEL_EXP_CRC = 32'h6004;
+  localparam int unsigned A_MODEL_CHECK   = 32'h6008;
+  localparam int unsigned A_MODEL_CRC     = 32'h600C;
+  localparam int unsigned A_MODEL_SWAP    = 32'h6010;
+  localparam int unsigned A_MODEL_CANCEL  = 32'h6014;
+
+  localparam bit [31:0] ID_VALUE      = 32'h4D5A_4742;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // STATUS BITS
+  localparam int ST_TAG_ERR   = 0;
+  localparam int ST_MISPLACED = 1;
+  localparam int ST_BAD_FRAME = 2;
+  localparam int ST_LOCK_LOST = 3;
+  localparam int ST_CLUSTER_OVF = 4;
+  localparam int ST_SORT_OVF  = 5;
+  localparam int ST_SKEW_ERR  = 6;
+  localparam int ST_SEAL_FAIL = 7;
+  localparam int ST_SWAP      = 8;
+
+  // Receiver class codes, -1 for a good frame
+  localparam int CLS_GOOD      = -1;
+  localparam int CLS_LOST      = 0;
+  localparam int CLS_SLIPPED   = 1;
+  localparam int CLS_STALE     = 2;
+  localparam int CLS_REPEATED  = 3;
+  localparam int CLS_CORRUPTED = 4;
+
+  // Class of one captured frame, first match wins
+  function automatic int frame_class(int lane, int n, int orbit_len, bit [31:0] w[9], bit v[9],
+                                     bit s[9], bit [15:0] prev_crc);
+    bit all_valid;
+    bit other_sof;
+    bit [15:0] field;
+    bit match_n;
+    bit match_prev;
+    bit match_next;
+    all_valid = 1'b1;
+    other_sof = 1'b0;
+    for (int j = 0; j < 9; j++) all_valid &= v[j];
+    for (int j = 1; j < 9; j++) other_sof |= s[j];
+    field      = w[8][31:16];
+    match_n    = frame_crc(n, w) == field;
+    match_prev = frame_crc((n + orbit_len - 1) % orbit_len, w) == field;
+    match_next = frame_crc((n + 1) % orbit_len, w) == field;
+    if (!all_valid || !s[0]) return CLS_LOST;
+    if (other_sof || (match_n && (w[8][9] != (n == 0)))) return CLS_SLIPPED;
+    if (field == prev_crc && match_prev) return CLS_STALE;
+    return -2;  // the rest needs the history flag
+  endfunction
+
+  // PER-LANE RECEIVER AND LOCK
+  class mzg_ref_lane;
+    int        id;
+    bit        locked;
+    int        skew;
+    int        bad_run;
+    bit [15:0] prev_crc;
+    bit        prev_failed;
+    bit        skew_err;
+    longint    unlock_from;
+    int        last_class;
+
+    bit        capturing;
+    bit        capture_locked;
+    int        capture_index;
+    int        capture_tag;
+    longint    capture_abs;
+    int        capture_phase;
+    bit [31:0] capture_word[9];
+    bit        capture_valid[9];
+    bit        capture_sof[9];
+
+    function new(int lane_id);
+      id = lane_id;
+      reset();
+    endfunction
+
+    function void reset();
+      locked      = 1'b0;
+      skew        = 0;
+      bad_run     = 0;
+      prev_crc    = '0;
+      prev_failed = 1'b0;
+      skew_err    = 1'b0;
+      unlock_from = -1;
+      capturing   = 1'b0;
+      last_class  = CLS_GOOD;
+    endfunction
+
+    function void start_capture(bit in_lock, int tag, longint abs_crossing, int phase);
+      capturing  = 1'b1;
+      capture_locked = in_lock;
+      capture_index  = 0;
+      capture_tag    = tag;
+      capture_abs    = abs_crossing;
+      capture_phase  = phase;
+    endfunction
+
+    // Full class with history, CLS_GOOD when good
+    function int classify(int orbit_len);
+      int code;
+      bit [15:0] field;
+      bit match_n;
+      bit match_prev;
+      bit match_next;
+      code = frame_class(id, capture_tag, orbit_len, capture_word, capture_valid, capture_sof, prev_crc);
+      if (code != -2) return code;
+      field      = capture_word[8][31:16];
+      match_n    = frame_crc(capture_tag, capture_word) == field;
+      match_prev = frame_crc((capture_tag + orbit_len - 1) % orbit_len, capture_word) == field;
+      match_next = frame_crc((capture_tag + 1) % orbit_len, capture_word) == field;
+      if (field == prev_crc && !match_prev && (!match_n || prev_failed)) return CLS_REPEATED;
+      if (match_prev || match_next) return CLS_SLIPPED;
+      if (!match_n || capture_word[8][15:10] != 6'(id)) return CLS_CORRUPTED;
+      return CLS_GOOD;
+    endfunction
+  endclass
+
+  // Per-crossing collection of lane results
+  class mzg_ref_slot;
+    longint    abs_crossing;
+    int        tag;
+    longint    p_time;
+    bit [47:0] mask;
+    bit        has[REF_LANES];
+    bit        good[REF_LANES];
+    bit        locked[REF_LANES];
+    bit        bad[REF_LANES];
+    bit [31:0] words[REF_LANES][8];
+
+    function new();
+      for (int l = 0; l < REF_LANES; l++) begin
+        has[l] = 1'b0;
+        good[l] = 1'b0;
+        locked[l] = 1'b0;
+        bad[l] = 1'b0;
+      end
+    endfunction
+  endclass
+
+  // Scheduled output frame pair
+  class mzg_ref_out;
+    longint          start;
+    longint          abs_crossing;
+    longint          p_time;
+    int              tag;
+    bit [31:0]       words[2][9];
+    mzg_ref_crossing detail;
+  endclass
+
+  // THE BLOCK AS A CYCLE MODEL
+  class mzg_ref_chip;
+    bit        snoop;          // registers follow the device's PSLVERR instead of own rules
+    longint    cycle;
+    int        reset_hold;
+
+    // timing
+    bit        running;
+    bit        armed;
+    int        phase;
+    int        crossing;
+    longint    abs_crossing;
+    int        orbit_len_in_force;
+    int        align_in_force;
+    int        orbit_len_reg;
+    int        align_reg;
+    longint    orbit_count;
+    longint    timing_epoch;   // cycle of the last establishment or re-timing marker
+    bit        timing_event;   // set in the cycle timing was established
+    bit        flush_event;    // set in the cycle of a re-timing
+    longint    p0_time;        // phase 0 of crossing 0 of the timing in force
+
+    // receivers and crossings
+    mzg_ref_lane lanes[REF_LANES];
+    mzg_ref_slot slots[longint];
+    mzg_ref_out  outputs[$];
+    mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
+    mzg_ref_regs used_regs[longint];
+    int          class_count[REF_LANES][5];
+
+    // registers
+    mzg_ref_regs regs;
+    bit [47:0]   lane_mask;
+    bit [8:0]    status;
+    bit [8:0]    irq_enable;
+    int          tag_err_count;
+    int          misplaced_count;
+    int          rate_live[4];
+    int          rate_count[4];
+
+    // model store
+    mzg_ref_bank banks[2];
+    bit          bank_valid[2];
+    int          active;
+    bit          sealed;
+    longint      check_done;
+    bit          check_busy;
+    bit          check_pass;
+    bit          check_fail;
+    bit [31:0]   expected_crc;
+    bit [31:0]   computed_crc;
+    bit          swap_pending;
+    int          swap_target;
+    longint      swap_accepted;
+    longint      drain_until;
+    int          swaps_fired;
+
+    // per-cycle outputs
+    bit          out_valid[2];
+    bit          out_sof[2];
+    bit [31:0]   out_data[2];
+
+    function new(bit snoop_mode);
+      snoop = snoop_mode;
+      regs  = new();
+      banks[0] = new();
+      banks[1] = new();
+      for (int l = 0; l < REF_LANES; l++) lanes[l] = new(l);
+      cycle = 0;
+      hard_reset();
+    endfunction
+
+    function void clear_bank(mzg_ref_bank bank);
+      for (int i = 0; i < REF_NODES; i++) bank.node[i] = '0;
+      for (int k = 0; k < REF_WPS; k++) bank.wp[k] = '0;
+      for (int i = 0; i < REF_LEAVES; i++) bank.leaf[i] = '0;
+    endfunction
+
+    function void hard_reset();
+      running = 0;
+      armed = 0;
+      phase = 0;
+      crossing = 0;
+      abs_crossing = 0;
+      orbit_len_in_force = 3564;
+      align_in_force = 8;
+      orbit_len_reg = 3564;
+      align_reg = 8;
+      orbit_count = 0;
+      timing_epoch = -1;
+      timing_event = 0;
+      flush_event = 0;
+      p0_time = -1;
+      reset_hold = 2;
+      for (int l = 0; l < REF_LANES; l++) begin
+        lanes[l].reset();
+        for (int c = 0; c < 5; c++) class_count[l][c] = 0;
+      end
+      slots.delete();
+      outputs.delete();
+      issued.delete();
+      used_regs.delete();
+      regs.reset();
+      lane_mask = '0;
+      status = '0;
+      irq_enable = '0;
+      tag_err_count = 0;
+      misplaced_count = 0;
+      for (int k = 0; k < 4; k++) begin
+        rate_live[k] = 0;
+        rate_count[k] = 0;
+      end
+      clear_bank(banks[0]);
+      clear_bank(banks[1]);
+      bank_valid[0] = 0;
+      bank_valid[1] = 0;
+      active = 0;
+      sealed = 0;
+      check_busy = 0;
+      check_pass = 0;
+      check_fail = 0;
+      check_done = 0;
+      expected_crc = '0;
+      computed_crc = '0;
+      swap_pending = 0;
+      swap_target = 0;
+      swap_accepted = 0;
+      drain_until = 0;
+      swaps_fired = 0;
+      for (int i = 0; i < 2; i++) begin
+        out_valid[i] = 0;
+        out_sof[i] = 0;
+        out_data[i] = '0;
+      end
+    endfunction
+
+    function int anchor();
+      return align_in_force + 8 + REF_L;
+    endfunction
+
+    // ONE CYCLE
+    // Takes the inputs of cycle `cycle` and leaves the outputs of the next cycle.
+    function void step(bit rst_n, bit [47:0] link_valid_in, bit [47:0] link_sof_in, bit [31:0] link_data_in[REF_LANES],
+                       bit fc_valid, bit [1:0] fc_code);
+      timing_event = 0;
+      flush_event = 0;
+      if (!rst_n) begin
+        hard_reset();
+        cycle++;
+        return;
+      end
+      if (reset_hold > 0) begin
+        reset_hold--;
+        drive_outputs();
+        cycle++;
+        return;
+      end
+
+      // crossing start
+      if (running && phase == 0) begin
+        mzg_ref_slot slot;
+        slot = new();
+        slot.abs_crossing = abs_crossing;
+        slot.tag = crossing;
+        slot.p_time = cycle;
+        slot.mask = lane_mask;
+        slots[abs_crossing] = slot;
+      end
+
+      // receivers
+      if (running) begin
+        for (int l = 0; l < REF_LANES; l++) lane_cycle(l, link_valid_in[l], link_sof_in[l], link_data_in[l]);
+      end
+
+      // crossing complete
+      if (running) begin
+        longint done[$];
+        foreach (slots[key]) begin
+          if (slots[key].p_time + align_in_force + 8 == cycle) done.push_back(key);
+        end
+        foreach (done[i]) begin
+          finish_crossing(slots[done[i]]);
+          slots.delete(done[i]);
+        end
+      end
+
+      // model store housekeeping
+      if (check_busy && cycle >= check_done) finish_check();
+
+      // fast commands and counters
+      fast_command(fc_valid, fc_code);
+      drive_outputs();
+      cycle++;
+    endfunction
+
+    function void advance_counters();
+      if (phase == 8) begin
+        phase = 0;
+        crossing = (crossing + 1 == orbit_len_in_force) ? 0 : crossing + 1;
+        abs_crossing++;
+        if (crossing == 0) orbit_count++;
+      end else begin
+        phase++;
+      end
+    endfunction
+
+    function void fast_command(bit fc_valid, bit [1:0] fc_code);
+      bit expected_marker;
+      expected_marker = running && phase == 8 && crossing == orbit_len_in_force - 1;
+      if (fc_valid && fc_code == 2'd2) begin
+        armed = running;
+        if (running) begin
+          for (int l = 0; l < REF_LANES; l++) lanes[l].unlock_from = abs_crossing + 1;
+        end
+      end
+      if (fc_valid && fc_code == 2'd1) begin
+        if (!running) begin
+          establish(0);
+          return;
+        end
+        if (armed) begin
+          armed = 0;
+          if (!(expected_marker && orbit_len_reg == orbit_len_in_force && align_reg == align_in_force)) begin
+            establish(1);
+            return;
+          end
+        end else if (!expected_marker) begin
+          misplaced_count = (misplaced_count == 65535) ? 65535 : misplaced_count + 1;
+          status[ST_MISPLACED] = 1;
+        end
+      end
+      if (running) advance_counters();
+    endfunction
+
+    // Marker in this cycle makes the next cycle phase 0 of crossing 0.
+    function void establish(bit flush);
+      running = 1;
+      armed = 0;
+      phase = 0;
+      crossing = 0;
+      abs_crossing++;
+      orbit_len_in_force = orbit_len_reg;
+      align_in_force = align_reg;
+      orbit_count = 0;
+      timing_epoch = cycle;
+      p0_time = cycle + 1;
+      timing_event = 1;
+      if (flush) begin
+        flush_event = 1;
+        slots.delete();
+        for (int l = 0; l < REF_LANES; l++) begin
+          lanes[l].locked = 0;
+          lanes[l].capturing = 0;
+          lanes[l].unlock_from = -1;
+          lanes[l].bad_run = 0;
+        end
+        // frames not finished by this cycle are cut
+        for (int i = outputs.size() - 1; i >= 0; i--) begin
+          if (outputs[i].start + 8 > cycle) outputs.delete(i);
+        end
+      end
+    endfunction
+
+    function void lane_cycle(int l, bit valid, bit sof, bit [31:0] data);
+      mzg_ref_lane lane;
+      lane = lanes[l];
+      if (lane.locked && phase == lane.skew) begin
+        if (lane.unlock_from >= 0 && abs_crossing >= lane.unlock_from) begin
+          lane.locked = 0;
+          lane.unlock_from = -1;
+          lane.capturing = 0;
+        end else begin
+          lane.start_capture(1, crossing, abs_crossing, phase);
+        end
+      end
+      if (!lane.locked && valid && sof) lane.start_capture(0, crossing, abs_crossing, phase);
+      if (lane.capturing) begin
+        lane.capture_word[lane.capture_index]  = data;
+        lane.capture_valid[lane.capture_index] = valid;
+        lane.capture_sof[lane.capture_index]   = sof;
+        lane.capture_index++;
+        if (lane.capture_index == 9) begin
+          lane.capturing = 0;
+          finish_frame(lane);
+        end
+      end
+    endfunction
+
+    function void finish_frame(mzg_ref_lane lane);
+      int  code;
+      bit  good;
+      bit  masked;
+      bit  frame_locked;
+      bit  other_sof;
+      mzg_ref_slot slot;
+      code    = lane.classify(orbit_len_in_force);
+      good   = code == CLS_GOOD;
+      masked = 0;
+      if (slots.exists(lane.capture_abs)) masked = slots[lane.capture_abs].mask[lane.id];
+      else masked = lane_mask[lane.id];
+      frame_locked = lane.capture_locked;
+      other_sof = 0;
+      for (int j = 1; j < 9; j++) other_sof |= lane.capture_sof[j];
+
+      if (!lane.capture_locked && good && lane.capture_word[8][9] && lane.capture_tag == 0 && !masked) begin
+        if (lane.capture_phase <= align_in_force) begin
+          lane.locked  = 1;
+          lane.skew    = lane.capture_phase;
+          lane.bad_run = 0;
+          frame_locked = 1;
+          if (lane.unlock_from >= 0 && lane.capture_abs >= lane.unlock_from) lane.unlock_from = -1;
+        end else begin
+          lane.skew_err = 1;
+          status[ST_SKEW_ERR] = 1;
+        end
+      end
+
+      if (lane.capture_locked) begin
+        lane.bad_run = good ? 0 : lane.bad_run + 1;
+        if (masked || other_sof || lane.bad_run >= 4) begin
+          lane.locked = 0;
+          if (!masked) status[ST_LOCK_LOST] = 1;
+        end
+      end
+
+      lane.last_class = code;
+      if (frame_locked && !masked && !good) begin
+        if (class_count[lane.id][code] < 65535) class_count[lane.id][code]++;
+        status[ST_BAD_FRAME] = 1;
+      end
+
+      if (slots.exists(lane.capture_abs)) begin
+        slot = slots[lane.capture_abs];
+        slot.has[lane.id]    = 1;
+        slot.locked[lane.id] = frame_locked && !masked;
+        slot.good[lane.id]   = frame_locked && !masked && good;
+        slot.bad[lane.id]    = frame_locked && !masked && !good;
+        for (int j = 0; j < 8; j++) slot.words[lane.id][j] = lane.capture_word[j];
+      end
+
+      lane.prev_crc    = lane.capture_word[8][31:16];
+      lane.prev_failed = frame_crc(lane.capture_tag, lane.capture_word) != lane.capture_word[8][31:16];
+    endfunction
+
+    // Bank used by the crossing computed now; fires a pending swap when due.
+    function void select_bank(int tag, longint entry_time, output int index, output bit fired);
+      fired = 0;
+      if (swap_pending && tag == swap_target && swap_accepted < entry_time) begin
+        active = 1 - active;
+        bank_valid[active] = 1;
+        swap_pending = 0;
+        sealed = 0;
+        drain_until = entry_time + REF_DRAIN;
+        status[ST_SWAP] = 1;
+        swaps_fired++;
+        fired = 1;
+      end
+      index = active;
+    endfunction
+
+    function void finish_crossing(mzg_ref_slot slot);
+      mzg_ref_crossing x;
+      mzg_ref_out      o;
+      int              bank_index;
+      bit              fired;
+      x = new();
+      x.clear_input();
+      x.tag = slot.tag;
+      for (int l = 0; l < REF_LANES; l++) begin
+        x.lane_good[l] = slot.good[l];
+        x.lane_bad[l]  = slot.bad[l];
+        for (int j = 0; j < 8; j++) x.lane_words[l][j] = slot.words[l][j];
+        if (!slot.mask[l] && !slot.locked[l]) x.unlocked = 1;
+        if (slot.bad[l]) x.bad_frame = 1;
+      end
+      select_bank(slot.tag, cycle + REF_ENTRY, bank_index, fired);
+      x.bank_index = bank_index;
+      x.bank_valid = bank_valid[bank_index];
+      x.compute(regs, banks[bank_index]);
+
+      // flags and rates
+      for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
+      if (x.sort_overflow) status[ST_SORT_OVF] = 1;
+      if (slot.tag == 0) begin
+        for (int k = 0; k < 4; k++) begin
+          rate_count[k] = rate_live[k];
+          rate_live[k] = 0;
+        end
+      end
+      for (int c = 0; c < REF_CANDS; c++)
+        for (int k = 0; k < 4; k++) if (x.cand_valid[c] && x.wp_pass[c][k]) rate_live[k]++;
+
+      o = new();
+      o.start = cycle + REF_L;
+      o.abs_crossing = slot.abs_crossing;
+      o.p_time = slot.p_time;
+      o.tag = slot.tag;
+      o.words = x.out;
+      o.detail = x;
+      outputs.push_back(o);
+      if (snoop) begin
+        mzg_ref_regs snapshot;
+        snapshot = new();
+        snapshot.copy_from(regs);
+        used_regs[slot.abs_crossing] = snapshot;
+        issued.push_back(o);
+      end
+    endfunction
+
+    function void drive_outputs();
+      longint next;
+      next = cycle + 1;
+      for (int i = 0; i < 2; i++) begin
+        out_valid[i] = 0;
+        out_sof[i] = 0;
+        out_data[i] = '0;
+      end
+      while (outputs.size() > 0 && outputs[0].start + 8 < next) void'(outputs.pop_front());
+      if (outputs.size() > 0 && outputs[0].start <= next) begin
+        for (int i = 0; i < 2; i++) begin
+          out_valid[i] = 1;
+          out_sof[i] = outputs[0].start == next;
+          out_data[i] = outputs[0].words[i][next - outputs[0].start];
+        end
+      end
+    endfunction
+
+    // MODEL STORE
+    function bit shadow_locked();
+      return check_busy || swap_pending || cycle < drain_until;
+    endfunction
+
+    function void finish_check();
+      check_busy = 0;
+      computed_crc = banks[1 - active].crc32();
+      check_pass = computed_crc == expected_crc;
+      check_fail = !check_pass;
+      sealed = check_pass;
+      if (check_fail) status[ST_SEAL_FAIL] = 1;
+    endfunction
+
+    function bit irq();
+      return |(status & irq_enable);
+    endfunction
+
+    // REGISTER ACCESS
+    // Returns the error flag. In snoop mode a write is applied only when the device took it.
+    function bit access(bit write, int unsigned addr, bit [31:0] wdata, bit [3:0] strb,
+                        output bit [31:0] rdata, input bit device_err = 0);
+      bit err;
+      err = 0;
+      rdata = '0;
+      if (snoop && device_err) return 1;
+      if (write && strb != 4'hF) return 1;
+      if (addr[1:0] != 2'b00) return 1;
+      if (addr < 32'h1000) err = access_file(write, addr, wdata, rdata);
+      else if (addr < 32'h2000) err = access_calib(write, addr, wdata, rdata);
+      else if (addr < 32'h3000) err = access_counters(write, addr, rdata);
+      else if (addr >= 32'h4000 && addr < 32'h8000) err = access_model(write, addr, wdata, rdata);
+      else err = 1;
+      return err;
+    endfunction
+
+    function bit access_file(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+      rdata = '0;
+      case (addr)
+        A_ID: begin
+          if (write) return 1;
+          rdata = ID_VALUE;
+        end
+        A_VERSION: begin
+          if (write) return 1;
+          rdata = VERSION_VALUE;
+        end
+        A_LATENCY: begin
+          if (write) return 1;
+          rdata = {16'h0, 8'(anchor()), 8'(REF_L)};
+        end
+        A_ORBIT_LEN: begin
+          if (write) begin
+            if (!snoop && wdata[11:0] == 0) return 1;
+            orbit_len_reg = int'(wdata[11:0]);
+          end
+          rdata = 32'(orbit_len_reg);
+        end
+        A_ALIGN_DEPTH: begin
+          if (write) begin
+            if (!snoop && wdata[3:0] > 8) return 1;
+            align_reg = int'(wdata[3:0]);
+          end
+          rdata = 32'(align_reg);
+        end
+        A_TIMING_STATUS: begin
+          if (write) return 1;
+          rdata = {4'h0, 12'(orbit_len_in_force), 8'h0, 4'(align_in_force), 2'b0, armed, running};
+        end
+        A_CROSSING: begin
+          if (write) return 1;
+          rdata = {12'h0, 4'(phase), 4'h0, 12'(crossing)};
+        end
+        A_ORBIT_COUNT: begin
+          if (write) return 1;
+          rdata = 32'(orbit_count);
+        end
+        A_LANE_MASK0: begin
+          if (write) lane_mask[31:0] = wdata;
+          rdata = lane_mask[31:0];
+        end
+        A_LANE_MASK1: begin
+          if (write) lane_mask[47:32] = wdata[15:0];
+          rdata = {16'h0, lane_mask[47:32]};
+        end
+        A_LANE_LOCK0, A_LANE_LOCK1: begin
+          bit [47:0] value;
+          if (write) return 1;
+          for (int l = 0; l < REF_LANES; l++) value[l] = lanes[l].locked;
+          rdata = (addr == A_LANE_LOCK0) ? value[31:0] : {16'h0, value[47:32]};
+        end
+        A_SKEW_ERR0, A_SKEW_ERR1: begin
+          bit [47:0] value;
+          if (write) return 1;
+          for (int l = 0; l < REF_LANES; l++) value[l] = lanes[l].skew_err;
+          rdata = (addr == A_SKEW_ERR0) ? value[31:0] : {16'h0, value[47:32]};
+        end
+        A_SEED_THR: begin
+          if (write) regs.seed_thr = wdata[11:0];
+          rdata = {20'h0, regs.seed_thr};
+        end
+        A_NOISE_THR: begin
+          if (write) regs.noise_thr = wdata[11:0];
+          rdata = {20'h0, regs.noise_thr};
+        end
+        A_HT_THR: begin
+          if (write) regs.ht_thr = wdata[11:0];
+          rdata = {20'h0, regs.ht_thr};
+        end
+        A_WP_SEL: begin
+          if (write) regs.wp_sel = wdata[1:0];
+          rdata = {30'h0, regs.wp_sel};
+        end
+        A_STATUS: begin
+          if (write) status &= ~wdata[8:0];
+          rdata = {23'h0, status};
+        end
+        A_IRQ_ENABLE: begin
+          if (write) irq_enable = wdata[8:0];
+          rdata = {23'h0, irq_enable};
+        end
+        A_TAG_ERR_COUNT: begin
+          if (write) return 1;
+          rdata = 32'(tag_err_count);
+        end
+        A_MISPLACED: begin
+          if (write) return 1;
+          rdata = 32'(misplaced_count);
+        end
+        A_COUNTER_CLEAR: begin
+          if (write) begin
+            if (wdata[0]) begin
+              for (int l = 0; l < REF_LANES; l++)
+                for (int c = 0; c < 5; c++) class_count[l][c] = 0;
+            end
+            if (wdata[1]) begin
+              tag_err_count = 0;
+              misplaced_count = 0;
+            end
+            if (wdata[2]) begin
+              for (int k = 0; k < 4; k++) begin
+                rate_live[k] = 0;
+                rate_count[k] = 0;
+              end
+            end
+          end
+        end
+        default: begin
+          if (addr >= A_LANE_SKEW0 && addr < A_LANE_SKEW0 + 24) begin
+            int w;
+            if (write) return 1;
+            w = int'(addr - A_LANE_SKEW0) / 4;
+            for (int i = 0; i < 8; i++) rdata[4*i+:4] = 4'(lanes[8*w+i].skew);
+          end else if (addr >= A_RATE_COUNT0 && addr < A_RATE_COUNT0 + 16) begin
+            if (write) return 1;
+            rdata = 32'(rate_count[(addr - A_RATE_COUNT0) / 4]);
+          end else begin
+            return 1;
+          end
+        end
+      endcase
+      return 0;
+    endfunction
+
+    function bit access_calib(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+      int index;
+      rdata = '0;
+      if (addr >= A_BIN_EDGE) begin
+        index = int'(addr - A_BIN_EDGE) / 4;
+        if (index >= 15) return 1;
+        if (write) regs.bin_edge[index] = wdata[9:0];
+        rdata = {22'h0, regs.bin_edge[index]};
+        return 0;
+      end
+      index = int'(addr - A_CALIB_FACTOR) / 4;
+      if (index >= REF_ETA * 16) return 1;
+      if (write) regs.factor[index / 16][index % 16] = wdata[11:0];
+      rdata = {20'h0, regs.factor[index / 16][index % 16]};
+      return 0;
+    endfunction
+
+    function bit access_counters(bit write, int unsigned addr, output bit [31:0] rdata);
+      int index;
+      rdata = '0;
+      if (write) return 1;
+      index = int'(addr - A_LANE_ERR) / 4;
+      if (index >= REF_LANES * 8 || index % 8 >= 5) return 1;
+      rdata = 32'(class_count[index / 8][index % 8]);
+      return 0;
+    endfunction
+
+    function bit access_model(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+      int index;
+      mzg_ref_bank shadow;
+      shadow = banks[1 - active];
+      rdata = '0;
+      if (addr < A_MODEL_WP) begin
+        index = int'(addr - A_MODEL_NODE) / 4;
+        if (write) begin
+          if (!snoop && shadow_locked()) return 1;
+          shadow.node[index] = wdata[19:0];
+          sealed = 0;
+        end
+        rdata = {12'h0, shadow.node[index]};
+        return 0;
+      end
+      if (addr < A_MODEL_WP + 16) begin
+        index = int'(addr - A_MODEL_WP) / 4;
+        if (write) begin
+          if (!snoop && shadow_locked()) return 1;
+          shadow.wp[index] = wdata[16:0];
+          sealed = 0;
+        end
+        rdata = {15'h0, shadow.wp[index]};
+        return 0;
+      end
+      if (addr < A_MODEL_LEAF) return 1;
+      if (addr < A_MODEL_LEAF + 4 * REF_LEAVES) begin
+        index = int'(addr - A_MODEL_LEAF) / 4;
+        if (write) begin
+          if (!snoop && shadow_locked()) return 1;
+          shadow.leaf[index] = wdata[11:0];
+          sealed = 0;
+        end
+        rdata = {20'h0, shadow.leaf[index]};
+        return 0;
+      end
+      case (addr)
+        A_MODEL_STATUS: begin
+          if (write) return 1;
+          rdata = {4'h0, 12'(swap_target), 8'h0, shadow_locked(), swap_pending, check_fail,
+                   check_pass, check_busy, sealed, bank_valid[active], 1'(active)};
+        end
+        A_MODEL_EXP_CRC: begin
+          if (write) expected_crc = wdata;
+          rdata = expected_crc;
+        end
+        A_MODEL_CHECK: begin
+          if (write) begin
+            if (!snoop && (check_busy || swap_pending)) return 1;
+            check_busy = 1;
+            sealed = 0;
+            check_pass = 0;
+            check_fail = 0;
+            check_done = cycle + CHECK_CYCLES;
+            // a snooping copy takes the seal from the device's status instead
+            if (snoop) check_busy = 0;
+          end
+        end
+        A_MODEL_CRC: begin
+          if (write) return 1;
+          rdata = computed_crc;
+        end
+        A_MODEL_SWAP: begin
+          if (write) begin
+            if (!snoop && (!sealed || swap_pending || int'(wdata[11:0]) >= orbit_len_in_force)) return 1;
+            swap_pending = 1;
+            swap_target = int'(wdata[11:0]);
+            swap_accepted = cycle;
+          end
+        end
+        A_MODEL_CANCEL: begin
+          if (write) begin
+            if (!snoop && !swap_pending) return 1;
+            swap_pending = 0;
+          end
+        end
+        default: return 1;
+      endcase
+      return 0;
+    endfunction
+  endclass
+
+endpackage

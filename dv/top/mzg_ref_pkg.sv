@@ -1,0 +1,673 @@
+package mzg_ref_pkg;
+
+  // GEOMETRY AND MODEL SIZE
+  localparam int REF_LANES       = 48;
+  localparam int REF_ETA         = 24;
+  localparam int REF_PHI         = 32;
+  localparam int REF_QUADS       = 4;
+  localparam int REF_SEEDS       = 9;
+  localparam int REF_CANDS       = REF_QUADS * REF_SEEDS;
+  localparam int REF_OBJECTS     = 12;
+  localparam int REF_TREES       = 32;
+  localparam int REF_NODES       = 992;
+  localparam int REF_LEAVES      = 1024;
+  localparam int REF_WPS         = 4;
+  localparam int REF_IMAGE_WORDS = REF_NODES + REF_WPS + REF_LEAVES;
+
+  // RANDOM NUMBERS
+  // A private generator keeps stimulus identical in every simulator for one seed.
+  class mzg_rng;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    // uniform in 0..n-1
+    function int unsigned below(int unsigned n);
+      if (n == 0) return 0;
+      return next() % n;
+    endfunction
+
+    // true with probability num/den
+    function bit chance(int unsigned num, int unsigned den);
+      return below(den) < num;
+    endfunction
+  endclass
+
+  // ROUNDING HELPERS
+  // Round x / 2^s to nearest, ties to even, for x >= 0.
+  function automatic longint rne_shift(longint x, int s);
+    longint q;
+    longint r;
+    longint half;
+    if (s <= 0) return x <<< (-s);
+    q    = x >>> s;
+    r    = x - (q <<< s);
+    half = longint'(1) <<< (s - 1);
+    if (r > half || (r == half && q[0])) q++;
+    return q;
+  endfunction
+
+  // Signed version: round the magnitude, keep the sign.
+  function automatic longint rne_shift_signed(longint x, int s);
+    if (x < 0) return -rne_shift(-x, s);
+    return rne_shift(x, s);
+  endfunction
+
+  // Round num / den to nearest, ties to even, for num >= 0 and den > 0.
+  function automatic longint rne_div(longint num, longint den);
+    longint q;
+    longint r;
+    q = num / den;
+    r = num - q * den;
+    if (2 * r > den || (2 * r == den && q[0])) q++;
+    return q;
+  endfunction
+
+  function automatic longint sat16(longint x);
+    return (x > 65535) ? 65535 : x;
+  endfunction
+
+  // CHECK CODES
+  function automatic bit [15:0] crc16_bits(bit [15:0] crc, bit [31:0] value, int width);
+    bit [15:0] c;
+    bit        feedback;
+    c = crc;
+    for (int i = width - 1; i >= 0; i--) begin
+      feedback = c[15] ^ value[i];
+      c = {c[14:0], 1'b0};
+      if (feedback) c ^= 16'h1021;
+    end
+    return c;
+  endfunction
+
+  // CRC-16 of a nine-word frame checked as crossing n
+  function automatic bit [15:0] frame_crc(int n, bit [31:0] words[9]);
+    bit [15:0] c;
+    c = crc16_bits(16'hFFFF, {20'h0, n[11:0]}, 16);
+    for (int j = 0; j < 8; j++) c = crc16_bits(c, words[j], 32);
+    c = crc16_bits(c, {16'h0, words[8][15:0]}, 16);
+    return c;
+  endfunction
+
+  // zlib CRC-32 over 32-bit words taken as little-endian bytes
+  function automatic bit [31:0] crc32_words(bit [31:0] words[REF_IMAGE_WORDS]);
+    bit [31:0] c;
+    c = 32'hFFFF_FFFF;
+    for (int w = 0; w < REF_IMAGE_WORDS; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        c ^= {24'h0, words[w][8*b+:8]};
+        for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+      end
+    end
+    return ~c;
+  endfunction
+
+  // RECIPROCAL RATIO
+  function automatic longint recip_seed(int i);
+    return rne_div(longint'(1) <<< 30, 1024 + i);
+  endfunction
+
+  function automatic longint ratio_q(longint num, longint den, int frac);
+    int     k;
+    longint m;
+    longint a;
+    longint r;
+    longint y0;
+    longint p;
+    longint c;
+    longint y1;
+    k = 0;
+    while ((longint'(1) <<< (k + 1)) <= den) k++;
+    m = den <<< (23 - k);
+    a = m >>> 13;
+    r = m & 13'h1FFF;
+    if (r > 4096 || (r == 4096 && a[0])) a++;
+    y0 = recip_seed(int'(a - 1024));
+    p  = (m * y0) >>> 23;
+    c  = (longint'(1) <<< 21) - p;
+    y1 = (y0 * c) >>> 20;
+    return rne_shift(num * y1, k + 20 - frac);
+  endfunction
+
+  // MODEL BANK
+  class mzg_ref_bank;
+    bit [19:0] node[REF_NODES];
+    bit [16:0] wp[REF_WPS];
+    bit [11:0] leaf[REF_LEAVES];
+
+    function void copy_from(mzg_ref_bank other);
+      node = other.node;
+      wp   = other.wp;
+      leaf = other.leaf;
+    endfunction
+
+    function void image(output bit [31:0] words[REF_IMAGE_WORDS]);
+      for (int i = 0; i < REF_NODES; i++) words[i] = {12'h0, node[i]};
+      for (int k = 0; k < REF_WPS; k++) words[REF_NODES + k] = {15'h0, wp[k]};
+      for (int i = 0; i < REF_LEAVES; i++) words[REF_NODES + REF_WPS + i] = {20'h0, leaf[i]};
+    endfunction
+
+    function bit [31:0] crc32();
+      bit [31:0] words[REF_IMAGE_WORDS];
+      image(words);
+      return crc32_words(words);
+    endfunction
+
+    // Score of one feature vector
+    function int score(bit [15:0] features[16]);
+      int total;
+      int n;
+      int leaf_index;
+      bit decision;
+      total = 0;
+      for (int t = 0; t < REF_TREES; t++) begin
+        n = 0;
+        leaf_index = 0;
+        for (int level = 0; level < 5; level++) begin
+          decision   = features[node[t*31+n][19:16]] > node[t*31+n][15:0];
+          leaf_index = (leaf_index << 1) | int'(decision);
+          n          = decision ? 2 * n + 2 : 2 * n + 1;
+        end
+        total += int'($signed(leaf[t*32+leaf_index]));
+      end
+      return total;
+    endfunction
+  endclass
+
+  // DATAPATH REGISTERS
+  class mzg_ref_regs;
+    bit [11:0] factor[REF_ETA][16];
+    bit [9:0]  bin_edge[15];
+    bit [11:0] seed_thr;
+    bit [11:0] noise_thr;
+    bit [11:0] ht_thr;
+    bit [1:0]  wp_sel;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int r = 0; r < REF_ETA; r++)
+        for (int b = 0; b < 16; b++) factor[r][b] = 12'd512;
+      for (int i = 0; i < 15; i++) bin_edge[i] = 10'(64 * (i + 1));
+      seed_thr  = 12'd1;
+      noise_thr = 12'd0;
+      ht_thr    = 12'd0;
+      wp_sel    = 2'd0;
+    endfunction
+
+    function void copy_from(mzg_ref_regs other);
+      factor    = other.factor;
+      bin_edge  = other.bin_edge;
+      seed_thr  = other.seed_thr;
+      noise_thr = other.noise_thr;
+      ht_thr    = other.ht_thr;
+      wp_sel    = other.wp_sel;
+    endfunction
+  endclass
+
+  // Calibrated ET of one raw tower on eta ring r
+  function automatic int calibrate(mzg_ref_regs regs, int r, bit [9:0] et);
+    int bin;
+    longint value;
+    if (et == 10'd1023) return 4095;
+    bin = 0;
+    for (int i = 0; i < 15; i++) if (regs.bin_edge[i] <= et) bin++;
+    value = rne_shift(longint'(et) * longint'(regs.factor[r][bin]), 9);
+    return (value > 4095) ? 4095 : int'(value);
+  endfunction
+
+  // CROSSING INPUT AND RESULT
+  class mzg_ref_crossing;
+    // input
+    int        tag;
+    bit [31:0] lane_words[REF_LANES][8];
+    bit        lane_good[REF_LANES];
+    bit        lane_bad[REF_LANES];
+    bit        unlocked;
+    bit        bad_frame;
+    bit        tag_error;
+    int        bank_index;
+    bit        bank_valid;
+
+    // gated grid
+    int        et[REF_ETA][REF_PHI];
+    int        had[REF_ETA][REF_PHI];
+    bit        fine[REF_ETA][REF_PHI];
+    int        qual[REF_ETA][REF_PHI];
+
+    // seeds in rank order per quadrant
+    int        seed_count[REF_QUADS];
+    int        seed_eta[REF_QUADS][REF_SEEDS];
+    int        seed_phi[REF_QUADS][REF_SEEDS];
+    bit        overflow[REF_QUADS];
+
+    // candidates, index q*9+n
+    bit        cand_valid[REF_CANDS];
+    bit [15:0] features[REF_CANDS][16];
+    int        score[REF_CANDS];
+    bit [3:0]  wp_pass[REF_CANDS];
+
+    // sorted objects and sums
+    bit [31:0] object_word[REF_OBJECTS];
+    int        pass_count;
+    bit        sort_overflow;
+    int        total_et;
+    int        ht;
+    int        met;
+    int        met_phi;
+    longint    column_sum[REF_PHI];
+
+    // output frames
+    bit [31:0] out[2][9];
+
+    function void clear_input();
+      for (int l = 0; l < REF_LANES; l++) begin
+        lane_good[l] = 1'b0;
+        lane_bad[l]  = 1'b0;
+        for (int j = 0; j < 8; j++) lane_words[l][j] = '0;
+      end
+      unlocked   = 1'b0;
+      bad_frame  = 1'b0;
+      tag_error  = 1'b0;
+      bank_index = 0;
+      bank_valid = 1'b0;
+    endfunction
+
+    function void copy_input_from(mzg_ref_crossing other);
+      tag        = other.tag;
+      lane_words = other.lane_words;
+      lane_good  = other.lane_good;
+      lane_bad   = other.lane_bad;
+      unlocked   = other.unlocked;
+      bad_frame  = other.bad_frame;
+      tag_error  = other.tag_error;
+      bank_index = other.bank_index;
+      bank_valid = other.bank_valid;
+    endfunction
+
+    function int e_at(int eta, int phi);
+      if (eta < 0 || eta >= REF_ETA) return 0;
+      return et[eta][(phi + REF_PHI) % REF_PHI];
+    endfunction
+
+    function int h_at(int eta, int phi);
+      if (eta < 0 || eta >= REF_ETA) return 0;
+      return had[eta][(phi + REF_PHI) % REF_PHI];
+    endfunction
+
+    function bit fg_at(int eta, int phi);
+      if (eta < 0 || eta >= REF_ETA) return 0;
+      return fine[eta][(phi + REF_PHI) % REF_PHI];
+    endfunction
+
+    function int q_at(int eta, int phi);
+      if (eta < 0 || eta >= REF_ETA) return 0;
+      return qual[eta][(phi + REF_PHI) % REF_PHI];
+    endfunction
+
+    // CALIBRATION AND GATE
+    function void build_grid(mzg_ref_regs regs);
+      int lane;
+      bit [15:0] raw;
+      for (int q = 0; q < REF_QUADS; q++) begin
+        for (int p = 0; p < 12; p++) begin
+          lane = 12 * q + p;
+          for (int j = 0; j < 8; j++) begin
+            for (int half = 0; half < 2; half++) begin
+              int eta;
+              int phi;
+              eta = 2 * p + half;
+              phi = 8 * q + j;
+              raw = lane_words[lane][j][16*half+:16];
+              if (lane_good[lane]) begin
+                et[eta][phi]   = calibrate(regs, eta, raw[9:0]);
+                had[eta][phi]  = int'(raw[12:10]);
+                fine[eta][phi] = raw[13];
+                qual[eta][phi] = int'(raw[15:14]);
+              end else begin
+                et[eta][phi]   = 0;
+                had[eta][phi]  = 0;
+                fine[eta][phi] = 1'b0;
+                qual[eta][phi] = 3;
+              end
+            end
+          end
+        end
+      end
+    endfunction
+
+    // SEEDS
+    function bit is_seed(int eta, int phi, int thr);
+      int e;
+      e = e_at(eta, phi);
+      if (e < ((thr < 1) ? 1 : thr)) return 0;
+      if (!(e > e_at(eta + 1, phi - 1) && e > e_at(eta + 1, phi) && e > e_at(eta + 1, phi + 1)
+            && e > e_at(eta, phi + 1))) return 0;
+      if (!(e >= e_at(eta - 1, phi - 1) && e >= e_at(eta - 1, phi) && e >= e_at(eta - 1, phi + 1)
+            && e >= e_at(eta, phi - 1))) return 0;
+      return 1;
+    endfunction
+
+    function void find_seeds(mzg_ref_regs regs);
+      int count;
+      int list_eta[REF_ETA*8];
+      int list_phi[REF_ETA*8];
+      for (int q = 0; q < REF_QUADS; q++) begin
+        count = 0;
+        for (int eta = 0; eta < REF_ETA; eta++) begin
+          for (int phi = 8 * q; phi < 8 * q + 8; phi++) begin
+            if (is_seed(eta, phi, int'(regs.seed_thr))) begin
+              list_eta[count] = eta;
+              list_phi[count] = phi;
+              count++;
+            end
+          end
+        end
+        // selection sort by E descending, ties to lower eta*32+phi
+        for (int a = 0; a < count; a++) begin
+          int best;
+          best = a;
+          for (int b = a + 1; b < count; b++) begin
+            int eb;
+            int ebest;
+            eb    = et[list_eta[b]][list_phi[b]];
+            ebest = et[list_eta[best]][list_phi[best]];
+            if (eb > ebest || (eb == ebest &&
+                list_eta[b] * 32 + list_phi[b] < list_eta[best] * 32 + list_phi[best])) best = b;
+          end
+          if (best != a) begin
+            int swap_eta;
+            int swap_phi;
+            swap_eta = list_eta[a];
+            swap_phi = list_phi[a];
+            list_eta[a] = list_eta[best];
+            list_phi[a] = list_phi[best];
+            list_eta[best] = swap_eta;
+            list_phi[best] = swap_phi;
+          end
+        end
+        seed_count[q] = (count > REF_SEEDS) ? REF_SEEDS : count;
+        overflow[q]   = count > REF_SEEDS;
+        for (int n = 0; n < REF_SEEDS; n++) begin
+          seed_eta[q][n] = (n < count) ? list_eta[n] : 0;
+          seed_phi[q][n] = (n < count) ? list_phi[n] : 0;
+        end
+      end
+    endfunction
+
+    // FEATURES
+    function void candidate_features(int eta, int phi, output bit [15:0] f[16]);
+      longint e3;
+      longint e5;
+      longint h3;
+      longint h5;
+      longint s1_eta;
+      longint s2_eta;
+      longint s1_phi;
+      longint s2_phi;
+      longint e0;
+      longint best2;
+      int fg_count;
+      int q_count;
+      longint m1;
+      longint m2;
+      longint moment;
+      e3 = 0; e5 = 0; h3 = 0; h5 = 0;
+      s1_eta = 0; s2_eta = 0; s1_phi = 0; s2_phi = 0;
+      fg_count = 0; q_count = 0;
+      for (int de = -2; de <= 2; de++) begin
+        for (int dp = -2; dp <= 2; dp++) begin
+          longint e;
+          longint h;
+          e = e_at(eta + de, phi + dp);
+          h = h_at(eta + de, phi + dp);
+          e5 += e;
+          h5 += e * h;
+          s1_eta += e * de;
+          s2_eta += e * de * de;
+          s1_phi += e * dp;
+          s2_phi += e * dp * dp;
+          if (q_at(eta + de, phi + dp) != 0) q_count++;
+          if (de >= -1 && de <= 1 && dp >= -1 && dp <= 1) begin
+            e3 += e;
+            h3 += e * h;
+            if (fg_at(eta + de, phi + dp)) fg_count++;
+          end
+        end
+      end
+      e0 = e_at(eta, phi);
+      f[0] = 16'(e0);
+      f[1] = 16'(sat16(e3));
+      f[2] = 16'(sat16(e5));
+      f[3] = 16'(sat16(rne_shift(h3, 3)));
+      f[4] = 16'(sat16(rne_shift(h5, 3)));
+      f[5] = 16'(sat16(ratio_q(e5 - e3, e3, 8)));
+      f[6] = 16'(ratio_q(h3, 8 * e3, 15));
+      f[7] = 16'(ratio_q(h5, 8 * e5, 15));
+      m1 = (s1_eta < 0) ? -ratio_q(-s1_eta, e5, 13) : ratio_q(s1_eta, e5, 13);
+      m2 = ratio_q(s2_eta, e5, 13);
+      moment = m2 - rne_shift(m1 * m1, 13);
+      f[8] = 16'(sat16((moment < 0) ? 0 : moment));
+      m1 = (s1_phi < 0) ? -ratio_q(-s1_phi, e5, 13) : ratio_q(s1_phi, e5, 13);
+      m2 = ratio_q(s2_phi, e5, 13);
+      moment = m2 - rne_shift(m1 * m1, 13);
+      f[9] = 16'(sat16((moment < 0) ? 0 : moment));
+      f[10] = 16'(ratio_q(e3, e5, 15));
+      f[11] = 16'(ratio_q(e0, e3, 15));
+      best2 = 0;
+      for (int de = -1; de <= 0; de++) begin
+        for (int dp = -1; dp <= 0; dp++) begin
+          longint block;
+          block = e_at(eta + de, phi + dp) + e_at(eta + de + 1, phi + dp)
+                + e_at(eta + de, phi + dp + 1) + e_at(eta + de + 1, phi + dp + 1);
+          if (block > best2) best2 = block;
+        end
+      end
+      f[12] = 16'(best2);
+      f[13] = 16'((eta < 12) ? 11 - eta : eta - 12);
+      f[14] = 16'(fg_count);
+      f[15] = 16'(q_count);
+    endfunction
+
+    // ENERGY SUMS
+    function void energy_sums(mzg_ref_regs regs);
+      longint total;
+      longint ht_sum;
+      longint ex;
+      longint ey;
+      longint x0;
+      longint y0;
+      longint x;
+      longint y;
+      longint x_old;
+      int     z;
+      total = 0;
+      ht_sum = 0;
+      for (int c = 0; c < REF_PHI; c++) column_sum[c] = 0;
+      for (int eta = 0; eta < REF_ETA; eta++) begin
+        for (int phi = 0; phi < REF_PHI; phi++) begin
+          if (et[eta][phi] >= int'(regs.noise_thr)) begin
+            total += et[eta][phi];
+            column_sum[phi] += et[eta][phi];
+          end
+          if (et[eta][phi] >= int'(regs.ht_thr)) ht_sum += et[eta][phi];
+        end
+      end
+      total_et = int'(sat16(total));
+      ht       = int'(sat16(ht_sum));
+      ex = 0;
+      ey = 0;
+      for (int c = 0; c < REF_PHI; c++) begin
+        ex += column_sum[c] * cos_const(c);
+        ey += column_sum[c] * sin_const(c);
+      end
+      x0 = -rne_shift_signed(ex, 10);
+      y0 = -rne_shift_signed(ey, 10);
+      if (x0 < 0) begin
+        x = -x0;
+        y = -y0;
+        z = 32768;
+      end else begin
+        x = x0;
+        y = y0;
+        z = 0;
+      end
+      for (int i = 0; i < 16; i++) begin
+        x_old = x;
+        if (y >= 0) begin
+          x = x + (y >>> i);
+          y = y - (x_old >>> i);
+          z = (z + atan_const(i)) & 16'hFFFF;
+        end else begin
+          x = x - (y >>> i);
+          y = y + (x_old >>> i);
+          z = (z - atan_const(i)) & 16'hFFFF;
+        end
+      end
+      met     = int'(sat16(rne_shift(x * 39797, 19)));
+      met_phi = ((z + 128) >> 8) & 8'hFF;
+    endfunction
+
+    // CLASSIFY AND SORT
+    function void classify(mzg_ref_bank bank, mzg_ref_regs regs);
+      int order[REF_CANDS];
+      int count;
+      for (int q = 0; q < REF_QUADS; q++) begin
+        for (int n = 0; n < REF_SEEDS; n++) begin
+          int c;
+          bit [15:0] f[16];
+          c = q * REF_SEEDS + n;
+          cand_valid[c] = n < seed_count[q];
+          if (cand_valid[c]) begin
+            candidate_features(seed_eta[q][n], seed_phi[q][n], f);
+            features[c] = f;
+            score[c] = bank.score(f);
+            for (int k = 0; k < REF_WPS; k++)
+              wp_pass[c][k] = bank_valid && (score[c] >= int'($signed(bank.wp[k])));
+          end else begin
+            for (int i = 0; i < 16; i++) features[c][i] = '0;
+            score[c]   = 0;
+            wp_pass[c] = '0;
+          end
+        end
+      end
+      count = 0;
+      for (int c = 0; c < REF_CANDS; c++) begin
+        if (cand_valid[c] && wp_pass[c][regs.wp_sel]) begin
+          order[count] = c;
+          count++;
+        end
+      end
+      for (int a = 0; a < count; a++) begin
+        int best;
+        best = a;
+        for (int b = a + 1; b < count; b++) begin
+          if (sort_before(order[b], order[best])) best = b;
+        end
+        if (best != a) begin
+          int keep;
+          keep = order[a];
+          order[a] = order[best];
+          order[best] = keep;
+        end
+      end
+      pass_count    = count;
+      sort_overflow = count > REF_OBJECTS;
+      for (int o = 0; o < REF_OBJECTS; o++) begin
+        if (o < count) begin
+          int c;
+          c = order[o];
+          object_word[o] = {1'b1, features[c][15] != 16'h0, wp_pass[c],
+                            5'(cand_phi(c)), 5'(cand_eta(c)), features[c][1]};
+        end else begin
+          object_word[o] = '0;
+        end
+      end
+    endfunction
+
+    function int cand_eta(int c);
+      return seed_eta[c / REF_SEEDS][c % REF_SEEDS];
+    endfunction
+
+    function int cand_phi(int c);
+      return seed_phi[c / REF_SEEDS][c % REF_SEEDS];
+    endfunction
+
+    function bit sort_before(int a, int b);
+      int pos_a;
+      int pos_b;
+      pos_a = cand_eta(a) * 32 + cand_phi(a);
+      pos_b = cand_eta(b) * 32 + cand_phi(b);
+      if (features[a][1] != features[b][1]) return features[a][1] > features[b][1];
+      return pos_a < pos_b;
+    endfunction
+
+    // OUTPUT FRAMES
+    function void build_frames();
+      bit [7:0] status;
+      status = {4'b0, tag_error, !bank_valid, bad_frame, unlocked};
+      for (int w = 0; w < 6; w++) begin
+        out[0][w] = object_word[w];
+        out[1][w] = object_word[w + 6];
+      end
+      out[0][6] = {16'(ht), 16'(total_et)};
+      out[0][7] = {8'h0, 8'(met_phi), 16'(met)};
+      out[1][6] = {10'h0, 6'(pass_count), 6'h0, tag_error, !bank_valid, 1'(bank_index),
+                   sort_overflow, overflow[3], overflow[2], overflow[1], overflow[0],
+                   bad_frame, unlocked};
+      out[1][7] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        out[lane][8] = {16'h0, 6'(lane), tag == 0, 1'b0, status};
+        out[lane][8][31:16] = frame_crc(tag, out[lane]);
+      end
+    endfunction
+
+    function void compute(mzg_ref_regs regs, mzg_ref_bank bank);
+      build_grid(regs);
+      find_seeds(regs);
+      classify(bank, regs);
+      energy_sums(regs);
+      build_frames();
+    endfunction
+
+    // Number of candidates with a seed
+    function int candidates();
+      int n;
+      n = 0;
+      for (int q = 0; q < REF_QUADS; q++) n += seed_count[q];
+      return n;
+    endfunction
+  endclass
+
+  // TRIGONOMETRIC CONSTANTS
+  function automatic longint cos_const(int c);
+    real angle;
+    angle = (real'(c) + 0.5) * 2.0 * 3.14159265358979323846 / 32.0;
+    return longint'($floor(32768.0 * $cos(angle) + 0.5));
+  endfunction
+
+  function automatic longint sin_const(int c);
+    real angle;
+    angle = (real'(c) + 0.5) * 2.0 * 3.14159265358979323846 / 32.0;
+    return longint'($floor(32768.0 * $sin(angle) + 0.5));
+  endfunction
+
+  function automatic int atan_const(int i);
+    real value;
+    value = $atan(1.0 / real'(longint'(1) <<< i)) * 65536.0 / (2.0 * 3.14159265358979323846);
+    return int'($floor(value + 0.5));
+  endfunction
+
+endpackage

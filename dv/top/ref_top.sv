@@ -1,0 +1,87 @@
+module mzg_top_ref
+  import mzg_pkg::*;
+  import mzg_ref_pkg::*;
+  import mzg_ref_chip_pkg::*;
+#(
+  parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT
+) (
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  logic [NUM_LANES-1:0]                link_valid_i,
+  input  logic [NUM_LANES-1:0]                link_sof_i,
+  input  logic [NUM_LANES-1:0][LANE_W-1:0]    link_data_i,
+  input  logic                                fc_valid_i,
+  input  logic [1:0]                          fc_code_i,
+  output logic [1:0]                          out_valid_o,
+  output logic [1:0]                          out_sof_o,
+  output logic [1:0][LANE_W-1:0]              out_data_o,
+  input  logic [15:0]                         paddr_i,
+  input  logic                                psel_i,
+  input  logic                                penable_i,
+  input  logic                                pwrite_i,
+  input  logic [31:0]                         pwdata_i,
+  input  logic [3:0]                          pstrb_i,
+  input  logic [2:0]                          pprot_i,
+  output logic [31:0]                         prdata_o,
+  output logic                                pready_o,
+  output logic                                pslverr_o,
+  output logic                                irq_o
+);
+
+  localparam int WINDOW_WAIT = 2;
+
+  mzg_ref_chip chip;
+  int          wait_count;
+
+  initial chip = new(1'b0);
+
+  // CYCLE MODEL
+  always @(posedge clk or negedge rst_n) begin
+    bit [31:0] data[REF_LANES];
+    bit [31:0] rdata;
+    bit        err;
+    if (!rst_n) begin
+      chip.hard_reset();
+      out_valid_o <= '0;
+      out_sof_o   <= '0;
+      out_data_o  <= '0;
+      prdata_o    <= '0;
+      pready_o    <= 1'b0;
+      pslverr_o   <= 1'b0;
+      irq_o       <= 1'b0;
+      wait_count  <= 0;
+    end else begin
+      // register access before the step, so the synchronizer holds PREADY low
+      if (chip.reset_hold > 0) begin
+        pready_o <= 1'b0;
+      end else if (psel_i && penable_i && !pready_o) begin
+        if (paddr_i >= 16'h1000 && wait_count < WINDOW_WAIT) begin
+          wait_count <= wait_count + 1;
+        end else begin
+          err = chip.access(pwrite_i, 32'(paddr_i), pwdata_i, pstrb_i, rdata);
+          prdata_o   <= pwrite_i ? 32'h0 : rdata;
+          pslverr_o  <= err;
+          pready_o   <= 1'b1;
+          wait_count <= 0;
+        end
+      end else begin
+        pready_o  <= 1'b0;
+        pslverr_o <= 1'b0;
+      end
+
+      for (int l = 0; l < REF_LANES; l++) data[l] = link_data_i[l];
+      chip.step(rst_n, link_valid_i, link_sof_i, data, fc_valid_i, fc_code_i);
+      for (int i = 0; i < 2; i++) begin
+        out_valid_o[i] <= chip.out_valid[i];
+        out_sof_o[i]   <= chip.out_sof[i];
+        out_data_o[i]  <= chip.out_data[i];
+      end
+      irq_o <= chip.irq();
+    end
+  end
+
+  // pprot is ignored by the block
+  logic unused_prot;
+  assign unused_prot = ^pprot_i;
+
+endmodule

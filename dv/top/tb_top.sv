@@ -1,0 +1,633 @@
+module tb_top;
+  import mzg_pkg::*;
+  import mzg_ref_pkg::*;
+  import mzg_ref_chip_pkg::*;
+  import mzg_tb_pkg::*;
+  import mzg_apb_pkg::*;
+
+  localparam int SPEC_L        = 46;   // latency the specification states
+  localparam int SPEC_D_OFFSET = 54;   // anchor D = ALIGN_DEPTH + 54
+  localparam int PRINT_LIMIT   = 12;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  // The reset falls before the first clock edge, so a block that starts from a random state
+  // is cleared by its asynchronous reset and not by the first edge.
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+  end
+
+  // DEVICE PORTS
+  logic [NUM_LANES-1:0]             link_valid;
+  logic [NUM_LANES-1:0]             link_sof;
+  logic [NUM_LANES-1:0][LANE_W-1:0] link_data;
+  logic                             fc_valid;
+  logic [1:0]                       fc_code;
+  logic [1:0]                       out_valid;
+  logic [1:0]                       out_sof;
+  logic [1:0][LANE_W-1:0]           out_data;
+  logic                             irq;
+
+  mzg_apb_if apb_bus (.clk(clk));
+
+`ifdef MZG_REF_TOP
+  mzg_top_ref u_dut (
+`else
+  mzg_top u_dut (
+`endif
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .link_valid_i(link_valid),
+    .link_sof_i  (link_sof),
+    .link_data_i (link_data),
+    .fc_valid_i  (fc_valid),
+    .fc_code_i   (fc_code),
+    .out_valid_o (out_valid),
+    .out_sof_o   (out_sof),
+    .out_data_o  (out_data),
+    .paddr_i     (apb_bus.paddr),
+    .psel_i      (apb_bus.psel),
+    .penable_i   (apb_bus.penable),
+    .pwrite_i    (apb_bus.pwrite),
+    .pwdata_i    (apb_bus.pwdata),
+    .pstrb_i     (apb_bus.pstrb),
+    .pprot_i     (apb_bus.pprot),
+    .prdata_o    (apb_bus.prdata),
+    .pready_o    (apb_bus.pready),
+    .pslverr_o   (apb_bus.pslverr),
+    .irq_o       (irq)
+  );
+
+  // ENVIRONMENT STATE
+  mzg_ref_chip     predictor;
+  mzg_link_sources sources;
+  mzg_rng          test_rng;
+  mzg_apb_host     host;
+  int unsigned     seed;
+  string           test_name;
+
+  int     pass_count_total;
+  int     fail_count_total;
+  int     n_frames;
+  int     n_compared;
+  int     n_printed;
+  longint max_cycles;
+
+  bit     sources_on;
+  bit     auto_markers;
+  longint markers_from;        // no automatic marker before this cycle
+  longint fc_at[$];
+  int     fc_what[$];
+
+  // scoreboard
+  mzg_ref_out expected_frames[$];
+  longint relax_until;         // frames starting up to here get format checks only
+  longint tolerate_from;
+  longint tolerate_to;
+  bit     receiver_running;
+  longint receiver_start;
+  int     receiver_orbit_len;
+  bit     aligned_check;       // device timing equals the sources' timing
+  int     leak_visible;        // crossings where a leak of bad towers would change the output
+  int     bank_sensitive;      // crossings where the other bank gives another output
+  int     full_crossings;      // crossings with 36 candidates
+  int     full_seen;
+  int     mismatch_frames;
+  bit     expect_frames;
+
+  // observed frames
+  int        seen_index[2];
+  longint    seen_start[2];
+  bit [31:0] seen_words[2][9];
+
+  // CHECK BOOKKEEPING
+  function automatic void pass(string what);
+    pass_count_total++;
+  endfunction
+
+  function automatic void fail(string what);
+    fail_count_total++;
+    if (n_printed < 200) $display("[%0t] FAIL %s", $time, what);
+    n_printed++;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) pass(what);
+    else fail(what);
+  endfunction
+
+  // STIMULUS DRIVER
+  // Inputs for the cycle the next rising edge samples, driven on the falling edge.
+  always @(negedge clk) begin
+    longint c;
+    bit v;
+    bit s;
+    bit [31:0] d;
+    c = predictor.cycle;
+    for (int l = 0; l < REF_LANES; l++) begin
+      if (sources_on) begin
+        sources.lane_word(l, c, v, s, d);
+        link_valid[l] = v;
+        link_sof[l]   = s;
+        link_data[l]  = d;
+      end else begin
+        link_valid[l] = 1'b0;
+        link_sof[l]   = 1'b0;
+        link_data[l]  = '0;
+      end
+    end
+    fc_valid = 1'b0;
+    fc_code  = 2'd0;
+    if (auto_markers && c >= markers_from && ((c + 1 - sources.p0) % (9 * sources.orbit_len)) == 0) begin
+      fc_valid = 1'b1;
+      fc_code  = 2'd1;
+    end
+    while (fc_at.size() > 0 && fc_at[0] < c) begin
+      void'(fc_at.pop_front());
+      void'(fc_what.pop_front());
+    end
+    if (fc_at.size() > 0 && fc_at[0] == c) begin
+      fc_valid = fc_what[0] != 0;
+      fc_code  = 2'(fc_what[0]);
+    end
+  end
+
+  // Fast command at an absolute cycle; code 0 suppresses an automatic marker there.
+  function automatic void schedule_fc(longint at, int code);
+    int i;
+    i = 0;
+    while (i < fc_at.size() && fc_at[i] < at) i++;
+    fc_at.insert(i, at);
+    fc_what.insert(i, code);
+  endfunction
+
+  // PREDICTOR, GLOBAL-TRIGGER RECEIVER AND SCOREBOARD
+  always @(posedge clk) begin
+    bit [31:0] data[REF_LANES];
+    bit [31:0] rdata;
+    bit        in_valid[2];
+    bit        in_sof[2];
+    bit [31:0] in_data[2];
+    longint    c;
+    c = predictor.cycle;
+    for (int i = 0; i < 2; i++) begin
+      in_valid[i] = out_valid[i] === 1'b1;
+      in_sof[i]   = out_sof[i] === 1'b1;
+      in_data[i]  = out_data[i];
+      if (rst_n === 1'b1 && (^out_valid) === 1'bx) fail($sformatf("out_valid unknown at cycle %0d", c));
+    end
+    for (int l = 0; l < REF_LANES; l++) data[l] = link_data[l];
+
+    // register writes the device took, seen by the predictor at completion
+    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite)
+      void'(predictor.access(1'b1, 32'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, rdata, apb_bus.pslverr));
+
+    predictor.step(rst_n, link_valid, link_sof, data, fc_valid, fc_code);
+
+    if (!rst_n) begin
+      if (in_valid[0] || in_valid[1]) fail($sformatf("output valid during reset at cycle %0d", c));
+      expected_frames.delete();
+      seen_index[0] = -1;
+      seen_index[1] = -1;
+      receiver_running = 0;
+      tolerate_from = c;
+      tolerate_to = c + 2;
+    end else begin
+      if (predictor.timing_event) begin
+        receiver_running = 1;
+        receiver_start = predictor.p0_time + longint'(predictor.align_in_force + SPEC_D_OFFSET);
+        receiver_orbit_len = predictor.orbit_len_in_force;
+      end
+      if (predictor.flush_event) begin
+        tolerate_from = c - 9;
+        tolerate_to = c + 4;
+        for (int i = expected_frames.size() - 1; i >= 0; i--) if (expected_frames[i].start + 8 > c) expected_frames.delete(i);
+      end
+      while (predictor.issued.size() > 0) expected_frames.push_back(predictor.issued.pop_front());
+      observe(c, in_valid, in_sof, in_data);
+      expire(c);
+    end
+  end
+
+  function automatic bit tolerated(longint t);
+    return t >= tolerate_from && t <= tolerate_to;
+  endfunction
+
+  function automatic void observe(longint c, bit v[2], bit s[2], bit [31:0] d[2]);
+    for (int i = 0; i < 2; i++) begin
+      if (v[i]) begin
+        if (s[i]) begin
+          if (seen_index[i] > 0 && seen_index[i] < 9 && !tolerated(c))
+            fail($sformatf("lane %0d: sof inside a frame at cycle %0d", i, c));
+          seen_index[i] = 0;
+          seen_start[i] = c;
+        end else if (seen_index[i] < 0 || seen_index[i] >= 9) begin
+          if (!tolerated(c)) fail($sformatf("lane %0d: valid word outside a frame at cycle %0d", i, c));
+          seen_index[i] = -1;
+          continue;
+        end
+        seen_words[i][seen_index[i]] = d[i];
+        seen_index[i]++;
+      end else begin
+        if (seen_index[i] > 0 && seen_index[i] < 9) begin
+          if (!tolerated(c))
+            fail($sformatf("lane %0d: frame from cycle %0d cut after %0d words", i, seen_start[i], seen_index[i]));
+          seen_index[i] = -1;
+        end
+      end
+    end
+    if (seen_index[0] == 9 && seen_index[1] == 9) begin
+      if (seen_start[0] != seen_start[1]) fail($sformatf("output lanes out of step: %0d and %0d", seen_start[0], seen_start[1]));
+      check_pair(seen_start[0]);
+      seen_index[0] = -1;
+      seen_index[1] = -1;
+    end else if (seen_index[0] == 9 && seen_index[1] != 8 && seen_index[1] != 9) begin
+      if (!tolerated(c)) fail($sformatf("lane 0 frame at cycle %0d without lane 1", seen_start[0]));
+      seen_index[0] = -1;
+    end else if (seen_index[1] == 9 && seen_index[0] != 8 && seen_index[0] != 9) begin
+      if (!tolerated(c)) fail($sformatf("lane 1 frame at cycle %0d without lane 0", seen_start[1]));
+      seen_index[1] = -1;
+    end
+  endfunction
+
+  // Expected frames that never came
+  function automatic void expire(longint c);
+    while (expected_frames.size() > 0 && expected_frames[0].start + 10 < c) begin
+      if (!tolerated(expected_frames[0].start) && !tolerated(expected_frames[0].start + 8))
+        fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
+      void'(predictor.used_regs.delete(expected_frames[0].abs_crossing));
+      void'(expected_frames.pop_front());
+    end
+  endfunction
+
+  // Global-trigger checks on a complete frame pair
+  function automatic void check_pair(longint t0);
+    int         tag;
+    longint     rel;
+    bit [15:0]  crc;
+    mzg_ref_out e;
+    bit         format_ok;
+    bit [31:0]  flags_word;
+    n_frames++;
+    format_ok = 1;
+    if (tolerated(t0)) return;
+    if (!receiver_running || t0 < receiver_start) begin
+      fail($sformatf("output frame at cycle %0d before the anchor of the timing", t0));
+      return;
+    end
+    rel = t0 - receiver_start;
+    if (rel % 9 != 0) begin
+      fail($sformatf("output frame at cycle %0d: word 0 at phase %0d of the anchor counter", t0, rel % 9));
+      format_ok = 0;
+    end
+    tag = int'((rel / 9) % receiver_orbit_len);
+    for (int i = 0; i < 2; i++) begin
+      crc = frame_crc(tag, seen_words[i]);
+      if (crc != seen_words[i][8][31:16]) begin
+        fail($sformatf("lane %0d frame at cycle %0d: CRC %04h, expected %04h for crossing %0d",
+                       i, t0, seen_words[i][8][31:16], crc, tag));
+        format_ok = 0;
+      end
+      if (seen_words[i][8][15:10] != 6'(i) || seen_words[i][8][8] != 1'b0 || seen_words[i][8][7:4] != 4'h0) begin
+        fail($sformatf("lane %0d frame at cycle %0d: word 8 %08h has a bad lane ID or reserved bits",
+                       i, t0, seen_words[i][8]));
+        format_ok = 0;
+      end
+      if (seen_words[i][8][9] != (tag == 0)) begin
+        fail($sformatf("lane %0d frame at cycle %0d: orbit marker %0b for crossing %0d", i, t0,
+                       seen_words[i][8][9], tag));
+        format_ok = 0;
+      end
+    end
+    flags_word = seen_words[1][6];
+    if (seen_words[0][8][3:0] != {flags_word[9], flags_word[8], flags_word[1], flags_word[0]} ||
+        seen_words[1][8][3:0] != {flags_word[9], flags_word[8], flags_word[1], flags_word[0]}) begin
+      fail($sformatf("frame at cycle %0d: status byte disagrees with lane 1 word 6 %08h", t0, flags_word));
+      format_ok = 0;
+    end
+    if (flags_word[9]) fail($sformatf("frame at cycle %0d, crossing %0d: tag error flagged", t0, tag));
+
+    // expected frame
+    while (expected_frames.size() > 0 && expected_frames[0].start < t0) begin
+      if (!tolerated(expected_frames[0].start))
+        fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
+      void'(expected_frames.pop_front());
+    end
+    if (expected_frames.size() == 0 || expected_frames[0].start != t0) begin
+      fail($sformatf("unexpected output frame at cycle %0d (crossing %0d by the anchor counter)", t0, tag));
+      return;
+    end
+    e = expected_frames.pop_front();
+    if (e.tag != tag) fail($sformatf("frame at cycle %0d: model crossing %0d, anchor counter %0d", t0, e.tag, tag));
+    if (t0 - e.p_time != longint'(predictor.align_in_force + SPEC_D_OFFSET))
+      fail($sformatf("frame of crossing %0d: word 0 %0d cycles after phase 0, expected %0d", e.tag,
+                     t0 - e.p_time, predictor.align_in_force + SPEC_D_OFFSET));
+    if (aligned_check && sources.tag_of(sources.abs_of(e.p_time)) != e.tag)
+      fail($sformatf("frame of crossing %0d came from source crossing %0d", e.tag, sources.tag_of(sources.abs_of(e.p_time))));
+    if (format_ok) pass("frame format");
+    if (e.detail.candidates() == REF_CANDS) full_crossings++;
+    if (t0 <= relax_until) begin
+      pass("frame in a relaxed window");
+      return;
+    end
+    n_compared++;
+    compare_frame(t0, e);
+  endfunction
+
+  // Word by word against the model, with a diagnosis of mixed banks and leaked bad towers
+  function automatic void compare_frame(longint t0, mzg_ref_out e);
+    bit same;
+    mzg_ref_crossing other;
+    mzg_ref_crossing leak;
+    mzg_ref_regs regs_used;
+    bit other_same;
+    bit leak_same;
+    bit any_bad;
+    same = 1;
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 9; j++) if (seen_words[i][j] != e.words[i][j]) same = 0;
+
+    regs_used = predictor.used_regs.exists(e.abs_crossing) ? predictor.used_regs[e.abs_crossing] : predictor.regs;
+
+    // bank sensitivity and leak sensitivity of this crossing
+    other = new();
+    other.copy_input_from(e.detail);
+    other.bank_index = 1 - e.detail.bank_index;
+    other.bank_valid = predictor.bank_valid[other.bank_index];
+    other.compute(regs_used, predictor.banks[other.bank_index]);
+    other_same = 1;
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 6; j++) if (seen_words[i][j] != other.out[i][j]) other_same = 0;
+    begin
+      bit differs;
+      differs = 0;
+      for (int i = 0; i < 2; i++)
+        for (int j = 0; j < 6; j++) if (other.out[i][j] != e.words[i][j]) differs = 1;
+      if (differs) bank_sensitive++;
+      else other_same = 0;
+    end
+
+    any_bad = 0;
+    leak = new();
+    leak.copy_input_from(e.detail);
+    for (int l = 0; l < REF_LANES; l++) begin
+      if (leak.lane_bad[l]) begin
+        leak.lane_good[l] = 1;
+        any_bad = 1;
+      end
+    end
+    leak_same = 0;
+    if (any_bad) begin
+      leak.compute(regs_used, predictor.banks[e.detail.bank_index]);
+      if (leak.out[0][6][15:0] != e.words[0][6][15:0]) leak_visible++;
+      leak_same = 1;
+      for (int i = 0; i < 2; i++)
+        for (int j = 0; j < 8; j++) if (seen_words[i][j] != leak.out[i][j]) leak_same = 0;
+    end
+
+    if (same) begin
+      pass("frame content");
+      return;
+    end
+    mismatch_frames++;
+    fail($sformatf("frame of crossing %0d at cycle %0d differs from the model", e.tag, t0));
+    if (other_same) fail($sformatf("crossing %0d objects match the other bank %0d", e.tag, other.bank_index));
+    if (any_bad && leak_same) fail($sformatf("crossing %0d matches a model that lets bad-frame towers through", e.tag));
+    if (mismatch_frames <= PRINT_LIMIT) describe_mismatch(e);
+  endfunction
+
+  function automatic void describe_mismatch(mzg_ref_out e);
+    string names[2][9];
+    for (int j = 0; j < 6; j++) begin
+      names[0][j] = $sformatf("object %0d", j);
+      names[1][j] = $sformatf("object %0d", j + 6);
+    end
+    names[0][6] = "total ET | HT";
+    names[0][7] = "MET | MET phi";
+    names[1][6] = "flags | pass count";
+    names[1][7] = "zero";
+    names[0][8] = "CRC | ID | status";
+    names[1][8] = "CRC | ID | status";
+    $display("  crossing %0d: bank %0d valid %0b, unlocked %0b, bad frame %0b, candidates %0d, pass %0d",
+             e.tag, e.detail.bank_index, e.detail.bank_valid, e.detail.unlocked, e.detail.bad_frame,
+             e.detail.candidates(), e.detail.pass_count);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 9; j++)
+        if (seen_words[i][j] != e.words[i][j])
+          $display("  lane %0d word %0d (%s): expected %08h, seen %08h", i, j, names[i][j], e.words[i][j],
+                   seen_words[i][j]);
+    explain_total(e);
+  endfunction
+
+  // Names input lanes whose towers alone account for a total-ET difference
+  function automatic void explain_total(mzg_ref_out e);
+    int diff;
+    int noise;
+    string good;
+    diff = int'(e.words[0][6][15:0]) - int'(seen_words[0][6][15:0]);
+    noise = predictor.used_regs.exists(e.abs_crossing) ? int'(predictor.used_regs[e.abs_crossing].noise_thr) : 0;
+    good = "";
+    for (int l = 0; l < REF_LANES; l++) if (e.detail.lane_good[l]) good = {good, $sformatf(" %0d", l)};
+    if (diff == 0) return;
+    for (int l = 0; l < REF_LANES; l++) begin
+      int sum;
+      sum = 0;
+      for (int half = 0; half < 2; half++)
+        for (int j = 0; j < 8; j++) begin
+          int et;
+          et = e.detail.et[2 * (l % 12) + half][8 * (l / 12) + j];
+          if (et >= noise) sum += et;
+        end
+      if (sum == diff && sum != 0) $display("  total ET short by exactly the towers of lane %0d", l);
+    end
+    $display("  lanes good in the model:%s", good);
+  endfunction
+
+  // APB HOST
+  task automatic apb_write(input int unsigned addr, input bit [31:0] data, input bit expect_err = 0,
+                           input bit [3:0] strb = 4'hF);
+    host.write(addr, data, expect_err, strb);
+  endtask
+
+  task automatic apb_read(input int unsigned addr, output bit [31:0] data, input bit expect_err = 0);
+    host.read(addr, data, expect_err);
+  endtask
+
+  task automatic apb_expect(input int unsigned addr, input bit [31:0] expected, input bit [31:0] mask,
+                            input string what);
+    host.expect_value(addr, expected, mask, what);
+  endtask
+
+  // ENVIRONMENT TASKS
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reset_device(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic configure(int orbit_len, int align_depth);
+    apb_write(A_ORBIT_LEN, 32'(orbit_len));
+    apb_write(A_ALIGN_DEPTH, 32'(align_depth));
+  endtask
+
+  // Writes a bank into the shadow, checks and seals it.
+  task automatic load_model(mzg_ref_bank bank, bit expect_pass = 1);
+    bit [31:0] status;
+    bit [31:0] crc;
+    int polls;
+    for (int i = 0; i < REF_NODES; i++) apb_write(A_MODEL_NODE + 4 * i, {12'h0, bank.node[i]});
+    for (int k = 0; k < REF_WPS; k++) apb_write(A_MODEL_WP + 4 * k, {15'h0, bank.wp[k]});
+    for (int i = 0; i < REF_LEAVES; i++) apb_write(A_MODEL_LEAF + 4 * i, {20'h0, bank.leaf[i]});
+    crc = bank.crc32();
+    apb_write(A_MODEL_EXP_CRC, expect_pass ? crc : ~crc);
+    apb_write(A_MODEL_CHECK, 32'h1);
+    polls = 0;
+    do begin
+      apb_read(A_MODEL_STATUS, status);
+      polls++;
+    end while (status[3] && polls < 2000);
+    check(!status[3], "model check finished");
+    check(status[4] == expect_pass && status[5] == !expect_pass && status[2] == expect_pass,
+          $sformatf("model check result: MODEL_STATUS %08h, expected pass %0b", status, expect_pass));
+    apb_expect(A_MODEL_CRC, crc, 32'hFFFF_FFFF, "computed model CRC");
+  endtask
+
+  // Spot readback of the shadow bank
+  task automatic readback_model(mzg_ref_bank bank, int count);
+    for (int n = 0; n < count; n++) begin
+      int i;
+      i = int'(test_rng.below(REF_NODES));
+      apb_expect(A_MODEL_NODE + 4 * i, {12'h0, bank.node[i]}, 32'hFFFF_FFFF, "shadow node readback");
+      i = int'(test_rng.below(REF_LEAVES));
+      apb_expect(A_MODEL_LEAF + 4 * i, {20'h0, bank.leaf[i]}, 32'hFFFF_FFFF, "shadow leaf readback");
+    end
+  endtask
+
+  // Lane skews: random up to the depth, with the extremes present
+  function automatic void random_skews(int max_skew);
+    for (int l = 0; l < REF_LANES; l++) sources.skew[l] = int'(test_rng.below(max_skew + 1));
+    sources.skew[0] = max_skew;
+    sources.skew[REF_LANES-1] = 0;
+    sources.skew[17] = max_skew;
+  endfunction
+
+  // Sources start with phase 0 of crossing 0 at p0; the first marker comes in the cycle before.
+  task automatic start_traffic(longint lead);
+    sources.p0 = predictor.cycle + lead;
+    markers_from = sources.p0 - 1;
+    auto_markers = 1;
+    sources_on = 1;
+  endtask
+
+  // Cycle of phase 0 of source crossing k after the current cycle
+  function automatic longint next_crossing_cycle(int tag, int min_ahead);
+    longint c;
+    c = predictor.cycle + min_ahead;
+    while (sources.tag_of(sources.abs_of(c)) != tag || sources.phase_of(c) != 0) c++;
+    return c;
+  endfunction
+
+  function automatic void relax_for(int cycles);
+    relax_until = predictor.cycle + cycles;
+  endfunction
+
+  function automatic bit [47:0] lock_mask();
+    bit [47:0] value;
+    for (int l = 0; l < REF_LANES; l++) value[l] = predictor.lanes[l].locked;
+    return value;
+  endfunction
+
+  task automatic expect_lanes_locked(bit [47:0] expected, string what);
+    apb_expect(A_LANE_LOCK0, expected[31:0], 32'hFFFF_FFFF, what);
+    apb_expect(A_LANE_LOCK1, {16'h0, expected[47:32]}, 32'h0000_FFFF, what);
+  endtask
+
+  task automatic expect_counters_match_model(int lane);
+    for (int c = 0; c < 5; c++)
+      apb_expect(A_LANE_ERR + 4 * (8 * lane + c), 32'(predictor.class_count[lane][c]), 32'h0000_FFFF,
+                 $sformatf("lane %0d class %0d counter against the model", lane, c));
+  endtask
+
+  `include "tests/top_tests.svh"
+
+  // WATCHDOG
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
+    max_cycles = limit;
+    repeat (limit) @(posedge clk);
+    $error("watchdog: test %s did not finish within %0d cycles", test_name, limit);
+    $display("%0d passed, %0d failed", pass_count_total + host.pass_count_total, fail_count_total + host.fail_count_total + 1);
+    $fatal(1, "watchdog");
+  end
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean_a8";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    predictor = new(1'b1);
+    sources = new(seed);
+    test_rng = new(seed * 7 + 3);
+    pass_count_total = 0;
+    fail_count_total = 0;
+    n_frames = 0;
+    n_compared = 0;
+    n_printed = 0;
+    sources_on = 0;
+    auto_markers = 0;
+    markers_from = 0;
+    relax_until = -1;
+    tolerate_from = -100;
+    tolerate_to = -100;
+    receiver_running = 0;
+    aligned_check = 1;
+    leak_visible = 0;
+    bank_sensitive = 0;
+    full_crossings = 0;
+    full_seen = 0;
+    mismatch_frames = 0;
+    expect_frames = 1;
+    seen_index[0] = -1;
+    seen_index[1] = -1;
+    host = new(apb_bus);
+    host.idle();
+    link_valid = '0;
+    link_sof = '0;
+    link_data = '0;
+    fc_valid = 0;
+    fc_code = '0;
+
+    check(REF_L == SPEC_L, $sformatf("configured latency %0d against the specified %0d", REF_L, SPEC_L));
+    $display("test %s, seed %0d", test_name, seed);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    run_test(test_name);
+
+    $display("frames seen %0d, compared %0d, crossings with 36 candidates %0d", n_frames, n_compared,
+             full_crossings);
+    if (expect_frames && n_frames == 0) fail("no output frame was seen");
+    pass_count_total += host.pass_count_total;
+    fail_count_total += host.fail_count_total;
+    $display("%0d passed, %0d failed", pass_count_total, fail_count_total);
+    if (fail_count_total != 0) $error("test %s failed", test_name);
+    $finish;
+  end
+
+endmodule

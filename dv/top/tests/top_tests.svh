@@ -1,0 +1,853 @@
+localparam int ORBIT = 40;
+localparam int ORBIT_CYCLES = 9 * ORBIT;
+
+// COMMON START
+// Reset is already released. Configures timing, loads a model that goes live at crossing 0
+// and starts the sources.
+task automatic bring_up(int align_depth, int max_skew, int wp_style, mzg_ref_bank bank);
+  configure(ORBIT, align_depth);
+  random_skews(max_skew);
+  random_model(test_rng, bank, wp_style);
+  load_model(bank);
+  start_traffic(40);
+  swap_soon();
+endtask
+
+// Swap a few crossings ahead once timing runs. The test registers covers a swap named
+// before timing is established.
+task automatic swap_soon();
+  while (!predictor.running) @(posedge clk);
+  apb_write(A_MODEL_SWAP, 32'((predictor.crossing + 3) % predictor.orbit_len_in_force));
+endtask
+
+task automatic drain_outputs();
+  sources_on = 1;
+  wait_cycles(predictor.anchor() + 30);
+endtask
+
+task automatic common_end_checks();
+  apb_expect(A_TAG_ERR_COUNT, 32'h0, 32'h0000_FFFF, "no tag errors");
+  apb_expect(A_STATUS, 32'h0, 32'h0000_0001, "STATUS tag-error bit clear");
+endtask
+
+// CLEAN TRAFFIC
+task automatic test_clean(int align_depth);
+  mzg_ref_bank bank;
+  bank = new();
+  // thresholds and calibration differ per depth so each run covers other settings
+  if (align_depth == 4) begin
+    apb_write(A_SEED_THR, 32'd12);
+    apb_write(A_NOISE_THR, 32'd3);
+    apb_write(A_HT_THR, 32'd40);
+    apb_write(A_WP_SEL, 32'd2);
+    for (int n = 0; n < 48; n++)
+      apb_write(A_CALIB_FACTOR + 4 * test_rng.below(REF_ETA * 16), 32'(test_rng.below(4096)));
+    for (int i = 0; i < 15; i++) apb_write(A_BIN_EDGE + 4 * i, 32'(test_rng.below(1024)));
+  end else if (align_depth == 8) begin
+    apb_write(A_SEED_THR, 32'd6);
+    apb_write(A_NOISE_THR, 32'd1);
+    apb_write(A_HT_THR, 32'd100);
+    apb_write(A_WP_SEL, 32'd3);
+  end
+  bring_up(align_depth, align_depth, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+  apb_expect(A_LATENCY, {16'h0, 8'(align_depth + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY");
+  apb_expect(A_TIMING_STATUS, {4'h0, 12'(ORBIT), 8'h0, 4'(align_depth), 4'h1}, 32'h0FFF_00F3,
+             "TIMING_STATUS running");
+  expect_lanes_locked({48{1'b1}}, "every lane locked");
+  for (int w = 0; w < 6; w++) begin
+    bit [31:0] expected;
+    for (int i = 0; i < 8; i++) expected[4*i+:4] = 4'(sources.skew[8*w+i]);
+    apb_expect(A_LANE_SKEW0 + 4 * w, expected, 32'hFFFF_FFFF, "LANE_SKEW");
+  end
+  wait_cycles(3 * ORBIT_CYCLES);
+  wait_cycles(int'(next_crossing_cycle(ORBIT / 2, 0) - predictor.cycle));
+  for (int k = 0; k < 4; k++)
+    apb_expect(A_RATE_COUNT0 + 4 * k, 32'(predictor.rate_count[k]), 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d", k));
+  common_end_checks();
+  apb_expect(A_STATUS, 32'h0, 32'h0000_004E, "no marker, frame, lock or skew error");
+  check(irq === 1'b0, "no interrupt while IRQ_ENABLE is zero");
+  drain_outputs();
+  check(n_compared >= 3 * ORBIT, $sformatf("%0d crossings compared", n_compared));
+endtask
+
+// FIXED LATENCY OVER OCCUPANCY, MASKS AND MODELS
+task automatic test_latency();
+  mzg_ref_bank first;
+  mzg_ref_bank second;
+  bit [47:0] mask;
+  first = new();
+  second = new();
+  sources.style_mix = 0;
+  sources.style = SCENE_EMPTY;
+  bring_up(6, 6, 0, first);
+  wait_cycles(ORBIT_CYCLES);
+
+  // every crossing full, every candidate passes working point 0
+  sources.style = SCENE_FULL;
+  full_crossings = 0;
+  wait_cycles(2 * ORBIT_CYCLES);
+  check(full_crossings >= ORBIT, $sformatf("%0d crossings carried 36 candidates back to back", full_crossings));
+
+  // masks change under traffic
+  mask = '0;
+  mask[5] = 1;
+  mask[30] = 1;
+  mask[44] = 1;
+  relax_for(predictor.anchor() + 30);
+  apb_write(A_LANE_MASK0, mask[31:0]);
+  apb_write(A_LANE_MASK1, {16'h0, mask[47:32]});
+  sources.style_mix = 1;
+  wait_cycles(ORBIT_CYCLES);
+
+  // thresholds, working point and calibration in traffic; crossings near the writes may
+  // see either value, later ones the new
+  relax_for(100000);
+  apb_write(A_WP_SEL, 32'd1);
+  apb_write(A_SEED_THR, 32'd4);
+  apb_write(A_NOISE_THR, 32'd2);
+  apb_write(A_HT_THR, 32'd30);
+  for (int n = 0; n < 16; n++)
+    apb_write(A_CALIB_FACTOR + 4 * test_rng.below(REF_ETA * 16), 32'(test_rng.below(4096)));
+  apb_write(A_BIN_EDGE + 4 * 2, 32'd40);
+  relax_for(predictor.anchor() + 30);
+  wait_cycles(ORBIT_CYCLES);
+
+  // another model with other working points
+  random_model(test_rng, second, 1);
+  load_model(second);
+  apb_write(A_MODEL_SWAP, 32'(sources.tag_of(sources.abs_of(predictor.cycle)) + 20) % ORBIT);
+  wait_cycles(2 * ORBIT_CYCLES);
+  common_end_checks();
+  check(predictor.swaps_fired == 2, $sformatf("%0d swaps fired", predictor.swaps_fired));
+  drain_outputs();
+endtask
+
+// MODEL LOAD AND SWAPS
+task automatic test_swap();
+  mzg_ref_bank first;
+  mzg_ref_bank second;
+  mzg_ref_bank third;
+  bit [31:0] status;
+  int target;
+  first = new();
+  second = new();
+  third = new();
+  configure(ORBIT, 4);
+  random_skews(4);
+
+  // before any swap both banks are invalid
+  apb_expect(A_MODEL_STATUS, 32'h0, 32'h0000_00FF, "MODEL_STATUS after reset");
+  apb_write(A_MODEL_SWAP, 32'h0, 1);
+  apb_write(A_MODEL_CANCEL, 32'h0, 1);
+  start_traffic(40);
+  wait_cycles(ORBIT_CYCLES);
+
+  // first load, a failing check, then the right CRC
+  random_model(test_rng, first, 1);
+  load_model(first, 0);
+  apb_write(A_MODEL_SWAP, 32'h0, 1);
+  apb_write(A_MODEL_EXP_CRC, first.crc32());
+  apb_write(A_MODEL_CHECK, 32'h1);
+  wait_cycles(2 * REF_IMAGE_WORDS + 200);
+  apb_expect(A_MODEL_STATUS, 32'h14, 32'h0000_00FC, "shadow sealed after a passing check");
+  readback_model(first, 4);
+  apb_expect(A_MODEL_STATUS, 32'h04, 32'h0000_0004, "reads keep the seal");
+  apb_write(A_MODEL_SWAP, 32'(ORBIT), 1);
+  target = (sources.tag_of(sources.abs_of(predictor.cycle)) + 12) % ORBIT;
+  apb_write(A_MODEL_SWAP, 32'(target));
+  apb_expect(A_MODEL_STATUS, {4'h0, 12'(target), 16'h0040}, 32'h0FFF_0040, "swap pending");
+  apb_write(A_MODEL_NODE, 32'h1, 1);
+  apb_write(A_MODEL_CHECK, 32'h1, 1);
+  apb_write(A_MODEL_SWAP, 32'(target), 1);
+  apb_write(A_MODEL_CANCEL, 32'h0);
+  apb_write(A_MODEL_CANCEL, 32'h0, 1);
+  target = (sources.tag_of(sources.abs_of(predictor.cycle)) + 15) % ORBIT;
+  apb_write(A_MODEL_SWAP, 32'(target));
+  wait_cycles(2 * ORBIT_CYCLES);
+  apb_expect(A_MODEL_STATUS, 32'h2, 32'h0000_0042, "active bank valid, nothing pending");
+  apb_expect(A_STATUS, 32'h100, 32'h0000_0100, "swap fired");
+  apb_write(A_STATUS, 32'h100);
+  apb_write(A_MODEL_CANCEL, 32'h0, 1);
+  check(predictor.swaps_fired == 1, "first swap fired in the model");
+
+  // second model mid-run
+  random_model(test_rng, second, 0);
+  load_model(second);
+  target = (sources.tag_of(sources.abs_of(predictor.cycle)) + 10) % ORBIT;
+  apb_write(A_MODEL_SWAP, 32'(target));
+  wait_cycles(ORBIT_CYCLES);
+  check(predictor.swaps_fired == 2, "second swap fired in the model");
+
+  // third, named for a crossing that has already entered the engines, so it waits an orbit
+  random_model(test_rng, third, 1);
+  load_model(third);
+  target = (sources.tag_of(sources.abs_of(predictor.cycle)) + ORBIT - 5) % ORBIT;
+  apb_write(A_MODEL_SWAP, 32'(target));
+  wait_cycles(200);
+  check(predictor.swaps_fired == 2, "swap for a passed crossing still pending in the model");
+  apb_expect(A_MODEL_STATUS, 32'h40, 32'h0000_0040, "swap for a passed crossing still pending");
+  wait_cycles(ORBIT_CYCLES);
+  check(predictor.swaps_fired == 3, "third swap fired in the model an orbit later");
+  check(bank_sensitive > 0, $sformatf("%0d crossings would differ under the other bank", bank_sensitive));
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// BAD FRAMES
+task automatic test_bad_frames();
+  mzg_ref_bank bank;
+  longint k;
+  int expected[REF_LANES][5];
+  for (int l = 0; l < REF_LANES; l++)
+    for (int c = 0; c < 5; c++) expected[l][c] = 0;
+  bank = new();
+  configure(ORBIT, 8);
+  random_skews(6);
+  random_model(test_rng, bank, 1);
+  load_model(bank);
+  sources.hot_faults = 1;
+  start_traffic(40);
+  swap_soon();
+
+  // faults in the second orbit, clear of the marker frames
+  k = ORBIT + 5;
+  sources.set_fault(3, k, FAULT_BIT_ERROR);              expected[3][CLS_CORRUPTED]++;
+  sources.set_fault(10, k + 1, FAULT_STALE);             expected[10][CLS_STALE]++;
+  for (int i = 0; i < 3; i++) sources.set_fault(20, k + 2 + i, FAULT_STALE);
+  expected[20][CLS_STALE]++;
+  expected[20][CLS_REPEATED] += 2;
+  sources.set_fault(25, k + 3, FAULT_SLIP_PLUS);         expected[25][CLS_SLIPPED]++;
+  sources.set_fault(30, k + 4, FAULT_SLIP_MINUS);        expected[30][CLS_SLIPPED]++;
+  sources.set_fault(40, k + 5, FAULT_LOSS);
+  sources.set_fault(40, k + 6, FAULT_LOSS);              expected[40][CLS_LOST] += 2;
+  sources.set_fault(7, k + 7, FAULT_LANE_ID);            expected[7][CLS_CORRUPTED]++;
+  sources.set_fault(15, k + 8, FAULT_WORD_SLIP);         expected[15][CLS_LOST]++;
+  for (int i = 0; i < 5; i++) sources.set_fault(33, k + 9 + i, FAULT_STALE);
+  expected[33][CLS_STALE]++;
+  expected[33][CLS_REPEATED] += 3;
+  for (int i = 0; i < 3; i++) sources.set_fault(12 + i, k + 12, FAULT_BIT_ERROR);
+  for (int i = 0; i < 3; i++) expected[12 + i][CLS_CORRUPTED]++;
+
+  wait_cycles(2 * ORBIT_CYCLES + 100);
+  for (int l = 0; l < REF_LANES; l++) begin
+    bit touched;
+    touched = 0;
+    for (int c = 0; c < 5; c++) if (expected[l][c] != 0 || predictor.class_count[l][c] != 0) touched = 1;
+    if (touched) begin
+      for (int c = 0; c < 5; c++) begin
+        check(predictor.class_count[l][c] == expected[l][c],
+              $sformatf("model counts lane %0d class %0d: %0d, the source injected %0d", l, c,
+                        predictor.class_count[l][c], expected[l][c]));
+        apb_expect(A_LANE_ERR + 4 * (8 * l + c), 32'(expected[l][c]), 32'h0000_FFFF,
+                   $sformatf("lane %0d class %0d counter", l, c));
+      end
+    end
+  end
+  apb_expect(A_LANE_ERR + 4 * (8 * 0 + 0), 32'h0, 32'h0000_FFFF, "clean lane 0 lost counter");
+  apb_expect(A_STATUS, 32'h0C, 32'h0000_000C, "bad frame and lock lost flagged");
+  apb_write(A_IRQ_ENABLE, 32'h4);
+  wait_cycles(2);
+  check(irq === 1'b1, "interrupt for an enabled bad-frame bit");
+  apb_write(A_STATUS, 32'h1FF);
+  wait_cycles(2);
+  check(irq === 1'b0, "interrupt drops when the bit is cleared");
+  apb_expect(A_STATUS, 32'h0, 32'h0000_000C, "bad frame and lock lost cleared");
+  apb_write(A_IRQ_ENABLE, 32'h0);
+
+  // lanes 15 and 33 lost lock and take it again at the next marker frame
+  wait_cycles(ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "every lane locked again");
+  check(leak_visible > 0, $sformatf("%0d crossings would show leaked bad-frame towers in total ET", leak_visible));
+  apb_write(A_COUNTER_CLEAR, 32'h1);
+  apb_expect(A_LANE_ERR + 4 * (8 * 3 + CLS_CORRUPTED), 32'h0, 32'h0000_FFFF, "counters cleared");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// RESET IN MID-TRAFFIC
+task automatic test_reset();
+  mzg_ref_bank bank;
+  bit [31:0] data;
+  bit err;
+  int low_cycles;
+  bank = new();
+  bring_up(4, 4, 1, bank);
+  wait_cycles(ORBIT_CYCLES + 9 * 7 + int'(test_rng.below(9)));
+
+  // reset alone; the sources keep sending and no marker comes until the block is set up
+  auto_markers = 0;
+  reset_device(5);
+  // first cycle after reset: a link word is on the lanes and an APB read starts
+  apb_bus.psel    = 1'b1;
+  apb_bus.penable = 1'b0;
+  apb_bus.pwrite  = 1'b0;
+  apb_bus.paddr   = 16'(A_ID);
+  @(negedge clk);
+  apb_bus.penable = 1'b1;
+  low_cycles = 0;
+  do begin
+    @(posedge clk);
+    if (apb_bus.pready !== 1'b1) low_cycles++;
+  end while (apb_bus.pready !== 1'b1 && low_cycles < 100);
+  data = apb_bus.prdata;
+  err = apb_bus.pslverr === 1'b1;
+  @(negedge clk);
+  apb_bus.psel = 1'b0;
+  apb_bus.penable = 1'b0;
+  check(data == ID_VALUE && !err, $sformatf("ID read across the reset release: %08h err %0b", data, err));
+  check(low_cycles >= 1, $sformatf("PREADY low for %0d cycles after the release", low_cycles));
+
+  apb_expect(A_ORBIT_LEN, 32'd3564, 32'h0000_0FFF, "ORBIT_LEN reset value");
+  apb_expect(A_ALIGN_DEPTH, 32'd8, 32'h0000_000F, "ALIGN_DEPTH reset value");
+  apb_expect(A_TIMING_STATUS, 32'h0, 32'h0000_0003, "timing waits for a marker");
+  apb_expect(A_MODEL_STATUS, 32'h0, 32'h0000_00FF, "banks invalid after reset");
+  apb_expect(A_SEED_THR, 32'h1, 32'h0000_0FFF, "SEED_THR reset value");
+  apb_expect(A_CALIB_FACTOR + 4 * 37, 32'd512, 32'h0000_0FFF, "calibration factor reset value");
+  apb_expect(A_BIN_EDGE + 4 * 3, 32'd256, 32'h0000_03FF, "bin edge reset value");
+  expect_lanes_locked('0, "no lane locked after reset");
+  apb_expect(A_STATUS, 32'h0, 32'h0000_01FF, "STATUS clear after reset");
+
+  // set up again, first crossing with an invalid model, then the model goes live
+  configure(ORBIT, 4);
+  markers_from = next_crossing_cycle(0, 10) - 1;
+  auto_markers = 1;
+  wait_cycles(ORBIT_CYCLES);
+  load_model(bank);
+  apb_write(A_MODEL_SWAP, 32'(0));
+  wait_cycles(2 * ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "lanes locked after reset");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// RESYNC, ALIGN_DEPTH CHANGE AND A SWAP FOR THE RESYNC CROSSING
+task automatic test_resync();
+  mzg_ref_bank first;
+  mzg_ref_bank second;
+  longint at;
+  bit [47:0] locks;
+  first = new();
+  second = new();
+  bring_up(4, 4, 1, first);
+  wait_cycles(ORBIT_CYCLES + 100);
+
+  // resync in crossing 10: lanes unlock from crossing 11 and re-lock at crossing 0
+  at = next_crossing_cycle(10, 0) + 4;
+  schedule_fc(at, 2);
+  wait_cycles(int'(at - predictor.cycle) + 9 * 5);
+  apb_expect(A_TIMING_STATUS, 32'h3, 32'h0000_0003, "armed after resync");
+  locks = lock_mask();
+  check(locks == '0, "model shows every lane unlocked after resync");
+  expect_lanes_locked('0, "lanes unlocked after resync");
+  wait_cycles(ORBIT_CYCLES);
+  apb_expect(A_TIMING_STATUS, 32'h1, 32'h0000_0003, "agreeing marker disarms");
+  expect_lanes_locked({48{1'b1}}, "lanes locked again");
+
+  // ALIGN_DEPTH written in traffic is held
+  apb_write(A_ALIGN_DEPTH, 32'd6);
+  wait_cycles(ORBIT_CYCLES);
+  apb_expect(A_TIMING_STATUS, {8'h0, 8'h0, 8'h0, 4'd4, 4'h1}, 32'h0000_00F3, "ALIGN_DEPTH in force unchanged");
+  apb_expect(A_LATENCY, {16'h0, 8'(4 + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY before re-timing");
+  apb_expect(A_ALIGN_DEPTH, 32'd6, 32'h0000_000F, "ALIGN_DEPTH reads back as written");
+
+  // swap named for the crossing that carries the resync
+  random_model(test_rng, second, 0);
+  load_model(second);
+  at = next_crossing_cycle(25, 20);
+  apb_write(A_MODEL_SWAP, 32'd25);
+  schedule_fc(at + 3, 2);
+  wait_cycles(int'(at - predictor.cycle) + ORBIT_CYCLES);
+  check(predictor.swaps_fired == 2, "swap named for the resync crossing fired");
+  apb_expect(A_TIMING_STATUS, {8'h0, 8'h0, 8'h0, 4'd6, 4'h1}, 32'h0000_00F3, "re-timed with the new ALIGN_DEPTH");
+  apb_expect(A_LATENCY, {16'h0, 8'(6 + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY after re-timing");
+  wait_cycles(ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "lanes locked after re-timing");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// MISPLACED FIRST MARKER
+task automatic test_misplaced_marker();
+  mzg_ref_bank bank;
+  longint at;
+  bank = new();
+  configure(ORBIT, 4);
+  random_skews(4);
+  random_model(test_rng, bank, 1);
+  load_model(bank);
+
+  // the first marker comes five crossings late, so the block runs offset
+  aligned_check = 0;
+  sources.p0 = predictor.cycle + 40;
+  sources_on = 1;
+  auto_markers = 1;
+  markers_from = sources.p0 + 9 * 5 - 1;
+  schedule_fc(markers_from, 1);
+  markers_from = sources.p0 + 9 * 6;
+  swap_soon();
+  wait_cycles(2 * ORBIT_CYCLES);
+  expect_lanes_locked('0, "no lane locks on offset timing");
+  check(predictor.misplaced_count >= 1, "model counts the misplaced markers");
+  apb_expect(A_MISPLACED, 32'(predictor.misplaced_count), 32'h0000_FFFF, "misplaced markers counted");
+  apb_expect(A_STATUS, 32'h2, 32'h0000_0002, "misplaced marker flagged");
+
+  // resync, then the next marker re-times
+  at = next_crossing_cycle(20, 0);
+  schedule_fc(at, 2);
+  wait_cycles(ORBIT_CYCLES + 60);
+  aligned_check = 1;
+  wait_cycles(2 * ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "lanes locked after correction");
+  apb_expect(A_TIMING_STATUS, {8'h0, 8'h0, 8'h0, 4'd4, 4'h1}, 32'h0000_00F3, "running, not armed");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// MODEL SELF-CHECK
+// Checks the reference model against the worked examples and exact arithmetic.
+task automatic test_model_selftest();
+  bit [31:0] w[9];
+  mzg_ref_bank bank;
+  mzg_ref_crossing x;
+  mzg_ref_regs regs;
+  int off_by_one;
+  int worst;
+  longint expected_cos[4] = '{32610, 31357, 28899, 25330};
+  longint expected_sin[4] = '{3212, 9512, 15447, 20788};
+  int expected_atan[16] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
+  expect_frames = 0;
+
+  // CRC worked examples
+  for (int j = 0; j < 9; j++) w[j] = '0;
+  w[0] = 32'h5;
+  w[8] = 32'h0C00;
+  check(frame_crc(12'h123, w) == 16'hF5A5, $sformatf("CRC example: %04h", frame_crc(12'h123, w)));
+  w[8] = 32'h0E00;
+  check(frame_crc(0, w) == 16'h34F5, $sformatf("CRC example with marker: %04h", frame_crc(0, w)));
+  bank = new();
+  predictor.clear_bank(bank);
+  check(bank.crc32() == 32'h26AA_27F3, $sformatf("CRC-32 of an empty bank: %08h", bank.crc32()));
+
+  // constants
+  for (int c = 0; c < 4; c++) begin
+    check(cos_const(c) == expected_cos[c], $sformatf("cos constant %0d: %0d", c, cos_const(c)));
+    check(sin_const(c) == expected_sin[c], $sformatf("sin constant %0d: %0d", c, sin_const(c)));
+  end
+  for (int i = 0; i < 16; i++)
+    check(atan_const(i) == expected_atan[i], $sformatf("atan constant %0d: %0d", i, atan_const(i)));
+  check(recip_seed(0) == 1048576 && recip_seed(1024) == 524288, "reciprocal seed ends");
+
+  // ratio against the exactly rounded quotient
+  off_by_one = 0;
+  worst = 0;
+  for (int n = 0; n < 20000; n++) begin
+    longint den;
+    longint num;
+    longint exact;
+    longint got;
+    int frac;
+    longint diff;
+    den = (n < 10000) ? longint'(n + 1) * 13 : 1 + longint'(test_rng.below(2097151));
+    // numerators span what each format carries: isolation to 24, moments to 4, fractions to 1
+    frac = (n % 3 == 0) ? 8 : ((n % 3 == 1) ? 13 : 15);
+    num = longint'(test_rng.below(32'((frac == 8 ? 24 : (frac == 13 ? 4 : 1)) * den + 1)));
+    exact = rne_div(num <<< frac, den);
+    got = ratio_q(num, den, frac);
+    diff = (got > exact) ? got - exact : exact - got;
+    if (diff != 0) off_by_one++;
+    if (diff > worst) worst = int'(diff);
+  end
+  check(worst <= 1, $sformatf("ratio within one LSB of the exact quotient (worst %0d)", worst));
+  $display("ratio: %0d of 20000 one LSB off the exact quotient", off_by_one);
+
+  // an isolated tower
+  regs = new();
+  x = new();
+  x.clear_input();
+  for (int e = 0; e < REF_ETA; e++)
+    for (int p = 0; p < REF_PHI; p++) begin
+      x.et[e][p] = 0;
+      x.had[e][p] = 0;
+      x.fine[e][p] = 0;
+      x.qual[e][p] = 0;
+    end
+  x.et[10][5] = 100;
+  x.had[10][5] = 4;
+  x.find_seeds(regs);
+  check(x.seed_count[0] == 1 && x.seed_eta[0][0] == 10 && x.seed_phi[0][0] == 5, "single seed found");
+  begin
+    bit [15:0] f[16];
+    x.candidate_features(10, 5, f);
+    check(f[0] == 100 && f[1] == 100 && f[2] == 100 && f[3] == 50 && f[5] == 0,
+          $sformatf("isolated tower sums %0d %0d %0d %0d %0d", f[0], f[1], f[2], f[3], f[5]));
+    check(f[6] == 16384 && f[10] == 32768 && f[11] == 32768 && f[8] == 0 && f[9] == 0,
+          $sformatf("isolated tower ratios %0d %0d %0d %0d %0d", f[6], f[10], f[11], f[8], f[9]));
+    check(f[12] == 100 && f[13] == 1 && f[14] == 0 && f[15] == 0, "isolated tower counts");
+  end
+
+  // equal neighbours: the larger phi and the larger eta win
+  x.et[10][5] = 0;
+  x.et[5][3] = 50;
+  x.et[5][4] = 50;
+  x.et[15][27] = 70;
+  x.et[16][27] = 70;
+  x.find_seeds(regs);
+  check(x.seed_count[0] == 1 && x.seed_phi[0][0] == 4, "phi tie goes to the larger phi");
+  check(x.seed_count[3] == 1 && x.seed_eta[3][0] == 16, "eta tie goes to the larger eta");
+
+  // missing ET of the design-review case and of random vectors
+  x.et[5][3] = 0;
+  x.et[5][4] = 0;
+  x.et[15][27] = 0;
+  x.et[16][27] = 0;
+  x.et[0][0] = 40;
+  x.et[0][8] = 17;
+  x.energy_sums(regs);
+  check(x.met > 0 && met_error(x) < 0.01, $sformatf("MET of 40 and 17 counts: %0d, error %f", x.met, met_error(x)));
+  worst = 0;
+  for (int n = 0; n < 300; n++) begin
+    for (int e = 0; e < REF_ETA; e++)
+      for (int p = 0; p < REF_PHI; p++) x.et[e][p] = test_rng.chance(1, 40) ? int'(test_rng.below(600)) : 0;
+    x.energy_sums(regs);
+    if (met_exact(x) > 20.0 && (met_error(x) >= 0.01 || phi_steps(x) > 1)) worst++;
+  end
+  check(worst == 0, $sformatf("%0d of 300 random vectors above 20 GeV off by 1%% or one phi step", worst));
+endtask
+
+function automatic real met_exact(mzg_ref_crossing x);
+  real ex;
+  real ey;
+  ex = 0.0;
+  ey = 0.0;
+  for (int c = 0; c < REF_PHI; c++) begin
+    ex += 0.5 * real'(x.column_sum[c]) * $cos((real'(c) + 0.5) * 2.0 * 3.14159265358979 / 32.0);
+    ey += 0.5 * real'(x.column_sum[c]) * $sin((real'(c) + 0.5) * 2.0 * 3.14159265358979 / 32.0);
+  end
+  return $sqrt(ex * ex + ey * ey);
+endfunction
+
+function automatic real met_error(mzg_ref_crossing x);
+  real exact;
+  real diff;
+  exact = met_exact(x);
+  diff = real'(x.met) * 0.125 - exact;
+  if (diff < 0) diff = -diff;
+  return diff / exact;
+endfunction
+
+function automatic int phi_steps(mzg_ref_crossing x);
+  real ex;
+  real ey;
+  real angle;
+  int exact_phi;
+  int diff;
+  ex = 0.0;
+  ey = 0.0;
+  for (int c = 0; c < REF_PHI; c++) begin
+    ex -= real'(x.column_sum[c]) * $cos((real'(c) + 0.5) * 2.0 * 3.14159265358979 / 32.0);
+    ey -= real'(x.column_sum[c]) * $sin((real'(c) + 0.5) * 2.0 * 3.14159265358979 / 32.0);
+  end
+  angle = $atan2(ey, ex);
+  if (angle < 0) angle += 2.0 * 3.14159265358979;
+  exact_phi = int'($floor(angle * 256.0 / (2.0 * 3.14159265358979) + 0.5)) % 256;
+  diff = (x.met_phi - exact_phi + 256) % 256;
+  return (diff > 128) ? 256 - diff : diff;
+endfunction
+
+// RANDOM FAULTS, SKEW ERROR AND A LANE FROZEN ON ITS MARKER FRAME
+task automatic test_faults_mix();
+  mzg_ref_bank first;
+  mzg_ref_bank second;
+  int depth;
+  bit [47:0] skew_err;
+  first = new();
+  second = new();
+  depth = 3 + int'(test_rng.below(5));
+  apb_write(A_SEED_THR, 32'(1 + test_rng.below(20)));
+  apb_write(A_NOISE_THR, 32'(test_rng.below(8)));
+  apb_write(A_HT_THR, 32'(test_rng.below(200)));
+  apb_write(A_WP_SEL, 32'(test_rng.below(4)));
+  configure(ORBIT, depth);
+  random_skews(depth - 1);
+  // one lane beyond the depth never locks and is flagged
+  sources.skew[9] = depth + 1;
+  random_model(test_rng, first, 1);
+  load_model(first);
+  sources.hot_faults = test_rng.chance(1, 2);
+  start_traffic(40);
+  swap_soon();
+
+  // lane 21 repeats its crossing-0 frame for more than an orbit
+  for (int i = 0; i < ORBIT + 3; i++) sources.set_fault(21, 2 * ORBIT + 1 + i, FAULT_STALE);
+
+  // random faults on the other lanes from the second orbit on
+  for (longint k = ORBIT + 1; k < 5 * ORBIT; k++) begin
+    for (int l = 0; l < REF_LANES; l++) begin
+      if (l != 21 && l != 9 && test_rng.chance(1, 150)) begin
+        case (test_rng.below(7))
+          0: sources.set_fault(l, k, FAULT_BIT_ERROR);
+          1: sources.set_fault(l, k, FAULT_STALE);
+          2: sources.set_fault(l, k, FAULT_SLIP_PLUS);
+          3: sources.set_fault(l, k, FAULT_SLIP_MINUS);
+          4: sources.set_fault(l, k, FAULT_LOSS);
+          5: sources.set_fault(l, k, FAULT_LANE_ID);
+          default: if (sources.delay_of(l, k) < depth) sources.set_fault(l, k, FAULT_WORD_SLIP);
+        endcase
+      end
+    end
+  end
+
+  wait_cycles(2 * ORBIT_CYCLES);
+  skew_err = '0;
+  skew_err[9] = 1;
+  apb_expect(A_SKEW_ERR0, skew_err[31:0], 32'hFFFF_FFFF, "skew error on lane 9 only");
+  apb_expect(A_SKEW_ERR1, 32'h0, 32'h0000_FFFF, "no skew error on lanes 47 to 32");
+  apb_expect(A_STATUS, 32'h40, 32'h0000_0040, "skew error flagged");
+
+  // a second model under the faults
+  random_model(test_rng, second, 0);
+  load_model(second);
+  apb_write(A_MODEL_SWAP, 32'((predictor.crossing + 7) % ORBIT));
+  wait_cycles(3 * ORBIT_CYCLES);
+  for (int l = 0; l < REF_LANES; l++) expect_counters_match_model(l);
+  check(!predictor.lanes[9].locked, "lane beyond the depth stays unlocked in the model");
+  expect_lanes_locked(lock_mask(), "lock state matches the model");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// LOCK LOST IN THE LAST CROSSING OF AN ORBIT
+// The next frame is the marker frame, so the lane must lock again at once.
+task automatic test_slip_before_marker();
+  mzg_ref_bank bank;
+  bank = new();
+  bring_up(6, 4, 1, bank);
+  // word slip on lane 6 in the last crossing of the second orbit
+  sources.set_fault(6, 2 * ORBIT - 1, FAULT_WORD_SLIP);
+  // four lost frames on lane 30 ending there
+  for (int i = 0; i < 4; i++) sources.set_fault(30, 2 * ORBIT - 4 + i, FAULT_LOSS);
+  // word slip on lane 41 in mid-orbit for comparison
+  sources.set_fault(41, 2 * ORBIT - 20, FAULT_WORD_SLIP);
+  wait_cycles(int'(sources.p0 + 9 * (2 * ORBIT + 3) - predictor.cycle));
+  check(predictor.lanes[6].locked && predictor.lanes[30].locked && predictor.lanes[41].locked,
+        "model locks lanes 6, 30 and 41 again at the marker frame");
+  expect_lanes_locked({48{1'b1}}, "lanes locked again at the first marker frame after the loss");
+  wait_cycles(ORBIT_CYCLES);
+  expect_counters_match_model(6);
+  expect_counters_match_model(30);
+  expect_counters_match_model(41);
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// RESYNC AT ORBIT EDGES
+task automatic test_resync_edges();
+  mzg_ref_bank bank;
+  longint at;
+  bank = new();
+  bring_up(5, 5, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+
+  // last cycle of crossing ORBIT-2: crossing ORBIT-1 unlocked, the marker frame locks again
+  at = next_crossing_cycle(ORBIT - 2, 0) + 8;
+  schedule_fc(at, 2);
+  wait_cycles(int'(at - predictor.cycle) + 9 * 4);
+  expect_lanes_locked({48{1'b1}}, "locked again one crossing after a resync in crossing ORBIT-2");
+
+  // first cycle of crossing ORBIT-1: the marker frame right after locks again
+  at = next_crossing_cycle(ORBIT - 1, 0);
+  schedule_fc(at, 2);
+  wait_cycles(int'(at - predictor.cycle) + 9 * 4);
+  expect_lanes_locked({48{1'b1}}, "locked again at once after a resync in crossing ORBIT-1");
+
+  // first cycle of crossing 0: its frames keep their lock, later ones wait an orbit
+  at = next_crossing_cycle(0, 0);
+  schedule_fc(at, 2);
+  wait_cycles(int'(at - predictor.cycle) + 9 * 4);
+  expect_lanes_locked('0, "unlocked after a resync in crossing 0");
+  check(lock_mask() == '0, "model unlocks every lane after a resync in crossing 0");
+  wait_cycles(ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "locked at the next orbit");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// ORBIT_LEN CHANGED AT A RE-TIMING
+task automatic test_orbit_change();
+  mzg_ref_bank bank;
+  longint boundary;
+  localparam int SHORT = 30;
+  bank = new();
+  bring_up(5, 5, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+  apb_write(A_ORBIT_LEN, 32'(SHORT));
+  wait_cycles(ORBIT_CYCLES);
+  apb_expect(A_TIMING_STATUS, {4'h0, 12'(ORBIT), 16'h0051}, 32'h0FFF_00F3, "ORBIT_LEN in force unchanged");
+
+  // resync, and the sources switch to the short orbit at the next orbit boundary
+  schedule_fc(next_crossing_cycle(10, 0), 2);
+  boundary = next_crossing_cycle(0, 9 * 12);
+  $display("re-timing marker expected in cycle %0d (time %0t)", boundary - 1, 5 + 2 * (boundary - 1));
+  wait_cycles(int'(boundary - predictor.cycle - 1));
+  @(negedge clk);
+  sources.restart(boundary, SHORT);
+  wait_cycles(2 * 9 * SHORT);
+  apb_expect(A_TIMING_STATUS, {4'h0, 12'(SHORT), 16'h0051}, 32'h0FFF_00F3, "ORBIT_LEN in force after re-timing");
+  expect_lanes_locked({48{1'b1}}, "lanes locked on the short orbit");
+  random_model(test_rng, bank, 0);
+  load_model(bank);
+  apb_write(A_MODEL_SWAP, 32'(SHORT + 2), 1);
+  apb_write(A_MODEL_SWAP, 32'((predictor.crossing + 5) % SHORT));
+  wait_cycles(2 * 9 * SHORT);
+  check(predictor.swaps_fired == 2, "swap on the short orbit fired in the model");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// REGISTER ACCESS RULES
+task automatic test_registers();
+  mzg_ref_bank bank;
+  bit [31:0] data;
+  bank = new();
+  apb_expect(A_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
+  apb_expect(A_VERSION, VERSION_VALUE, 32'hFFFF_FFFF, "VERSION");
+  apb_expect(A_LATENCY, {16'h0, 8'(8 + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY reset value");
+
+  // refused accesses change nothing
+  apb_write(A_ID, 32'h1234, 1);
+  apb_write(A_ORBIT_LEN, 32'h0, 1);
+  apb_expect(A_ORBIT_LEN, 32'd3564, 32'h0000_0FFF, "ORBIT_LEN after a refused zero");
+  apb_write(A_ALIGN_DEPTH, 32'd9, 1);
+  apb_expect(A_ALIGN_DEPTH, 32'd8, 32'h0000_000F, "ALIGN_DEPTH after a refused 9");
+  apb_write(A_SEED_THR, 32'd77, 1, 4'h3);
+  apb_expect(A_SEED_THR, 32'd1, 32'h0000_0FFF, "SEED_THR after a partial-strobe write");
+  apb_write(A_SEED_THR, 32'd77);
+  apb_expect(A_SEED_THR, 32'd77, 32'h0000_0FFF, "SEED_THR written");
+  apb_write(32'h00C, 32'h0, 1);
+  apb_read(32'h00C, data, 1);
+  apb_read(32'h3000, data, 1);
+  apb_read(32'h8000, data, 1);
+  apb_read(32'hF000, data, 1);
+  apb_write(A_LANE_LOCK0, 32'h0, 1);
+  apb_write(A_LANE_ERR, 32'h5, 1);
+  apb_write(A_MODEL_STATUS, 32'h0, 1);
+  apb_write(A_MODEL_CRC, 32'h0, 1);
+  apb_write(A_BIN_EDGE + 4 * 15, 32'h0, 1);
+  apb_write(A_CALIB_FACTOR + 4 * (REF_ETA * 16), 32'h0, 1);
+  apb_write(A_LANE_ERR + 4 * 5, 32'h0, 1);
+  apb_read(A_LANE_ERR + 4 * 5, data, 1);
+  apb_write(A_MODEL_LEAF - 4, 32'h0, 1);
+  apb_write(A_MODEL_CANCEL, 32'h0, 1);
+  apb_expect(A_COUNTER_CLEAR, 32'h0, 32'hFFFF_FFFF, "write-only register reads zero");
+
+  // calibration window and shadow bank round trips
+  apb_write(A_CALIB_FACTOR + 4 * 100, 32'hABC);
+  apb_expect(A_CALIB_FACTOR + 4 * 100, 32'hABC, 32'h0000_0FFF, "calibration factor round trip");
+  apb_write(A_BIN_EDGE + 4 * 14, 32'h3FF);
+  apb_expect(A_BIN_EDGE + 4 * 14, 32'h3FF, 32'h0000_03FF, "bin edge round trip");
+  random_model(test_rng, bank, 1);
+  apb_write(A_MODEL_NODE + 4 * 991, {12'h0, bank.node[991]});
+  apb_expect(A_MODEL_NODE + 4 * 991, {12'h0, bank.node[991]}, 32'hFFFF_FFFF, "last node round trip");
+  apb_write(A_MODEL_WP + 12, {15'h0, bank.wp[3]});
+  apb_expect(A_MODEL_WP + 12, {15'h0, bank.wp[3]}, 32'hFFFF_FFFF, "working point round trip");
+  apb_write(A_MODEL_LEAF + 4 * 1023, {20'h0, bank.leaf[1023]});
+  apb_expect(A_MODEL_LEAF + 4 * 1023, {20'h0, bank.leaf[1023]}, 32'hFFFF_FFFF, "last leaf round trip");
+
+  // timing registers are held until timing is established
+  configure(ORBIT, 3);
+  apb_expect(A_TIMING_STATUS, 32'h0DEC_0080, 32'h0FFF_00F3, "reset values in force before timing");
+
+  // a swap named before timing runs is taken against the ORBIT_LEN in force (3564)
+  load_model(bank);
+  apb_write(A_MODEL_SWAP, 32'h0);
+  apb_write(A_MODEL_SWAP, 32'd3564, 1);
+  random_skews(3);
+  start_traffic(40);
+  wait_cycles(ORBIT_CYCLES + 9 * 5 + 2);
+  apb_expect(A_TIMING_STATUS, {4'h0, 12'(ORBIT), 16'h0031}, 32'h0FFF_00F3, "timing in force");
+  apb_expect(A_LATENCY, {16'h0, 8'(3 + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY for depth 3");
+  apb_expect(A_ORBIT_COUNT, 32'(predictor.orbit_count), 32'hFFFF_FFFF, "ORBIT_COUNT");
+  while (predictor.phase != 1) @(posedge clk);
+  apb_expect(A_CROSSING, 32'(predictor.crossing), 32'h0000_0FFF, "CROSSING number");
+  apb_write(A_ORBIT_LEN, 32'd50);
+  apb_expect(A_ORBIT_LEN, 32'd50, 32'h0000_0FFF, "ORBIT_LEN reads back as written");
+  apb_expect(A_TIMING_STATUS, {4'h0, 12'(ORBIT), 16'h0031}, 32'h0FFF_00F3, "ORBIT_LEN in force unchanged");
+  wait_cycles(ORBIT_CYCLES);
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// A LOCKED LANE MASKED AND UNMASKED IN TRAFFIC
+// The interface specification says a masked lane never locks, so the model drops its lock
+// when it is masked and takes it again at the next marker frame after the unmask.
+task automatic test_mask_unmask();
+  mzg_ref_bank bank;
+  longint at;
+  bank = new();
+  bring_up(4, 4, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+  at = next_crossing_cycle(8, 0);
+  wait_cycles(int'(at - predictor.cycle));
+  relax_for(predictor.anchor() + 40);
+  apb_write(A_LANE_MASK0, 32'h0000_0008);
+  wait_cycles(9 * 3);
+  relax_for(predictor.anchor() + 40);
+  apb_write(A_LANE_MASK0, 32'h0);
+  wait_cycles(9 * 4);
+  check(!predictor.lanes[3].locked, "model keeps lane 3 unlocked after the unmask");
+  expect_lanes_locked(lock_mask(), "lock state after mask and unmask");
+  wait_cycles(ORBIT_CYCLES);
+  expect_lanes_locked({48{1'b1}}, "lane 3 locked at the next marker frame");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+// A FRAME ONE WORD EARLY
+// The frame before it loses its word 8 to the early sof. The model counts that frame as
+// slipped, drops lock, and frames the lane again from the sof after the early one.
+task automatic test_early_slip();
+  mzg_ref_bank bank;
+  bank = new();
+  configure(ORBIT, 6);
+  random_skews(6);
+  sources.skew[12] = 5;
+  sources.skew[13] = 3;
+  random_model(test_rng, bank, 1);
+  load_model(bank);
+  start_traffic(40);
+  swap_soon();
+  sources.set_fault(12, ORBIT + 10, FAULT_EARLY_SLIP);
+  sources.set_fault(13, ORBIT + 20, FAULT_EARLY_SLIP);
+  wait_cycles(2 * ORBIT_CYCLES);
+  check(predictor.class_count[12][CLS_SLIPPED] == 1 && predictor.class_count[13][CLS_SLIPPED] == 1,
+        "model counts one slipped frame on each lane");
+  expect_counters_match_model(12);
+  expect_counters_match_model(13);
+  expect_lanes_locked({48{1'b1}}, "lanes 12 and 13 locked again at the marker frame");
+  common_end_checks();
+  drain_outputs();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "model_selftest": test_model_selftest();
+    "clean_a0": test_clean(0);
+    "clean_a4": test_clean(4);
+    "clean_a8": test_clean(8);
+    "latency": test_latency();
+    "swap": test_swap();
+    "bad_frames": test_bad_frames();
+    "reset": test_reset();
+    "resync": test_resync();
+    "misplaced_marker": test_misplaced_marker();
+    "faults_mix": test_faults_mix();
+    "slip_before_marker": test_slip_before_marker();
+    "resync_edges": test_resync_edges();
+    "orbit_change": test_orbit_change();
+    "registers": test_registers();
+    "mask_unmask": test_mask_unmask();
+    "early_slip": test_early_slip();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
