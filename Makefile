@@ -23,18 +23,31 @@ VL_LINT_FLAGS  := --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
 # several units, so one build does not call them all.
 SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
                   -Wno-unused-but-set-variable -Wno-unused-package-subroutine
-VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique
+# The C++ of the benches is compiled without optimization: the builds take minutes at -Os,
+# far longer than the short runs they speed up.
+VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Top-level tests also started from a random state of the block
+RANDOM_TOP_TESTS := reset clean_a8
+
+# Concurrent forms of the proved properties, run in the simulator
+SVA_TESTS  := model_store sorter regfile
+
+# Proofs with SymbiYosys
+FORMAL_UNITS := model_store sorter regfile
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement
 
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
-                $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) $(MEASUREMENTS)
+                $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
+                $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab clean units vl-units tests-list
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 tests-list:
 	@echo $(TEST_TARGETS)
@@ -78,6 +91,21 @@ vl-top-%: $(BUILD)/vl_top/Vtb_top
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+
+# FORMAL
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+
+formal-%:
+	@mkdir -p build/formal
+	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv
+	sby -f -d build/formal/$*_prove dv/formal/$*/$*.sby prove
+	sby -f -d build/formal/$*_cover dv/formal/$*/$*.sby cover
+
+formal-planted:
+	$(PYTHON) dv/formal/planted_faults.py build/formal/planted
+
+sva-%:
+	$(call sim_run,dv/formal/$*/tb.f,tb_$*_sva,$(SEED),)
 
 # MEASUREMENTS
 met-accuracy:

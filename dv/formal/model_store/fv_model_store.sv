@@ -1,0 +1,202 @@
+// Proof wrapper of the model store with one tree per bank.
+module fv_model_store
+  import mzg_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input mzg_timing_t               timing,
+    input mzg_rbus_req_t             rbus_req,
+    input logic                      xing_enter,
+    input logic          [TAG_W-1:0] xing_tag,
+    input logic          [     10:0] watch_bit
+);
+
+  function automatic mzg_cfg_t proof_cfg();
+    mzg_cfg_t cfg;
+    cfg = MZG_CFG_DEFAULT;
+    cfg.num_trees = 1;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG = proof_cfg();
+  localparam int unsigned NUM_NODES = num_nodes(CFG);
+  localparam int unsigned NUM_LEAVES = num_leaves(CFG);
+  localparam int unsigned LEAF_W = CFG.leaf_w;
+  localparam int unsigned BANK_BITS = NUM_NODES * (FEAT_IDX_W + THRESH_W) + NUM_LEAVES * LEAF_W +
+      NUM_WP * SCORE_W;
+
+  mzg_rbus_rsp_t                                       rbus_rsp;
+  logic                                                bank_sel;
+  logic                                                bank_valid;
+  logic          [1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
+  logic          [1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
+  logic          [1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
+  logic          [1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic                                                check_fail;
+  logic                                                swap_fired;
+
+  mzg_model_store #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .bank_sel_o      (bank_sel),
+      .bank_valid_o    (bank_valid),
+      .node_feature_o  (node_feature),
+      .node_threshold_o(node_threshold),
+      .leaf_o          (leaf),
+      .wp_o            (wp),
+      .check_fail_o    (check_fail),
+      .swap_fired_o    (swap_fired)
+  );
+
+  mzg_model_store_sva #(
+      .CFG(CFG)
+  ) u_sva (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .orbit_len_i     (timing.orbit_len),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_i      (rbus_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .bank_sel_i      (bank_sel),
+      .bank_valid_i    (bank_valid),
+      .node_feature_i  (node_feature),
+      .node_threshold_i(node_threshold),
+      .leaf_i          (leaf),
+      .wp_i            (wp),
+      .swap_fired_i    (swap_fired),
+      .fire_i          (dut.fire),
+      .active_i        (dut.active_q),
+      .pending_i       (dut.pending_q),
+      .target_i        (dut.target_q),
+      .check_busy_i    (dut.check_busy_q),
+      .sealed_i        (dut.sealed_q),
+      .drain_i         (dut.drain_q),
+      .watch_bit_i     (watch_bit)
+  );
+
+  // RESET
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // ENVIRONMENT
+  logic                      past_valid_q;
+  mzg_rbus_req_t             req_q;
+  logic                      held_q;
+  logic          [TAG_W-1:0] orbit_len_q;
+  logic          [     10:0] watch_q;
+  logic                      entered_q;
+  logic          [TAG_W-1:0] last_tag_q;
+  logic          [TAG_W-1:0] next_tag;
+
+  assign next_tag = (last_tag_q + 1'b1 == timing.orbit_len) ? '0 : last_tag_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    past_valid_q <= !init_q;
+    req_q        <= rbus_req;
+    held_q       <= rbus_req.valid && !rbus_rsp.ready;
+    orbit_len_q  <= timing.orbit_len;
+    watch_q      <= watch_bit;
+    if (init_q) begin
+      entered_q <= 1'b0;
+    end else if (xing_enter) begin
+      entered_q  <= 1'b1;
+      last_tag_q <= xing_tag;
+    end
+  end
+
+  always_comb begin
+    // Bus rule: valid is held with a stable request until ready, and is low in reset
+    if (!rst_n) begin
+      assume (!rbus_req.valid);
+    end
+    if (past_valid_q && held_q) begin
+      assume (rbus_req == req_q);
+    end
+
+    // Timing in force does not change, and crossings enter in orbit order
+    assume (timing.orbit_len != '0);
+    if (past_valid_q) begin
+      assume (timing.orbit_len == orbit_len_q);
+      assume (watch_bit == watch_q);
+    end
+    assume (32'(watch_bit) < BANK_BITS);
+    if (xing_enter) begin
+      assume (xing_tag < timing.orbit_len);
+      if (entered_q) begin
+        assume (xing_tag == next_tag);
+      end
+    end
+  end
+
+  // INDUCTION HELPERS
+  // The seal check is longer than the drain, so a drain never overlaps a sealed shadow, a
+  // pending swap or the end of a scan. Between entries, the misses so far plus the entries
+  // still to come before the target never exceed one orbit.
+  localparam int unsigned DRAIN = drain_cycles(CFG);
+
+  logic [TAG_W-1:0] gap;
+
+  assign gap = (dut.target_q > last_tag_q) ? dut.target_q - last_tag_q - 1'b1 :
+      dut.target_q + timing.orbit_len - last_tag_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!dut.check_busy_q || !dut.pending_q);
+      assert (!dut.check_busy_q || !dut.sealed_q);
+      assert (!dut.scan_issue_q || dut.check_busy_q);
+      assert (!dut.port_last_q || (dut.port_valid_q && dut.port_scan_q));
+      assert (!dut.group_last_q || (dut.group_valid_q && dut.group_scan_q));
+      assert (!dut.read_last_q || (dut.read_valid_q && dut.read_scan_q));
+      if (dut.check_busy_q && !dut.scan_issue_q) begin
+        assert (32'(dut.port_last_q) + 32'(dut.group_last_q) + 32'(dut.read_last_q) == 1);
+      end else begin
+        assert (!dut.port_last_q && !dut.group_last_q && !dut.read_last_q);
+      end
+      assert (32'(dut.drain_q) <= DRAIN);
+      if (dut.drain_q != '0) begin
+        assert (!dut.sealed_q && !dut.pending_q);
+        assert (!dut.port_last_q && !dut.group_last_q && !dut.read_last_q);
+        assert (!dut.check_busy_q ||
+                (dut.scan_issue_q && (32'(dut.scan_addr_q) + 32'(dut.drain_q) < DRAIN)));
+      end
+      if (dut.pending_q && (u_sva.misses_q != '0)) begin
+        assert (entered_q);
+        assert (dut.target_q != last_tag_q);
+        assert (32'(u_sva.misses_q) + 32'(gap) < 32'(timing.orbit_len));
+      end
+      if (entered_q) begin
+        assert (last_tag_q < timing.orbit_len);
+      end
+      if (dut.pending_q) begin
+        assert (dut.target_q < timing.orbit_len);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (u_sva.bank_changed != '0);
+      cover (u_sva.write_rsp && rbus_rsp.err && dut.check_busy_q);
+      cover (u_sva.cancel_rsp && rbus_rsp.err);
+      cover (u_sva.swap_rsp && rbus_rsp.err);
+      cover (xing_enter && entered_q && bank_sel == u_sva.active_now);
+    end
+  end
+
+endmodule

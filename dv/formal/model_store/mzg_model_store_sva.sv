@@ -1,0 +1,395 @@
+// Bank select, swap and write-lock properties of the model store, checked from its bus and ports.
+module mzg_model_store_sva
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    localparam int unsigned NUM_NODES = num_nodes(CFG),
+    localparam int unsigned NUM_LEAVES = num_leaves(CFG),
+    localparam int unsigned LEAF_W = CFG.leaf_w,
+    localparam int unsigned BANK_BITS = NUM_NODES * (FEAT_IDX_W + THRESH_W) + NUM_LEAVES * LEAF_W +
+        NUM_WP * SCORE_W,
+    localparam int unsigned BIT_INDEX_W = $clog2(BANK_BITS),
+    localparam int unsigned DRAIN_W = $clog2(drain_cycles(CFG) + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [TAG_W-1:0] orbit_len_i,
+    input mzg_rbus_req_t rbus_req_i,
+    input mzg_rbus_rsp_t rbus_rsp_i,
+    input logic xing_enter_i,
+    input logic [TAG_W-1:0] xing_tag_i,
+    input logic bank_sel_i,
+    input logic bank_valid_i,
+    input logic [1:0][NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_i,
+    input logic [1:0][NUM_NODES-1:0][THRESH_W-1:0] node_threshold_i,
+    input logic [1:0][NUM_LEAVES-1:0][LEAF_W-1:0] leaf_i,
+    input logic [1:0][NUM_WP-1:0][SCORE_W-1:0] wp_i,
+    input logic swap_fired_i,
+    input logic fire_i,  // store internal
+    input logic active_i,  // store internal
+    input logic pending_i,  // store internal
+    input logic [TAG_W-1:0] target_i,  // store internal
+    input logic check_busy_i,  // store internal
+    input logic sealed_i,  // store internal
+    input logic [DRAIN_W-1:0] drain_i,  // store internal
+    input logic [BIT_INDEX_W-1:0] watch_bit_i  // formal only
+);
+
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned DRAIN = drain_cycles(CFG);
+  localparam int unsigned SINCE_W = 8;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+  localparam logic [13:0] REG_SWAP = 14'h804;
+  localparam logic [13:0] REG_CANCEL = 14'h805;
+  localparam int unsigned WP_BASE = 'h3E0;
+  localparam int unsigned LEAF_BASE = 'h400;
+
+  // BANK IMAGES
+  logic [NUM_BANKS-1:0][BANK_BITS-1:0] bank_bits;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_bits[b] = {node_feature_i[b], node_threshold_i[b], leaf_i[b], wp_i[b]};
+    end
+  end
+
+  // RESPONSE EVENTS
+  // A response is read together with its request, which the bus rule keeps valid until ready.
+  logic [10:0] word_addr;
+  logic        bank_word;
+  logic        write_rsp;
+  logic        write_ok;
+  logic        swap_rsp;
+  logic        swap_ok;
+  logic        cancel_rsp;
+  logic        cancel_ok;
+
+  assign word_addr = rbus_req_i.addr[10:0];
+  assign bank_word = (rbus_req_i.addr[13:11] == '0) &&
+      ((32'(word_addr) < NUM_NODES) ||
+       ((32'(word_addr) >= WP_BASE) && (32'(word_addr) < WP_BASE + NUM_WP)) ||
+       ((32'(word_addr) >= LEAF_BASE) && (32'(word_addr) < LEAF_BASE + NUM_LEAVES)));
+  assign write_rsp = rbus_rsp_i.ready && rbus_req_i.write && bank_word;
+  assign write_ok = write_rsp && !rbus_rsp_i.err;
+  assign swap_rsp = rbus_rsp_i.ready && rbus_req_i.write && (rbus_req_i.addr == REG_SWAP);
+  assign swap_ok = swap_rsp && !rbus_rsp_i.err;
+  assign cancel_rsp = rbus_rsp_i.ready && rbus_req_i.write && (rbus_req_i.addr == REG_CANCEL);
+  assign cancel_ok = cancel_rsp && !rbus_rsp_i.err;
+
+  // REFERENCE SWAP STATE
+  // Every response and swap_fired_i report an event of the cycle before, so the values below
+  // are the store's state of the current cycle.
+  logic               pending_q;
+  logic [  TAG_W-1:0] target_q;
+  logic               active_q;
+  logic               valid_q;
+  logic [DRAIN_W-1:0] drain_q;
+  logic               pending_now;
+  logic [  TAG_W-1:0] target_now;
+  logic               active_now;
+  logic               valid_now;
+  logic [DRAIN_W-1:0] drain_now;
+  logic               locked_now;
+
+  assign pending_now = (pending_q && !swap_fired_i && !cancel_ok) || swap_ok;
+  assign target_now  = swap_ok ? rbus_req_i.wdata[TAG_W-1:0] : target_q;
+  assign active_now  = active_q ^ swap_fired_i;
+  assign valid_now   = valid_q || swap_fired_i;
+  assign drain_now   = swap_fired_i ? DRAIN_W'(DRAIN) : drain_q;
+  assign locked_now  = check_busy_i || pending_now || (drain_now != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      target_q  <= '0;
+      active_q  <= 1'b0;
+      valid_q   <= 1'b0;
+      drain_q   <= '0;
+    end else begin
+      pending_q <= pending_now;
+      target_q  <= target_now;
+      active_q  <= active_now;
+      valid_q   <= valid_now;
+      drain_q   <= (drain_now != '0) ? drain_now - 1'b1 : '0;
+    end
+  end
+
+  // PREVIOUS CYCLE
+  logic             past_valid_q;
+  logic             locked_q;
+  logic             sealed_q;
+  logic [TAG_W-1:0] orbit_len_q;
+  logic             enter_q;
+  logic [TAG_W-1:0] tag_q;
+  logic             sel_q;
+  logic             bank_valid_q;
+  logic             write_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+      locked_q     <= 1'b0;
+      sealed_q     <= 1'b0;
+      orbit_len_q  <= '0;
+      enter_q      <= 1'b0;
+      tag_q        <= '0;
+      sel_q        <= 1'b0;
+      bank_valid_q <= 1'b0;
+      write_ok_q   <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+      locked_q     <= locked_now;
+      sealed_q     <= sealed_i;
+      orbit_len_q  <= orbit_len_i;
+      enter_q      <= xing_enter_i;
+      tag_q        <= xing_tag_i;
+      sel_q        <= bank_sel_i;
+      bank_valid_q <= bank_valid_i;
+      write_ok_q   <= write_ok;
+    end
+  end
+
+  // CROSSINGS PER BANK
+  // Cycles since a crossing last entered on each bank, saturating.
+  logic [NUM_BANKS-1:0][SINCE_W-1:0] since_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q <= {NUM_BANKS{SINCE_MAX}};
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (xing_enter_i && (32'(bank_sel_i) == b)) begin
+          since_q[b] <= SINCE_W'(1);
+        end else if (since_q[b] != SINCE_MAX) begin
+          since_q[b] <= since_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANK CHANGES
+  logic [NUM_BANKS-1:0] bank_changed;
+  logic [NUM_BANKS-1:0] change_allowed;
+
+`ifdef FORMAL
+  logic [NUM_BANKS-1:0] watched_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      watched_q[b] <= bank_bits[b][watch_bit_i];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_changed[b] = past_valid_q && (bank_bits[b][watch_bit_i] != watched_q[b]);
+    end
+  end
+`else
+  logic [NUM_BANKS-1:0][BANK_BITS-1:0] bank_q;
+
+  always_ff @(posedge clk) begin
+    bank_q <= bank_bits;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_changed[b] = past_valid_q && (bank_bits[b] != bank_q[b]);
+    end
+  end
+
+  logic unused_watch;
+  assign unused_watch = ^watch_bit_i;
+`endif
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      change_allowed[b] = write_ok_q && (32'(active_now) != b) && (since_q[b] > SINCE_W'(DRAIN));
+    end
+  end
+
+  // BOUNDED SWAP LATENCY
+  // Entries that did not fire while a swap is pending. The ORBIT_LEN-th entry must fire.
+  logic [TAG_W-1:0] misses_q;
+  logic             fire_due;
+  logic             fire_due_q;
+
+  assign fire_due = pending_now && xing_enter_i && (misses_q == orbit_len_i - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misses_q   <= '0;
+      fire_due_q <= 1'b0;
+    end else begin
+      fire_due_q <= fire_due;
+      if (!pending_now) begin
+        misses_q <= '0;
+      end else if (xing_enter_i && !fire_i) begin
+        misses_q <= misses_q + 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // Entering crossings get the active bank, which flips only at a fired swap
+      assert (sel_q == active_now);
+      assert (bank_valid_q == valid_now);
+      assert (!swap_fired_i || (enter_q && pending_q && (tag_q == target_q)));
+      assert (!cancel_rsp || (rbus_rsp_i.err == !(pending_q && !swap_fired_i)));
+      assert (!swap_rsp || (rbus_rsp_i.err ==
+          !(sealed_q && !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < orbit_len_q))));
+      assert (!write_rsp || (rbus_rsp_i.err == locked_q));
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        assert (!bank_changed[b] || change_allowed[b]);
+      end
+      assert (since_q[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now));
+      assert (!fire_due_q || swap_fired_i);
+      assert (!pending_now || (misses_q < orbit_len_i));
+
+      // Reference state against the store's own
+      assert (pending_now == pending_i);
+      assert (!pending_i || (target_now == target_i));
+      assert (active_now == active_i);
+      assert (drain_now == drain_i);
+    end
+  end
+`else
+  int unsigned failures = 0;
+
+  a_sel_is_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_q == active_now)
+  else begin
+    failures++;
+    $error("a_sel_is_active");
+  end
+
+  a_valid_after_first_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_valid_q == valid_now)
+  else begin
+    failures++;
+    $error("a_valid_after_first_swap");
+  end
+
+  a_fire_on_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_fired_i |-> enter_q && pending_q && (tag_q == target_q))
+  else begin
+    failures++;
+    $error("a_fire_on_target");
+  end
+
+  a_cancel_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_rsp |-> rbus_rsp_i.err == !(pending_q && !swap_fired_i))
+  else begin
+    failures++;
+    $error("a_cancel_rule");
+  end
+
+  a_swap_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_rsp |-> rbus_rsp_i.err ==
+      !(sealed_q && !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < orbit_len_q)))
+  else begin
+    failures++;
+    $error("a_swap_rule");
+  end
+
+  a_write_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) write_rsp |-> rbus_rsp_i.err == locked_q)
+  else begin
+    failures++;
+    $error("a_write_lock");
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_bank_change :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_changed[b] |-> change_allowed[b])
+    else begin
+      failures++;
+      $error("a_bank_change of bank %0d", b);
+    end
+  end
+
+  a_shadow_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_q[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now))
+  else begin
+    failures++;
+    $error("a_shadow_quiet");
+  end
+
+  a_swap_within_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_now && xing_enter_i && (misses_q == orbit_len_i - 1'b1) |=> swap_fired_i)
+  else begin
+    failures++;
+    $error("a_swap_within_orbit");
+  end
+
+  a_reference_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_now == pending_i)
+  else begin
+    failures++;
+    $error("a_reference_pending");
+  end
+
+  a_reference_target :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_i |-> target_now == target_i)
+  else begin
+    failures++;
+    $error("a_reference_target");
+  end
+
+  a_reference_active :
+  assert property (@(posedge clk) disable iff (!rst_n) active_now == active_i)
+  else begin
+    failures++;
+    $error("a_reference_active");
+  end
+
+  a_reference_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_now == drain_i)
+  else begin
+    failures++;
+    $error("a_reference_drain");
+  end
+
+  // EVENT COUNTS
+  // The bench reads these to show that every property had work to do.
+  int unsigned fired_count = 0;
+  int unsigned cancel_count = 0;
+  int unsigned cancel_ok_count = 0;
+  int unsigned cancel_at_fire_count = 0;
+  int unsigned swap_count = 0;
+  int unsigned swap_ok_count = 0;
+  int unsigned write_count = 0;
+  int unsigned write_refused_count = 0;
+  int unsigned change_count = 0;
+  int unsigned due_count = 0;
+  int unsigned cycle_count = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cycle_count <= cycle_count + 1;
+      fired_count <= fired_count + 32'(swap_fired_i);
+      cancel_count <= cancel_count + 32'(cancel_rsp);
+      cancel_ok_count <= cancel_ok_count + 32'(cancel_ok);
+      cancel_at_fire_count <= cancel_at_fire_count + 32'(cancel_rsp && swap_fired_i);
+      swap_count <= swap_count + 32'(swap_rsp);
+      swap_ok_count <= swap_ok_count + 32'(swap_ok);
+      write_count <= write_count + 32'(write_rsp);
+      write_refused_count <= write_refused_count + 32'(write_rsp && rbus_rsp_i.err);
+      change_count <= change_count + 32'(|bank_changed);
+      due_count <= due_count + 32'(fire_due);
+    end
+  end
+
+  logic unused_due;
+  assign unused_due = fire_due_q;
+`endif
+
+endmodule

@@ -1,0 +1,268 @@
+// Random legal bus traffic and crossings on the model store with its property checker attached.
+module tb_model_store_sva
+  import mzg_pkg::*;
+#(
+    parameter int unsigned CYCLES = 20000,
+    parameter int unsigned ORBIT  = 7
+);
+
+  function automatic mzg_cfg_t bench_cfg();
+    mzg_cfg_t cfg;
+    cfg = MZG_CFG_DEFAULT;
+    cfg.num_trees = 1;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG = bench_cfg();
+  localparam int unsigned NUM_NODES = num_nodes(CFG);
+  localparam int unsigned NUM_LEAVES = num_leaves(CFG);
+  localparam int unsigned LEAF_W = CFG.leaf_w;
+  localparam int unsigned WATCHDOG_CYCLES = CYCLES * 4;
+  localparam int unsigned CROSSING_CYCLES = FRAME_WORDS;
+  localparam logic [13:0] REG_STATUS = 14'h800;
+  localparam logic [13:0] REG_EXPECTED = 14'h801;
+  localparam logic [13:0] REG_CHECK = 14'h802;
+  localparam logic [13:0] REG_COMPUTED = 14'h803;
+  localparam logic [13:0] REG_SWAP = 14'h804;
+  localparam logic [13:0] REG_CANCEL = 14'h805;
+  localparam int unsigned STATUS_BUSY = 3;
+
+  logic                                                      clk;
+  logic                                                      rst_n;
+  mzg_timing_t                                               timing;
+  mzg_rbus_req_t                                             rbus_req;
+  mzg_rbus_rsp_t                                             rbus_rsp;
+  logic                                                      xing_enter;
+  logic          [TAG_W-1:0]                                 xing_tag;
+  logic                                                      bank_sel;
+  logic                                                      bank_valid;
+  logic          [      1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
+  logic          [      1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
+  logic          [      1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
+  logic          [      1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic                                                      check_fail;
+  logic                                                      swap_fired;
+
+  mzg_model_store #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .bank_sel_o      (bank_sel),
+      .bank_valid_o    (bank_valid),
+      .node_feature_o  (node_feature),
+      .node_threshold_o(node_threshold),
+      .leaf_o          (leaf),
+      .wp_o            (wp),
+      .check_fail_o    (check_fail),
+      .swap_fired_o    (swap_fired)
+  );
+
+  mzg_model_store_sva #(
+      .CFG(CFG)
+  ) u_sva (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .orbit_len_i     (timing.orbit_len),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_i      (rbus_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .bank_sel_i      (bank_sel),
+      .bank_valid_i    (bank_valid),
+      .node_feature_i  (node_feature),
+      .node_threshold_i(node_threshold),
+      .leaf_i          (leaf),
+      .wp_i            (wp),
+      .swap_fired_i    (swap_fired),
+      .fire_i          (dut.fire),
+      .active_i        (dut.active_q),
+      .pending_i       (dut.pending_q),
+      .target_i        (dut.target_q),
+      .check_busy_i    (dut.check_busy_q),
+      .sealed_i        (dut.sealed_q),
+      .drain_i         (dut.drain_q),
+      .watch_bit_i     ('0)
+  );
+
+  // CLOCK AND WATCHDOG
+  int unsigned cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: stimulus still running after %0d cycles", cycle);
+    end
+  end
+
+  // CROSSINGS
+  // One crossing enters every nine cycles, with tags in orbit order.
+  int unsigned phase_count = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_count <= 0;
+      xing_enter  <= 1'b0;
+      xing_tag    <= '0;
+    end else begin
+      phase_count <= (phase_count + 1) % CROSSING_CYCLES;
+      xing_enter  <= (phase_count == 0);
+      if (xing_enter) begin
+        xing_tag <= (32'(xing_tag) + 1 == ORBIT) ? '0 : xing_tag + 1'b1;
+      end
+    end
+  end
+
+  // BUS MASTER
+  task automatic access (input logic write, input logic [13:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output logic err);
+    rbus_req.valid <= 1'b1;
+    rbus_req.write <= write;
+    rbus_req.addr  <= addr;
+    rbus_req.wdata <= wdata;
+    do begin
+      @(posedge clk);
+    end while (!rbus_rsp.ready);
+    rdata = rbus_rsp.rdata;
+    err   = rbus_rsp.err;
+    rbus_req.valid <= 1'b0;
+    rbus_req.write <= $urandom_range(1);
+    rbus_req.addr  <= 14'($urandom);
+    rbus_req.wdata <= $urandom;
+    @(posedge clk);
+  endtask
+
+  function automatic logic [13:0] random_bank_word();
+    unique case ($urandom_range(
+        2
+    ))
+      0: return 14'($urandom_range(NUM_NODES - 1));
+      1: return 14'('h3E0 + $urandom_range(NUM_WP - 1));
+      default: return 14'('h400 + $urandom_range(NUM_LEAVES - 1));
+    endcase
+  endfunction
+
+  task automatic wait_check_done();
+    logic [31:0] rdata;
+    logic        err;
+    do begin
+      access (1'b0, REG_STATUS, '0, rdata, err);
+    end while (rdata[STATUS_BUSY]);
+  endtask
+
+  // Check once to learn the image CRC, then check against it so that the shadow is sealed
+  task automatic seal();
+    logic [31:0] rdata;
+    logic        err;
+    access (1'b1, REG_CHECK, '0, rdata, err);
+    wait_check_done();
+    access (1'b0, REG_COMPUTED, '0, rdata, err);
+    access (1'b1, REG_EXPECTED, rdata, rdata, err);
+    access (1'b1, REG_CHECK, '0, rdata, err);
+    if ($urandom_range(3) == 0) begin
+      access (1'b1, random_bank_word(), $urandom, rdata, err);
+    end
+    wait_check_done();
+  endtask
+
+  // Time a cancel so that it is taken in the cycle the pending swap fires
+  task automatic cancel_at_fire();
+    logic        [31:0] rdata;
+    logic               err;
+    int unsigned        waited;
+    waited = 0;
+    while (dut.pending_q && (waited < (ORBIT + 1) * CROSSING_CYCLES) &&
+           !((phase_count == 0) && (xing_tag == dut.target_q))) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dut.pending_q) begin
+      access (1'b1, REG_CANCEL, $urandom, rdata, err);
+    end
+  endtask
+
+  task automatic random_operation();
+    logic        [31:0] rdata;
+    logic               err;
+    int unsigned        pick;
+    pick = $urandom_range(99);
+    if (pick < 30) begin
+      access (1'b1, random_bank_word(), $urandom, rdata, err);
+    end else if (pick < 40) begin
+      access (1'b0, random_bank_word(), '0, rdata, err);
+    end else if (pick < 52) begin
+      seal();
+    end else if (pick < 70) begin
+      access (1'b1, REG_SWAP, 32'($urandom_range(ORBIT)), rdata, err);
+      if (!err) begin
+        unique case ($urandom_range(
+            2
+        ))
+          0: repeat ((ORBIT + 1) * CROSSING_CYCLES) @(posedge clk);
+          1: cancel_at_fire();
+          default: ;
+        endcase
+      end
+    end else if (pick < 80) begin
+      access (1'b1, REG_CANCEL, $urandom, rdata, err);
+    end else if (pick < 85) begin
+      access (1'b1, REG_CHECK, '0, rdata, err);
+    end else if (pick < 90) begin
+      access ($urandom_range(1), 14'($urandom), $urandom, rdata, err);
+    end else begin
+      repeat ($urandom_range(1, 12)) @(posedge clk);
+    end
+  endtask
+
+  // SEQUENCE
+  int unsigned passed;
+  int unsigned failed;
+
+  initial begin
+    rst_n = 1'b0;
+    timing = '0;
+    timing.orbit_len = TAG_W'(ORBIT);
+    rbus_req = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (cycle < CYCLES) begin
+      random_operation();
+    end
+    repeat (4) @(posedge clk);
+
+    passed = u_sva.fired_count + u_sva.cancel_count + u_sva.swap_count + u_sva.write_count +
+        u_sva.change_count + u_sva.due_count;
+    failed = u_sva.failures;
+    $display("swaps fired %0d, swap requests %0d (%0d taken), cancels %0d (%0d taken)",
+             u_sva.fired_count, u_sva.swap_count, u_sva.swap_ok_count, u_sva.cancel_count,
+             u_sva.cancel_ok_count);
+    $display("bank writes %0d (%0d refused), bank changes %0d, orbit-bound swaps %0d",
+             u_sva.write_count, u_sva.write_refused_count, u_sva.change_count, u_sva.due_count);
+    $display("cancels in the firing cycle %0d", u_sva.cancel_at_fire_count);
+
+    // A property that never had an event to check is a failure of the bench
+    if (u_sva.fired_count == 0 || u_sva.cancel_ok_count == 0 || u_sva.write_refused_count == 0 ||
+        u_sva.change_count == 0 || u_sva.due_count == 0 || u_sva.swap_ok_count == 0 ||
+        u_sva.cancel_at_fire_count == 0) begin
+      $error("stimulus left a property without events");
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "model store properties failed");
+    end
+    $finish;
+  end
+
+endmodule

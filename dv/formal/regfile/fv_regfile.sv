@@ -1,0 +1,210 @@
+// Proof wrapper of the register file's APB side.
+module fv_regfile
+  import mzg_pkg::*;
+#(
+    localparam int unsigned WP_SEL_W = $clog2(NUM_WP)
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic          [           15:0]              paddr,
+    input logic                                         psel,
+    input logic                                         penable,
+    input logic                                         pwrite,
+    input logic          [           31:0]              pwdata,
+    input logic          [            3:0]              pstrb,
+    input logic          [            2:0]              pprot,
+    input mzg_timing_t                                  timing,
+    input logic                                         armed,
+    input logic          [ORBIT_CNT_W-1:0]              orbit_count,
+    input logic          [  NUM_LANES-1:0]              lane_lock,
+    input logic          [  NUM_LANES-1:0][PHASE_W-1:0] lane_skew,
+    input logic          [  NUM_LANES-1:0]              lane_skew_err,
+    input logic          [            8:0]              events,
+    input mzg_score_t    [  NUM_QUADS-1:0]              score,
+    input mzg_rbus_rsp_t                                calib_rsp,
+    input mzg_rbus_rsp_t                                counters_rsp,
+    input mzg_rbus_rsp_t                                model_rsp
+);
+
+  logic          [          31:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+  logic                           irq;
+  logic          [     TAG_W-1:0] orbit_len;
+  logic          [WORD_IDX_W-1:0] align_depth;
+  logic          [ NUM_LANES-1:0] lane_mask;
+  logic          [  CAL_ET_W-1:0] seed_thr;
+  logic          [  CAL_ET_W-1:0] noise_thr;
+  logic          [  CAL_ET_W-1:0] ht_thr;
+  logic          [  WP_SEL_W-1:0] wp_sel;
+  logic                           lane_counter_clear;
+  mzg_rbus_req_t                  calib_req;
+  mzg_rbus_req_t                  counters_req;
+  mzg_rbus_req_t                  model_req;
+  mzg_score_t                     score_in           [NUM_QUADS];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      score_in[q] = score[q];
+    end
+  end
+
+  mzg_regfile dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr_i             (paddr),
+      .psel_i              (psel),
+      .penable_i           (penable),
+      .pwrite_i            (pwrite),
+      .pwdata_i            (pwdata),
+      .pstrb_i             (pstrb),
+      .pprot_i             (pprot),
+      .prdata_o            (prdata),
+      .pready_o            (pready),
+      .pslverr_o           (pslverr),
+      .irq_o               (irq),
+      .orbit_len_o         (orbit_len),
+      .align_depth_o       (align_depth),
+      .lane_mask_o         (lane_mask),
+      .seed_thr_o          (seed_thr),
+      .noise_thr_o         (noise_thr),
+      .ht_thr_o            (ht_thr),
+      .wp_sel_o            (wp_sel),
+      .lane_counter_clear_o(lane_counter_clear),
+      .timing_i            (timing),
+      .armed_i             (armed),
+      .orbit_count_i       (orbit_count),
+      .lane_lock_i         (lane_lock),
+      .lane_skew_i         (lane_skew),
+      .lane_skew_err_i     (lane_skew_err),
+      .tag_err_i           (events[0]),
+      .misplaced_marker_i  (events[1]),
+      .bad_frame_i         (events[2]),
+      .lock_lost_i         (events[3]),
+      .cluster_overflow_i  (events[4]),
+      .sorter_overflow_i   (events[5]),
+      .skew_err_i          (events[6]),
+      .seal_fail_i         (events[7]),
+      .swap_fired_i        (events[8]),
+      .score_i             (score_in),
+      .calib_req_o         (calib_req),
+      .calib_rsp_i         (calib_rsp),
+      .counters_req_o      (counters_req),
+      .counters_rsp_i      (counters_rsp),
+      .model_req_o         (model_req),
+      .model_rsp_i         (model_rsp)
+  );
+
+  mzg_regfile_sva u_sva (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr_i       (paddr),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pready_i      (pready),
+      .pslverr_i     (pslverr),
+      .orbit_len_i   (orbit_len),
+      .align_depth_i (align_depth),
+      .lane_mask_i   (lane_mask),
+      .seed_thr_i    (seed_thr),
+      .noise_thr_i   (noise_thr),
+      .ht_thr_i      (ht_thr),
+      .wp_sel_i      (wp_sel),
+      .status_i      (dut.status_q),
+      .status_event_i(dut.status_event),
+      .irq_enable_i  (dut.irq_enable_q)
+  );
+
+  // RESET
+  // Reset starts low and may return at any later cycle.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // APB MASTER
+  // Setup is followed by access, and the transfer holds still until PREADY. The master knows
+  // nothing of reset, so these hold through it.
+  logic        setup_q;
+  logic        waiting_q;
+  logic [15:0] paddr_q;
+  logic        pwrite_q;
+  logic [31:0] pwdata_q;
+  logic [ 3:0] pstrb_q;
+
+  always_ff @(posedge clk) begin
+    setup_q   <= !init_q && psel && !penable;
+    waiting_q <= !init_q && psel && penable && !pready;
+    paddr_q   <= paddr;
+    pwrite_q  <= pwrite;
+    pwdata_q  <= pwdata;
+    pstrb_q   <= pstrb;
+  end
+
+  always_comb begin
+    assume (!penable || psel);
+    if (setup_q || waiting_q) begin
+      assume (psel && penable);
+      assume (paddr == paddr_q && pwrite == pwrite_q && pwdata == pwdata_q && pstrb == pstrb_q);
+    end else begin
+      assume (!penable);
+    end
+
+    // Windows answer only a request on their own bus
+    assume (!calib_rsp.ready || calib_req.valid);
+    assume (!counters_rsp.ready || counters_req.valid);
+    assume (!model_rsp.ready || model_req.valid);
+  end
+
+  // INDUCTION HELPERS
+  // A transfer taken by the register file is the one the master still holds. The state codes
+  // follow the order of the register file's state enumeration.
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_OWN = 2'd1;
+  localparam logic [1:0] STATE_WINDOW = 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.state_q != STATE_IDLE) begin
+        assert (setup_q || waiting_q);
+      end
+      if (dut.state_q == STATE_OWN) begin
+        assert (!dut.window_hit);
+        assert (dut.err_q == !(dut.own_hit && dut.own_ok));
+      end
+      if (dut.state_q == STATE_WINDOW) begin
+        assert (dut.window_hit && (dut.window_q == dut.window_sel));
+        assert (dut.req_valid_q);
+        assert ((paddr[1:0] == '0) && (!pwrite || (pstrb == '1)));
+      end
+      if (dut.state_q != STATE_IDLE) begin
+        assert (dut.offset_q == paddr[11:0]);
+        assert (dut.write_q == pwrite);
+        assert (dut.wdata_q == pwdata);
+      end else begin
+        assert (!dut.req_valid_q);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (pready && pslverr && pwrite);
+      cover (pready && !pslverr && pwrite && (paddr == 16'h0010));
+      cover (pready && model_rsp.ready);
+      cover (pready && u_sva.past_ok_q && !$past(rst_n, 2));
+    end
+  end
+
+endmodule
