@@ -44,7 +44,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab clean units vl-units tests-list
+.PHONY: all ci lint test elab clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -62,8 +62,13 @@ elab:
 	$(call synth_lint,$(RTL_F),$(TOP))
 
 # TESTS
+# The top-level Verilator build is shared by its tests, so it is made once before they run
+# side by side; a failed build fails each of them.
 test:
+	-$(MAKE) --no-print-directory vl-top-build
 	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+
+vl-top-build: $(BUILD)/vl_top/Vtb_top
 
 units: $(addprefix unit-,$(UNIT_TESTS))
 vl-units: $(addprefix vl-unit-,$(UNIT_TESTS))

@@ -1,0 +1,118 @@
+# Merzig-BDT
+
+Merzig-BDT is the decision stage of a level-one calorimeter trigger, written in
+SystemVerilog for ASAP7 at 360 MHz. Every 40 MHz bunch crossing it takes 48 link frames
+(768 towers), checks each frame with a CRC seeded by the crossing number, deskews and
+calibrates the towers, finds up to 36 cluster candidates, builds 16 features for each,
+classifies them with a 32-tree depth-5 boosted decision tree ensemble held in run-time
+registers, and sends the 12 highest passing objects and the energy sums on two output lanes
+at one fixed latency.
+
+```
+ 48 lanes                                                               2 lanes
+ --------> link rx -> aligner -> calib -> cluster -> feature x4 -> tree x4 -> sorter -> framer -------->
+             |  crossing-seeded     |        |  gated grid            ^             ^
+             |  CRC, classes        |        +-> energy sums ---------|-------------+
+             v                      |                                 |
+          counters             factor table                      model store (2 banks)
+ fast commands -> control (timing, re-timing, tag checker)     APB4 -> register file -> windows
+```
+
+## Features
+
+- 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the
+  receiver's own crossing number, which is never sent.
+- Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, with bad
+  frames zeroed at one gate before any sum.
+- Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks,
+  resync under traffic and re-timing with a pipeline flush.
+- Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated.
+- 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine
+  seeds per quadrant.
+- 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step.
+- Four tree engines, 992 comparators each, one candidate a cycle, two model banks swapped
+  at a named crossing after a CRC-32 seal check.
+- Top 12 objects by 3x3 ET among those passing a selected working point.
+- Total ET, HT and missing ET with a 16-iteration CORDIC.
+- One fixed latency L from the configuration struct, checked at elaboration against 54.
+- APB4 register file with an interrupt, C register header in `sw/mzg_regs.h`.
+
+The specification is `doc/interface.rst`. The design notes are in `doc/design.rst`, the
+verification plan in `doc/verification_plan.rst` and the review findings in
+`doc/design_review.rst`.
+
+## Running the checks
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the shipped build `rtl/mzg.f`),
+`make elab` (synthesis lint of the whole design, refusing latches, loops, undriven and
+multiply driven nets), `make test` (unit and top-level tests in the simulator and in
+Verilator, the top-level tests from a random start state, the simulator forms of the proved
+properties, and the two measurements), `make formal` (SymbiYosys proofs) and
+`make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
+target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
+
+Outside CI: `make synth` synthesizes the whole block, `make mutant-proofs` reruns the two
+equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
+deliberate faults. The tool commands, versions and the tool behind each step are in
+`tools/`.
+
+## Measured results
+
+Each figure names the make target that measured it. Targets are the requirements' figures.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency, last input word to output word 0 | at most 54 cycles, one value | 46 cycles for empty and full crossings, masks and two models | `make top-latency` |
+| Throughput | 36 candidates a crossing, no bubble | 36 candidates in every crossing of two full orbits | `make top-latency` |
+| Decision agreement, model A, working points 0 to 3 | 99.9% or better | 99.983%, 99.986%, 99.972%, 99.950% | `make agreement` |
+| Decision agreement, model B, working points 0 to 3 | 99.9% or better | 99.980%, 99.984%, 99.973%, 99.933% | `make agreement` |
+| Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,121 events | `make met-accuracy` |
+| Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
+| Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
+| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
+| Mutation table | 30 faults, at most two waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
+
+The agreement run trains both models again from their fixed seeds, rebuilds the bank
+images, runs 100,000 generated candidates through the RTL model store and tree engines, and
+compares each working point's decision with onnxruntime on NumPy float features. Every
+disagreement is printed with its distance to the deciding threshold and its node flips.
+
+## Known issues
+
+- The monitoring block (spy and playback memories) is not built. A test-enable command has
+  no effect, the spy addresses answer PSLVERR, and the review cases on spy anchoring and on
+  capture of a lost frame are covered only by rules in the specification and the
+  verification plan.
+- Place and route was not run on the whole block. `make pnr` is not part of this release.
+- Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
+  slack after layout is unknown.
+- A full CI run takes longer than the ten-minute aim. A run of lint, elaboration, the unit
+  tests in both simulators, the measurements and the mutants took 15.5 minutes on the
+  8-core machine, before the top-level tests and proofs were added. The Verilator builds
+  dominate.
+- Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
+  working-point placement rule (halfway between the score at the efficiency cut and the next
+  lower score the ensemble produces) were chosen after a first agreement run missed the
+  target, at 99.675% for model A and 99.890% for model B at working point 3.
+- The missing-ET margin is small: the specified rounding and CORDIC give 0.838% at worst
+  near 20 GeV against the 1% target.
+- The clamp at zero of the second moments may be unreachable with a valid seed (about seven
+  million searched cases found none), so its cover point is not hit.
+- A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
+  never a seed, so no test can tell it apart.
+- Top-level tests compare no frame within 9 cycles before to 4 cycles after a re-timing or
+  reset, and after a register write in traffic they check only format, tag and latency for
+  about D+30 cycles. No test produces a tag error, because the ports offer no way to mistag
+  a crossing.
+- Mutation rows m02 and m17 survive their tests because the faults do not change the ports.
+  Both are proved equivalent (`make mutant-proofs`), m17 only at one tree. The aligner and
+  control block have no rows in the table yet.
+- The proofs remove each module's own concurrent assertions from the proof copies. The model
+  store is proved with one tree per bank and no re-timing, the sorter with small ET values
+  and no flush.
