@@ -45,3 +45,21 @@ tools-check:
 	@for tool in $(POPPY) $(GATESYN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# PLACE AND ROUTE
+# Layout runs outside CI under the flow scripts in $(FLOW_HOME), one unit at a time. Synthesis for layout
+# repeats the flow's don't-use list for asap7 and keeps its stages for the equivalence check.
+PNR_CORES ?= 4
+PNR_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+
+# $(1) unit, $(2) build folder
+define pnr_run
+rm -rf $(2) && mkdir -p $(2)
+set -o pipefail; $(call synth_run,$(RTL_F),$(1),syn/mzg.sdc,$(2)/$(1).v,--stages $(2)/stages $(PNR_DONT_USE)) 2>&1 | tee $(2)/synth.log
+NUM_CORES=$(PNR_CORES) LAYPNR=$(LAYPNR) bash tools/pnr.sh $(1) $(2)
+endef
+
+# $(1) unit, $(2) build folder left by pnr_run
+define eq_run
+GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SLOW_LIBS="$(ASAP7_SLOW_LIBS)" bash tools/eq.sh $(1) $(2)
+endef
