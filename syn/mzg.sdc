@@ -3,9 +3,12 @@ set clock_period 2778
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Every input but the clock and the reset is a data input, so the same file serves the top and each unit.
 set data_inputs [list]
-foreach port [get_ports -quiet {link_valid_i* link_sof_i* link_data_i* fc_valid_i fc_code_i* paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}] {
-  lappend data_inputs $port
+foreach port [all_inputs] {
+  if {[get_property $port name] ni {clk rst_n}} {
+    lappend data_inputs $port
+  }
 }
 
 # PORT DELAYS
