@@ -8,7 +8,8 @@ RTL_F  := rtl/mzg.f
 include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
-UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync
+UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync \
+              regmap
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
@@ -44,7 +45,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth
+.PHONY: all ci lint test elab clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -135,6 +136,16 @@ synth: synth-$(TOP)
 synth-%:
 	@mkdir -p $(BUILD)/synth
 	set -o pipefail; $(call synth_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v,) 2>&1 | tee $(BUILD)/synth/$*.log
+
+# PLACE AND ROUTE (outside CI)
+# Each unit is synthesized, laid out and checked for equivalence alone, from one flow config and one SDC.
+PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(call pnr_run,$*,$(BUILD)/pnr/$*)
+	$(call eq_run,$*,$(BUILD)/pnr/$*)
 
 clean:
 	rm -rf $(BUILD)

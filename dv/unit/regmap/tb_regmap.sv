@@ -1,0 +1,239 @@
+// Register-map bench: every access uses the software header's offsets against the whole block.
+module tb_regmap;
+  import mzg_pkg::*;
+
+  import "DPI-C" function int unsigned mzg_header_value(input string name);
+
+  localparam int unsigned MAX_CYCLES = 20000;
+
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b1;
+  logic [NUM_LANES-1:0]             link_valid = '0;
+  logic [NUM_LANES-1:0]             link_sof = '0;
+  logic [NUM_LANES-1:0][LANE_W-1:0] link_data = '0;
+  logic                             fc_valid = 1'b0;
+  logic [1:0]                       fc_code = '0;
+  logic [1:0]                       out_valid;
+  logic [1:0]                       out_sof;
+  logic [1:0][LANE_W-1:0]           out_data;
+  logic [15:0]                      paddr = '0;
+  logic                             psel = 1'b0;
+  logic                             penable = 1'b0;
+  logic                             pwrite = 1'b0;
+  logic [31:0]                      pwdata = '0;
+  logic [3:0]                       pstrb = '0;
+  logic [2:0]                       pprot = '0;
+  logic [31:0]                      prdata;
+  logic                             pready;
+  logic                             pslverr;
+  logic                             irq;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+
+  mzg_top u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_valid_i(link_valid),
+      .link_sof_i  (link_sof),
+      .link_data_i (link_data),
+      .fc_valid_i  (fc_valid),
+      .fc_code_i   (fc_code),
+      .out_valid_o (out_valid),
+      .out_sof_o   (out_sof),
+      .out_data_o  (out_data),
+      .paddr_i     (paddr),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .pwdata_i    (pwdata),
+      .pstrb_i     (pstrb),
+      .pprot_i     (pprot),
+      .prdata_o    (prdata),
+      .pready_o    (pready),
+      .pslverr_o   (pslverr),
+      .irq_o       (irq)
+  );
+
+  always #1 clk = ~clk;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+    end
+  end
+
+  // HEADER LOOKUP
+  function automatic logic [31:0] header(string name);
+    int unsigned value;
+    value = mzg_header_value(name);
+    if (value == 32'hFFFF_FFFF) begin
+      $fatal(1, "the header has no %s", name);
+    end
+    return value;
+  endfunction
+
+  // APB
+  task automatic apb(input logic write, input logic [15:0] address, input logic [31:0] data,
+                     output logic [31:0] read_data, output logic error);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(posedge clk); while (!pready);
+    read_data = prdata;
+    error     = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  task automatic expect_read(input string name, input logic [31:0] expected);
+    logic [31:0] value;
+    logic        error;
+    apb(1'b0, header(name), '0, value, error);
+    check(!error && value == expected,
+          $sformatf("%s at 0x%04h read 0x%08h (error %0b), expected 0x%08h", name, header(name),
+                    value, error, expected));
+  endtask
+
+  task automatic expect_write(input string name, input logic [31:0] data, input logic refused);
+    logic [31:0] value;
+    logic        error;
+    apb(1'b1, header(name), data, value, error);
+    check(error == refused, $sformatf("%s at 0x%04h write error %0b, expected %0b", name,
+                                      header(name), error, refused));
+  endtask
+
+  // SEQUENCE
+  initial begin
+    logic [31:0] value;
+    logic        error;
+    logic [31:0] timing_reset;
+
+    // A falling edge of the reset, so the synchronizer leaves its unknown start state
+    #0.5 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // identity and reset values
+    timing_reset = {4'b0, 12'(header("ORBIT_LEN_RESET")), 8'b0, 4'(header("ALIGN_DEPTH_MAX")), 4'b0};
+    expect_read("ID", header("ID_VALUE"));
+    expect_read("VERSION", 32'h0001_0000);
+    expect_read("LATENCY", {16'b0, 8'(anchor(MZG_CFG_DEFAULT, header("ALIGN_DEPTH_MAX"))),
+                            8'(latency(MZG_CFG_DEFAULT))});
+    expect_read("ORBIT_LEN", header("ORBIT_LEN_RESET"));
+    expect_read("ALIGN_DEPTH", header("ALIGN_DEPTH_MAX"));
+    expect_read("TIMING_STATUS", timing_reset);
+    expect_read("CROSSING", '0);
+    expect_read("ORBIT_COUNT", '0);
+    expect_read("SEED_THR", 32'd1);
+    expect_read("NOISE_THR", '0);
+    expect_read("HT_THR", '0);
+    expect_read("WP_SEL", '0);
+    expect_read("STATUS", '0);
+    expect_read("IRQ_ENABLE", '0);
+    expect_read("TAG_ERR_COUNT", '0);
+    expect_read("MISPLACED_MARKER_COUNT", '0);
+    expect_read("RATE_COUNT0", '0);
+    expect_read("RATE_COUNT3", '0);
+    expect_read("LANE_LOCK0", '0);
+    expect_read("LANE_LOCK1", '0);
+    expect_read("LANE_SKEW_ERR0", '0);
+    expect_read("LANE_SKEW_ERR1", '0);
+    expect_read("LANE_SKEW0", '0);
+    expect_read("LANE_SKEW5", '0);
+    expect_read("CALIB_FACTOR_0_0", header("CALIB_FACTOR_ONE"));
+    expect_read("CALIB_FACTOR_23_15", header("CALIB_FACTOR_ONE"));
+    expect_read("BIN_EDGE0", 32'd64);
+    expect_read("BIN_EDGE14", 32'd960);
+    expect_read("LANE_ERR_COUNT_0_0", '0);
+    expect_read("LANE_ERR_COUNT_47_4", '0);
+    expect_read("MODEL_STATUS", '0);
+
+    // distinct values in every writable register, then read back, so no two names alias
+    expect_write("ORBIT_LEN", 32'd40, 1'b0);
+    expect_write("ALIGN_DEPTH", 32'd5, 1'b0);
+    expect_write("LANE_MASK0", 32'hA5A5_A5A5, 1'b0);
+    expect_write("LANE_MASK1", 32'h0000_5A5A, 1'b0);
+    expect_write("SEED_THR", 32'h111, 1'b0);
+    expect_write("NOISE_THR", 32'h222, 1'b0);
+    expect_write("HT_THR", 32'h333, 1'b0);
+    expect_write("WP_SEL", 32'd2, 1'b0);
+    expect_write("IRQ_ENABLE", 32'h1AB, 1'b0);
+    expect_write("CALIB_FACTOR_23_15", 32'h777, 1'b0);
+    expect_write("BIN_EDGE14", 32'h3F0, 1'b0);
+    expect_write("MODEL_NODE_31_30", header("NODE_WORD_5_1234"), 1'b0);
+    expect_write("MODEL_NODE_0_0", 32'h0003_0042, 1'b0);
+    expect_write("MODEL_LEAF_31_31", 32'h7FF, 1'b0);
+    expect_write("MODEL_LEAF_0_0", 32'h801, 1'b0);
+    expect_write("MODEL_WP0", 32'h0_0123, 1'b0);
+    expect_write("MODEL_WP3", 32'h1_ABCD, 1'b0);
+    expect_write("MODEL_EXPECTED_CRC", 32'hDEAD_BEEF, 1'b0);
+
+    expect_read("ORBIT_LEN", 32'd40);
+    expect_read("ALIGN_DEPTH", 32'd5);
+    expect_read("TIMING_STATUS", timing_reset);
+    expect_read("LANE_MASK0", 32'hA5A5_A5A5);
+    expect_read("LANE_MASK1", 32'h0000_5A5A);
+    expect_read("SEED_THR", 32'h111);
+    expect_read("NOISE_THR", 32'h222);
+    expect_read("HT_THR", 32'h333);
+    expect_read("WP_SEL", 32'd2);
+    expect_read("IRQ_ENABLE", 32'h1AB);
+    expect_read("CALIB_FACTOR_23_15", 32'h777);
+    expect_read("CALIB_FACTOR_0_0", header("CALIB_FACTOR_ONE"));
+    expect_read("BIN_EDGE14", 32'h3F0);
+    expect_read("BIN_EDGE0", 32'd64);
+    expect_read("MODEL_NODE_31_30", 32'h0005_1234);
+    expect_read("MODEL_NODE_0_0", 32'h0003_0042);
+    expect_read("MODEL_LEAF_31_31", 32'h7FF);
+    expect_read("MODEL_LEAF_0_0", 32'h801);
+    expect_read("MODEL_WP0", 32'h0_0123);
+    expect_read("MODEL_WP3", 32'h1_ABCD);
+    expect_read("MODEL_EXPECTED_CRC", 32'hDEAD_BEEF);
+
+    // read-only and refused accesses
+    expect_write("LANE_ERR_COUNT_0_0", 32'd1, 1'b1);
+    expect_write("ID", 32'd1, 1'b1);
+    expect_write("MODEL_SWAP", 32'd3, 1'b1);
+    expect_write("MODEL_CANCEL", 32'd0, 1'b1);
+    expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
+
+    // a check of the loaded shadow fails against the wrong expected CRC
+    expect_write("MODEL_CHECK", 32'd1, 1'b0);
+    apb(1'b0, header("MODEL_STATUS"), '0, value, error);
+    check(!error && value[3], $sformatf("check not busy after MODEL_CHECK, status 0x%08h", value));
+    repeat (2100) @(posedge clk);
+    apb(1'b0, header("MODEL_STATUS"), '0, value, error);
+    check(!error && !value[3] && value[5] && !value[2],
+          $sformatf("check did not end failed, status 0x%08h", value));
+    apb(1'b0, header("STATUS"), '0, value, error);
+    check(!error && value[7], $sformatf("STATUS 0x%08h lacks the seal failure", value));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "register map checks failed");
+    end
+    $finish;
+  end
+
+endmodule
