@@ -37,7 +37,9 @@ at one fixed latency.
 - One fixed latency L from the configuration struct, checked at elaboration against 54.
 - APB4 register file with an interrupt, C register header in `sw/mzg_regs.h`.
 
-The specification is `doc/interface.rst`. The design notes are in `doc/design.rst`, the
+The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
+which drives every access of its register-map bench through the header's offsets and reset
+values. The specification is `doc/interface.rst`. The design notes are in `doc/design.rst`, the
 verification plan in `doc/verification_plan.rst` and the review findings in
 `doc/design_review.rst`.
 
@@ -57,7 +59,8 @@ properties, and the two measurements), `make formal` (SymbiYosys proofs) and
 `make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
 target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
-Outside CI: `make synth` synthesizes the whole block, `make mutant-proofs` reruns the two
+Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
+in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the two
 equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
 deliberate faults. The tool commands, versions and the tool behind each step are in
 `tools/`.
@@ -77,6 +80,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
+| Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
 The agreement run trains both models again from their fixed seeds, rebuilds the bank
 images, runs 100,000 generated candidates through the RTL model store and tree engines, and
@@ -89,7 +94,12 @@ disagreement is printed with its distance to the deciding threshold and its node
   no effect, the spy addresses answer PSLVERR, and the review cases on spy anchoring and on
   capture of a lost frame are covered only by rules in the specification and the
   verification plan.
-- Place and route was not run on the whole block. `make pnr` is not part of this release.
+- Layout runs unit by unit, because the block is far past 40,000 cells. Five units are laid
+  out (`PNR_UNITS` in the Makefile). The aligner, calibration, cluster finder, feature
+  builder, model store, tree engines, counters, register file and the whole block are not,
+  the synthesized netlist has not run a top-level test, and no start-from-X reset check of a
+  netlist was run. Unit layouts time their ports against fixed budgets of the SDC, so paths
+  between units are not covered, and the reset is not timed.
 - Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
   slack after layout is unknown.
 - A full CI run takes longer than the ten-minute aim. A run of lint, elaboration, the unit
