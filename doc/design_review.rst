@@ -26,30 +26,30 @@ First review
      - high
      - One anchor D = ALIGN_DEPTH + 8 + L from phase 0, used by the tag checker (and by the
        output spy once built).
-     - top-level clean-traffic tests at ALIGN_DEPTH 0, 4 and 8 with zero tag errors; the
-       aligner and control bench checks the checker at the three depths
+     - ``make top-clean_a0``, ``top-clean_a4`` and ``top-clean_a8`` (zero tag errors,
+       every frame compared), and ``make unit-aligner`` (the checker at the three depths)
    * - R2
      - ALIGN_DEPTH written from 8 to 4 under traffic lets words of crossings N and N+1 share
        release cycles, and a lane at skew 8 is released early under the new tag.
      - high
      - ALIGN_DEPTH and ORBIT_LEN are timing registers, used only when timing is established
        (reset or a re-timing with flush and re-lock).
-     - aligner and control bench (write in mid-traffic, resync, re-timing, new release
-       timing); top-level ALIGN_DEPTH test
+     - ``make unit-aligner`` (write in mid-traffic, resync, re-timing, new release timing)
+       and ``make top-resync`` (ALIGN_DEPTH changed at a re-timing, no mixed crossing)
    * - R3
      - Seed over 3x3 of an isolated tower is 1.0 and wraps in Q0.16. Isolation 20.7 wraps in
        Q4.12. A saturated 5x5 with h 7 wraps the hadronic sum.
      - high
      - Ratios bounded by one in Q1.15, isolation in Q8.8, every feature saturating at
        0xFFFF, the same clamp in the float features.
-     - feature-builder bench directed cases at each format's limit
+     - ``make unit-feature`` (ratio 1.0, isolation above 255, saturated 5x5 with h 7)
    * - R4
      - 40 counts in phi column 0 and 17 in column 8 give 21.731 GeV. The nearest 0.5 GeV
        codes are 1.06% and 1.24% off.
      - high
      - Missing-ET magnitude at 0.125 GeV, CORDIC inputs at 1/64 GeV, one rounding at the
        end.
-     - missing-ET accuracy run including this case
+     - ``make met-accuracy`` (this case is one of the directed events)
    * - R5
      - A spy slot started at phase 0 on a lane at skew 5 holds words 4 to 8 of the previous
        crossing, and playback would inject a CRC word as towers.
@@ -63,22 +63,24 @@ First review
      - medium
      - Targets at or above ORBIT_LEN are refused, ORBIT_LEN changes only at timing
        establishment, and a pending swap can be cancelled until it fires.
-     - tree-engine and model-store bench (refused target, cancel before and after firing,
-       shadow writable after cancel)
+     - ``make unit-tree`` (refused target, cancel before, in and after the firing cycle,
+       shadow writable after cancel) and ``make formal-model_store``
    * - R7
      - A first orbit marker decoded one cycle late leaves every lane failing its CRC, and no
        later marker or resync can correct it.
      - medium
      - Resync re-arms timing, and the next marker re-times the counters with a flush if it
        disagrees.
-     - aligner and control bench (misplaced first marker, resync, good marker, re-lock)
+     - ``make unit-aligner`` (late first marker corrected by resync) and
+       ``make top-misplaced_marker``
    * - R8
      - A 10-bit lookup reciprocal gives seed over 3x3 of 1025/2051 16 LSB low, and a table
        fine enough for one LSB needs about half a megabit.
      - medium
      - A 1025-entry seed table indexed by the normalized denominator rounded half to even,
        one Newton-Raphson step, each ratio within one LSB of the exact quotient.
-     - reciprocal sweep over denominators with worst-case numerators
+     - ``make unit-recip`` (every denominator below 2^21, six numerators each) and the
+       node flips counted by ``make agreement``
 
 Second review
 -------------
@@ -100,7 +102,8 @@ Second review
      - The receiver keeps the previous CRC field and whether that frame failed, across
        unlock and resync. A frame matching N whose CRC field equals that of a failed
        previous frame is repeated. A lone coincidence after a good frame stays good.
-     - link-receiver bench, frozen lane over a full short orbit
+     - ``make unit-link_rx`` (lane frozen on its crossing-0 frame over a 16-crossing orbit
+       never relocks, a genuine repeat of a good CRC field stays good)
    * - S2
      - Resync drops lock at a clock cycle. With ALIGN_DEPTH 8 a skew-0 lane and a skew-8
        lane of the same crossing can be judged on different sides of the drop, so one
@@ -108,7 +111,8 @@ Second review
      - medium
      - Lock state travels with each frame. A resync in crossing N unlocks every lane from
        crossing N+1. The marker frame that acquires lock is used.
-     - aligner and control bench, resync with lanes at skews 0 and 8
+     - ``make unit-link_rx`` (resync with lanes at skews 0 and 8) and
+       ``make top-resync_edges``
    * - S3
      - An input spy armed for crossing A on a lane that loses its frame starts at the next
        sof, which belongs to A+1, or never starts on a dead lane, leaving the slot busy.
