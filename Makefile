@@ -39,13 +39,13 @@ SVA_TESTS  := model_store sorter regfile
 FORMAL_UNITS := model_store sorter regfile
 
 # Measurements of the stated targets run as tests too
-MEASUREMENTS := met-accuracy agreement
+MEASUREMENTS := met-accuracy agreement coverage
 
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -97,6 +97,10 @@ vl-top-%: $(BUILD)/vl_top/Vtb_top
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
 	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+
+# COVERAGE
+coverage:
+	bash dv/coverage/run.sh $(BUILD)/coverage
 
 # FORMAL
 formal: $(addprefix formal-,$(FORMAL_UNITS))
