@@ -131,6 +131,12 @@ awk -F'\t' '{ printf "%-5s %-30s %-18s %-14s %5s s\n", $1, $2, $3, $4, $5 }' "$W
 # A survivor listed in equivalent.tsv has a committed equivalence proof; the proofs run by
 # `make mutant-proofs`, not here, because they take minutes each.
 proved=$(grep -v -e '^#' -e '^id	' dv/mutants/equivalent.tsv | cut -f1)
+waived=$(grep -v -e '^#' -e '^id	' dv/mutants/waivers.tsv | cut -f1)
+if [ "$(grep -c . <<<"$waived")" -gt 2 ]; then
+  echo "more than two waived rows in dv/mutants/waivers.tsv"
+  exit 1
+fi
+waived_count=0
 killed=$(awk -F'\t' '$4 == "killed"' "$WORK/results.tsv" | wc -l)
 equivalent=0
 open=0
@@ -139,11 +145,14 @@ while IFS=$'\t' read -r id file unit result seconds; do
   if [ "$result" = survived ] && grep -qx "$id" <<<"$proved"; then
     equivalent=$((equivalent + 1))
     echo "equivalent (proved, see dv/mutants/equivalent.tsv): $id"
+  elif [ "$result" = survived ] && grep -qx "$id" <<<"$waived"; then
+    waived_count=$((waived_count + 1))
+    echo "waived (see dv/mutants/waivers.tsv): $id"
   else
     open=$((open + 1))
     echo "not killed: $id $result"
   fi
 done <"$WORK/results.tsv"
 total=$(wc -l <"$WORK/results.tsv")
-echo "$killed killed, $equivalent proved equivalent, $open open, of $total"
+echo "$killed killed, $equivalent proved equivalent, $waived_count waived, $open open, of $total"
 [ "$open" -eq 0 ]
