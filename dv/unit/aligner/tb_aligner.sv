@@ -167,6 +167,14 @@ module tb_aligner;
     return silence_on && (l == 45 || l == 46) && abs_crossing >= 43 && abs_crossing <= 50;
   endfunction
 
+  // CORRUPTED FRAMES
+  int          corrupt_lane;
+  int          corrupt_from;
+
+  function automatic bit corrupt(int l, int abs_crossing);
+    return l == corrupt_lane && abs_crossing >= corrupt_from && abs_crossing < corrupt_from + 4;
+  endfunction
+
   function automatic void send_frame(int l, int abs_crossing);
     logic [31:0] w8;
     logic [15:0] crc;
@@ -186,6 +194,7 @@ module tb_aligner;
       line_sof[l][(start+j)%HIST]   = (j == 0);
       line_data[l][(start+j)%HIST]  = (j == FRAME_WORDS - 1) ? w8 : towers(l, abs_crossing, j);
     end
+    if (corrupt(l, abs_crossing)) line_data[l][start%HIST][0] = ~line_data[l][start%HIST][0];
   endfunction
 
   // DESIGN TIMING HISTORY
@@ -198,10 +207,10 @@ module tb_aligner;
   int local_abs;
 
   // LOCK MODEL
-  // All frames in this bench are good, so a lane is good for crossing N when it is unmasked
-  // and locked: it locks on a crossing-0 frame whose sof lands at a design phase up to A in
-  // the same design crossing, and a resync in crossing R unlocks it from R+1.
   bit model_lock                                                  [NUM_LANES];
+  int lock_skew                                                   [NUM_LANES];
+  int bad_run                                                     [NUM_LANES];
+  bit exp_locked                                                  [NUM_LANES] [MAX_ABS];
   bit exp_good                                                    [NUM_LANES] [MAX_ABS];
   bit exp_masked                                                  [NUM_LANES] [MAX_ABS];
   bit exp_skew_err                                                [NUM_LANES];
@@ -211,21 +220,53 @@ module tb_aligner;
   int mask_from                                                   [NUM_LANES];
   int mask_to                                                     [NUM_LANES];
 
+  // expected class pulses
+  int pulse_lane[$];
+  int pulse_class[$];
+  bit pulse_lost[$];
+
   function automatic void model_crossing(int n);
     for (int l = 0; l < lanes; l++) begin
       int s;
       bit masked;
+      bit bad;
       s = src_skew[l] + offset;
       masked = (n >= mask_from[l]) && (n <= mask_to[l]);
+      bad = 1'b0;
       if (resync_abs >= 0 && n == resync_abs + 1) model_lock[l] = 1'b0;
       if (masked) begin
         model_lock[l] = 1'b0;
-      end else if ((n % ORBIT) == 0 && s >= 0 && !model_lock[l] && !silent(l, n)) begin
-        if (s <= int'(timing.align_depth)) model_lock[l] = 1'b1;
-        else exp_skew_err[l] = 1'b1;
+      end else if (model_lock[l] && s != lock_skew[l]) begin
+        // no sof at the locked phase
+        bad = 1'b1;
+        pulse_lane.push_back(l);
+        pulse_class.push_back(1 << CLASS_LOST);
+        pulse_lost.push_back(1'b1);
+      end else if (model_lock[l] && corrupt(l, n)) begin
+        bad = 1'b1;
+        bad_run[l]++;
+        pulse_lane.push_back(l);
+        pulse_class.push_back(1 << CLASS_CORRUPTED);
+        pulse_lost.push_back(bad_run[l] == 4);
+      end else if (model_lock[l]) begin
+        bad_run[l] = 0;
+      end else if ((n % ORBIT) == 0 && s >= 0 && !model_lock[l] && !silent(l, n) &&
+                   !corrupt(l, n)) begin
+        if (s <= int'(timing.align_depth)) begin
+          model_lock[l] = 1'b1;
+          lock_skew[l]  = s;
+          bad_run[l]    = 0;
+        end else begin
+          exp_skew_err[l] = 1'b1;
+        end
       end
-      exp_good[l][n]   = model_lock[l] && !masked;
+      exp_locked[l][n] = model_lock[l] && !masked;
+      exp_good[l][n]   = model_lock[l] && !masked && !bad;
       exp_masked[l][n] = masked;
+      if (bad && (s != lock_skew[l] || bad_run[l] == 4)) begin
+        model_lock[l] = 1'b0;
+        bad_run[l]    = 0;
+      end
     end
     if (resync_abs >= 0 && n == resync_abs + 1) resync_abs = -1;
   endfunction
@@ -273,7 +314,9 @@ module tb_aligner;
         for (int l = 0; l < lanes; l++) rel_data[l][release_word.word] = release_word.data[l];
       end else if (n < MAX_ABS) begin
         bit unlocked;
-        unlocked = 1'b0;
+        bit bad_frame;
+        unlocked  = 1'b0;
+        bad_frame = 1'b0;
         released_crossings++;
         for (int l = 0; l < lanes; l++) begin
           check(release_word.lane_good[l] === exp_good[l][n], $sformatf(
@@ -297,14 +340,17 @@ module tb_aligner;
                     ));
             end
           end
-          if (!exp_good[l][n] && !exp_masked[l][n]) unlocked = 1'b1;
+          if (!exp_locked[l][n] && !exp_masked[l][n]) unlocked = 1'b1;
+          if (exp_locked[l][n] && !exp_good[l][n]) bad_frame = 1'b1;
         end
-        check(release_word.unlocked === unlocked && release_word.bad_frame === 1'b0, $sformatf(
-              "crossing %0d: unlocked %0b bad %0b, expected %0b 0",
+        check(release_word.unlocked === unlocked && release_word.bad_frame === bad_frame,
+              $sformatf(
+              "crossing %0d: unlocked %0b bad %0b, expected %0b %0b",
               n,
               release_word.unlocked,
               release_word.bad_frame,
-              unlocked
+              unlocked,
+              bad_frame
               ));
         if (!unlocked) good_crossings++;
       end
@@ -334,6 +380,9 @@ module tb_aligner;
   int test_at;
   int test_enable_seen;
   int class_pulses_seen;
+  bit rx_lost_before;  // receiver pulse last cycle
+  int rx_lost_seen[NUM_LANES];
+  int rx_lost_at[NUM_LANES];
 
   // CLOCKED BENCH
   // The per-cycle work runs from one always block, and the test sequence waits on its event,
@@ -375,6 +424,40 @@ module tb_aligner;
       check(cycle == test_at + 1, $sformatf("cycle %0d: test-enable pulse", cycle));
     end
     for (int l = 0; l < lanes; l++) if (class_pulse[l] != '0) class_pulses_seen++;
+    // lock-lost pulses
+    check(lock_lost === rx_lost_before, $sformatf(
+          "cycle %0d: aligner lock_lost %0b, expected %0b", cycle, lock_lost, rx_lost_before));
+    rx_lost_before = 1'b0;
+    for (int l = 0; l < lanes; l++) begin
+      if (rx_lock_lost[l] === 1'b1) begin
+        rx_lost_before = 1'b1;
+        rx_lost_seen[l]++;
+        rx_lost_at[l] = cycle;
+        check(lock[l] === 1'b0, $sformatf("cycle %0d: lane %0d locked at its lock-lost pulse",
+                                          cycle, l));
+      end
+      if (class_pulse[l] != '0 || rx_lock_lost[l] !== 1'b0) begin
+        if (pulse_lane.size() == 0) begin
+          check(1'b0, $sformatf("cycle %0d lane %0d: class %b lock lost %b, none expected",
+                                cycle, l, class_pulse[l], rx_lock_lost[l]));
+        end else begin
+          check(pulse_lane[0] == l && class_pulse[l] === NUM_CLASSES'(pulse_class[0]) &&
+                    rx_lock_lost[l] === pulse_lost[0], $sformatf(
+                "cycle %0d lane %0d: class %b lock lost %b, expected lane %0d class %b lost %b",
+                cycle,
+                l,
+                class_pulse[l],
+                rx_lock_lost[l],
+                pulse_lane[0],
+                NUM_CLASSES'(pulse_class[0]),
+                pulse_lost[0]
+                ));
+          void'(pulse_lane.pop_front());
+          void'(pulse_class.pop_front());
+          void'(pulse_lost.pop_front());
+        end
+      end
+    end
     if (timing.resync === 1'b1) begin
       for (int l = 0; l < lanes; l++) exp_skew_err[l] = 1'b0;
     end
@@ -509,6 +592,7 @@ module tb_aligner;
     for (int l = 0; l < lanes; l++) begin
       model_lock[l]   = 1'b0;
       exp_skew_err[l] = 1'b0;
+      bad_run[l]      = 0;
     end
     sof_due.delete();
     sof_tag.delete();
@@ -542,12 +626,19 @@ module tb_aligner;
     test_at = -1;
     test_enable_seen = 0;
     class_pulses_seen = 0;
+    rx_lost_before = 1'b0;
+    corrupt_lane = -1;
+    corrupt_from = MAX_ABS;
     released_crossings = 0;
     good_crossings = 0;
     orbit_len_reg = TAG_W'(ORBIT);
     align_depth_reg = WORD_IDX_W'(MAX_SKEW);
     for (int l = 0; l < lanes; l++) begin
       src_skew[l]  = l % FRAME_WORDS;
+      lock_skew[l] = -1;
+      bad_run[l] = 0;
+      rx_lost_seen[l] = 0;
+      rx_lost_at[l] = -1;
       mask_from[l] = MAX_ABS;
       mask_to[l]   = -1;
       for (int k = 0; k < HIST; k++) begin
@@ -716,11 +807,75 @@ module tb_aligner;
     check(released_crossings > 100 && good_crossings > 60, $sformatf(
           "released %0d crossings, %0d with every lane locked", released_crossings, good_crossings
           ));
+
+    // LOSS OF LOCK
+    reset_design();
+    step();
+    for (int l = 0; l < lanes; l++) begin
+      mask_from[l] = MAX_ABS;
+      mask_to[l]   = -1;
+    end
+    rst_n = 1'b1;
+    align_depth_reg = 8;
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+    run_until_design_abs(21);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === 1'b1 && skew[l] == PHASE_W'(src_skew[l]), $sformatf(
+            "lane %0d not locked at skew %0d before loss", l, src_skew[l]));
+    end
+    // sof one word late
+    src_skew[3] = 4;
+    run_until_design_abs(22);
+    check(lock[3] === 1'b1 && rx_lost_seen[3] == 0, "lane 3 locked in crossing 22");
+    run_until_design_abs(24);
+    check(rx_lost_seen[3] == 1 && lock[3] === 1'b0 && skew_err[3] === 1'b0,
+          $sformatf("lane 3: %0d lock-lost pulses after its late sof", rx_lost_seen[3]));
+    run_until_design_abs(31);
+    check(lock[3] === 1'b0, "lane 3 locked before its marker frame");
+    run_until_design_abs(34);
+    check(lock[3] === 1'b1 && skew[3] == 4 && skew_err[3] === 1'b0, $sformatf(
+          "lane 3 lock %0b skew %0d after its marker frame", lock[3], skew[3]));
+    // four bad frames in a row
+    corrupt_lane = 20;
+    corrupt_from = 36;
+    run_until_design_abs(40);
+    check(lock[20] === 1'b1 && rx_lost_seen[20] == 0, "lane 20 locked after three bad frames");
+    run_until_design_abs(42);
+    check(rx_lost_seen[20] == 1 && lock[20] === 1'b0, $sformatf(
+          "lane 20: %0d lock-lost pulses after four bad frames", rx_lost_seen[20]));
+    run_until_design_abs(47);
+    check(lock[20] === 1'b0, "lane 20 locked before its marker frame");
+    run_until_design_abs(52);
+    check(lock[20] === 1'b1 && skew[20] == 2, $sformatf(
+          "lane 20 lock %0b skew %0d after its marker frame", lock[20], skew[20]));
+    run_cycles(2);
+    for (int l = 0; l < lanes; l++) begin
+      check(rx_lost_seen[l] == int'(l == 3 || l == 20), $sformatf(
+            "lane %0d: %0d receiver lock-lost pulses", l, rx_lost_seen[l]));
+    end
+    check(lock_lost_seen == 2 && pulse_lane.size() == 0, $sformatf(
+          "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
+    check(rx_lost_at[20] > rx_lost_at[3] && rx_lost_at[3] > 0, "lock-lost pulses in order");
+
     $display("released %0d crossings, %0d with every unmasked lane locked", released_crossings,
              good_crossings);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "aligner test failed");
     $finish;
   end
+
+  // COVER POINTS
+  logic cover_skew_err;
+
+  always_comb begin
+    cover_skew_err = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (skew_err[l]) cover_skew_err = 1'b1;
+    end
+  end
+
+  cp_lock_skew_over_depth: cover property (@(posedge clk) cover_skew_err);
 
 endmodule

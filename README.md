@@ -79,7 +79,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
-| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 30 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
@@ -121,10 +121,8 @@ disagreement is printed with its distance to the deciding threshold and its node
   about D+30 cycles. No test produces a tag error, because the ports offer no way to mistag
   a crossing.
 - Mutation rows m02 and m17 survive their tests because the faults do not change the ports.
-  Both are proved equivalent (`make mutant-proofs`), m17 only at one tree. Rows m35 and m38
-  are waived: m35 is believed equivalent by reading but not proved, and m38 shows a real gap,
-  because the aligner bench has no scenario in which a locked lane loses lock, so the
-  aligner's lock-lost pulse (STATUS bit 3) is not checked there.
+  Both are proved equivalent (`make mutant-proofs`), m17 only at one tree. Row m35 is
+  waived: it is believed equivalent by reading, but no proof was run.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush.
