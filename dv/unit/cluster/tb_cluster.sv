@@ -687,4 +687,53 @@ module tb_cluster;
     $finish;
   end
 
+  // COVER POINTS
+  // The output carries the gated grid, so a tie shows as a seed with an equal backward
+  // neighbour. A forward neighbour that ties takes the seed and shows the same way from its side.
+  function automatic int cover_et(mzg_cluster_t c, int eta, int phi);
+    if (eta < 0 || eta >= ETA_ROWS) return -1;
+    return int'(c.grid[eta][(phi+PHI_COLS)%PHI_COLS].et);
+  endfunction
+
+  logic [3:0] cover_tie;
+  logic       cover_eta_first;
+  logic       cover_eta_last;
+  logic       cover_phi_wrap;
+
+  always_comb begin
+    cover_tie       = '0;
+    cover_eta_first = 1'b0;
+    cover_eta_last  = 1'b0;
+    cover_phi_wrap  = 1'b0;
+    if (event_out.valid) begin
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        for (int k = 0; k < MAX_SEEDS; k++) begin
+          mzg_seed_t s;
+          s = event_out.seeds[q][k];
+          if (s.valid) begin
+            if (cover_et(event_out, int'(s.eta) - 1, int'(s.phi) - 1) == int'(s.et)) cover_tie[0] = 1'b1;
+            if (cover_et(event_out, int'(s.eta) - 1, int'(s.phi)) == int'(s.et)) cover_tie[1] = 1'b1;
+            if (cover_et(event_out, int'(s.eta) - 1, int'(s.phi) + 1) == int'(s.et)) cover_tie[2] = 1'b1;
+            if (cover_et(event_out, int'(s.eta), int'(s.phi) - 1) == int'(s.et)) cover_tie[3] = 1'b1;
+            if (s.eta == 0) cover_eta_first = 1'b1;
+            if (s.eta == ETA_W'(ETA_ROWS - 1)) cover_eta_last = 1'b1;
+            if (s.phi == 0 || s.phi == PHI_W'(PHI_COLS - 1)) cover_phi_wrap = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  cp_seeds_tie_lower_eta_lower_phi: cover property (@(posedge clk) cover_tie[0]);
+  cp_seeds_tie_lower_eta: cover property (@(posedge clk) cover_tie[1]);
+  cp_seeds_tie_lower_eta_higher_phi: cover property (@(posedge clk) cover_tie[2]);
+  cp_seeds_tie_lower_phi: cover property (@(posedge clk) cover_tie[3]);
+  cp_seeds_overflow_q0: cover property (@(posedge clk) event_out.valid && event_out.overflow[0]);
+  cp_seeds_overflow_q1: cover property (@(posedge clk) event_out.valid && event_out.overflow[1]);
+  cp_seeds_overflow_q2: cover property (@(posedge clk) event_out.valid && event_out.overflow[2]);
+  cp_seeds_overflow_q3: cover property (@(posedge clk) event_out.valid && event_out.overflow[3]);
+  cp_seeds_eta_0: cover property (@(posedge clk) cover_eta_first);
+  cp_seeds_eta_23: cover property (@(posedge clk) cover_eta_last);
+  cp_seeds_phi_wrap: cover property (@(posedge clk) cover_phi_wrap);
+
 endmodule

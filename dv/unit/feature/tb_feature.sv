@@ -632,4 +632,29 @@ module tb_feature;
     $finish;
   end
 
+  // COVER POINTS
+  // Only the 5x5 sum, the 5x5 hadronic sum and the isolation ratio can reach 0xFFFF. The other
+  // features are bounded below it, and a part over its whole is at most 32768.
+  logic [NUM_FEATURES-1:0] cover_saturated;
+  logic [NUM_FEATURES-1:0] cover_unity;
+
+  always_comb begin
+    cover_saturated = '0;
+    cover_unity     = '0;
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      if (cand[q].valid) begin
+        for (int i = 0; i < NUM_FEATURES; i++) begin
+          if (cand[q].features[i] == 16'hFFFF) cover_saturated[i] = 1'b1;
+          if (cand[q].features[i] == 16'd32768) cover_unity[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  cp_features_e5_saturated: cover property (@(posedge clk) cover_saturated[2]);
+  cp_features_h5_saturated: cover property (@(posedge clk) cover_saturated[4]);
+  cp_features_isolation_saturated: cover property (@(posedge clk) cover_saturated[5]);
+  cp_features_e3_over_e5_unity: cover property (@(posedge clk) cover_unity[10]);
+  cp_features_seed_over_e3_unity: cover property (@(posedge clk) cover_unity[11]);
+
 endmodule

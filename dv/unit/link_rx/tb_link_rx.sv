@@ -859,4 +859,93 @@ module tb_link_rx;
     $finish;
   end
 
+  // COVER POINTS
+  // Lane events are folded into one bit per point, so each point is a single statement.
+  // The CRC match and the stray sof are not at any port, so those two bits look into the lanes.
+  logic                   cover_lock_q     [NUM_LANES];
+  logic                   cover_stale_q    [NUM_LANES];
+  logic                   cover_resync_drop[NUM_LANES];
+  int                     cover_bad_run    [NUM_LANES];
+  int                     cover_since_resync;
+  logic [NUM_CLASSES-1:0] cover_class;
+  logic [   MAX_SKEW:0] cover_lock_at;
+  logic                   cover_stale_repeated;
+  logic                   cover_loss_phase;
+  logic                   cover_loss_bad;
+  logic                   cover_relock;
+  logic [  NUM_LANES-1:0] cover_lost_slipped;
+  logic [  NUM_LANES-1:0] cover_repeated_match;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_cover_lane
+    assign cover_lost_slipped[l] = dut.g_lane[l].u_lane.last_word &&
+        dut.g_lane[l].u_lane.frame_lost && dut.g_lane[l].u_lane.frame_stray;
+    assign cover_repeated_match[l] = dut.g_lane[l].u_lane.last_word &&
+        !dut.g_lane[l].u_lane.frame_lost && dut.g_lane[l].u_lane.result_d.bad_class[CLASS_REPEATED] &&
+        dut.g_lane[l].u_lane.match_now && dut.g_lane[l].u_lane.prev_failed_q;
+  end
+
+  always_comb begin
+    cover_class          = '0;
+    cover_lock_at        = '0;
+    cover_stale_repeated = 1'b0;
+    cover_loss_phase     = 1'b0;
+    cover_loss_bad       = 1'b0;
+    cover_relock         = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      cover_class |= class_pulse[l];
+      if (lock[l] && !cover_lock_q[l] && skew[l] <= MAX_SKEW) cover_lock_at[skew[l]] = 1'b1;
+      if (verdict[l].valid && verdict[l].bad_class[CLASS_REPEATED] && cover_stale_q[l])
+        cover_stale_repeated = 1'b1;
+      if (lock_lost[l] && cover_bad_run[l] < 4) cover_loss_phase = 1'b1;
+      if (lock_lost[l] && cover_bad_run[l] >= 4) cover_loss_bad = 1'b1;
+      if (lock[l] && !cover_lock_q[l] && cover_resync_drop[l]) cover_relock = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (timing.resync) cover_since_resync = 0;
+    else if (cover_since_resync < 2 * FRAME_WORDS) cover_since_resync++;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (verdict[l].valid) begin
+        cover_stale_q[l] = verdict[l].bad_class[CLASS_STALE];
+        cover_bad_run[l] = (frame_locked[l] && !frame_good[l]) ? cover_bad_run[l] + 1 : 0;
+      end
+      if (!lock[l] && cover_lock_q[l]) cover_resync_drop[l] = cover_since_resync < 2 * FRAME_WORDS;
+      if (lock[l]) cover_resync_drop[l] = 1'b0;
+      cover_lock_q[l] = lock[l];
+    end
+  end
+
+  initial begin
+    cover_since_resync = 2 * FRAME_WORDS;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      cover_lock_q[l]      = 1'b0;
+      cover_stale_q[l]     = 1'b0;
+      cover_resync_drop[l] = 1'b0;
+      cover_bad_run[l]     = 0;
+    end
+  end
+
+  cp_rx_lost_locked: cover property (@(posedge clk) cover_class[CLASS_LOST]);
+  cp_rx_slipped_locked: cover property (@(posedge clk) cover_class[CLASS_SLIPPED]);
+  cp_rx_stale_locked: cover property (@(posedge clk) cover_class[CLASS_STALE]);
+  cp_rx_repeated_locked: cover property (@(posedge clk) cover_class[CLASS_REPEATED]);
+  cp_rx_corrupted_locked: cover property (@(posedge clk) cover_class[CLASS_CORRUPTED]);
+  cp_rx_lost_slipped: cover property (@(posedge clk) |cover_lost_slipped);
+  cp_rx_stale_then_repeated: cover property (@(posedge clk) cover_stale_repeated);
+  cp_rx_repeated_crc_match: cover property (@(posedge clk) |cover_repeated_match);
+
+  cp_lock_skew_0: cover property (@(posedge clk) cover_lock_at[0]);
+  cp_lock_skew_1: cover property (@(posedge clk) cover_lock_at[1]);
+  cp_lock_skew_2: cover property (@(posedge clk) cover_lock_at[2]);
+  cp_lock_skew_3: cover property (@(posedge clk) cover_lock_at[3]);
+  cp_lock_skew_4: cover property (@(posedge clk) cover_lock_at[4]);
+  cp_lock_skew_5: cover property (@(posedge clk) cover_lock_at[5]);
+  cp_lock_skew_6: cover property (@(posedge clk) cover_lock_at[6]);
+  cp_lock_skew_7: cover property (@(posedge clk) cover_lock_at[7]);
+  cp_lock_skew_8: cover property (@(posedge clk) cover_lock_at[8]);
+  cp_lock_loss_phase: cover property (@(posedge clk) cover_loss_phase);
+  cp_lock_loss_bad_frames: cover property (@(posedge clk) cover_loss_bad);
+  cp_lock_relock_resync: cover property (@(posedge clk) cover_relock);
+
 endmodule

@@ -818,4 +818,58 @@ module tb_regfile;
     $finish;
   end
 
+  // COVER POINTS
+  // A refusal is classified from the transfer it ends, which APB holds stable through ACCESS
+  function automatic bit cover_read_only(int addr);
+    if (addr >= LANE_SKEW0 && addr < LANE_SKEW0 + 4 * (NUM_LANES * PHASE_W / 32)) return 1'b1;
+    if (addr >= RATE_COUNT0 && addr < RATE_COUNT0 + 4 * NUM_WP) return 1'b1;
+    return addr inside {ID, VERSION, LATENCY, TIMING_STATUS, CROSSING, ORBIT_COUNT, LANE_LOCK0,
+        LANE_LOCK1, LANE_SKEW_ERR0, LANE_SKEW_ERR1, TAG_ERR_COUNT, MISPLACED_MARKER_COUNT};
+  endfunction
+
+  logic cover_refused;
+  logic cover_aligned;
+  logic cover_full_strobe;
+  logic cover_own;
+  logic cover_calib;
+  logic cover_counters;
+  logic cover_model;
+  logic cover_waiting;
+
+  assign cover_refused = psel && penable && pready && pslverr;
+  assign cover_waiting = psel && penable && !pready;
+  assign cover_aligned = paddr[1:0] == 2'b00;
+  assign cover_full_strobe = !pwrite || pstrb == 4'hF;
+  assign cover_own = paddr < CALIB_BASE;
+  assign cover_calib = paddr >= CALIB_BASE && paddr < COUNTER_BASE;
+  assign cover_counters = paddr >= COUNTER_BASE && paddr < COUNTER_BASE + 'h1000;
+  assign cover_model = paddr >= MODEL_BASE && paddr < 2 * MODEL_BASE;
+
+  cp_registers_err_unaligned: cover property (@(posedge clk) cover_refused && !cover_aligned);
+  cp_registers_err_own_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_own && !cover_full_strobe);
+  cp_registers_err_window_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      (cover_calib || cover_model) && !cover_full_strobe);
+  cp_registers_err_read_only: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_own && pwrite && pstrb == 4'hF && cover_read_only(int'(paddr)));
+  cp_registers_err_value: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      pwrite && pstrb == 4'hF && (paddr == ORBIT_LEN || paddr == ALIGN_DEPTH));
+  cp_registers_err_own_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_own && !pwrite);
+  cp_registers_err_region_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      !cover_own && !cover_calib && !cover_counters && !cover_model);
+  cp_registers_err_calib_window: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_full_strobe && cover_calib);
+  cp_registers_err_counters_window: cover property (@(posedge clk) cover_refused &&
+      cover_aligned && cover_full_strobe && cover_counters);
+  cp_registers_err_model_window: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_full_strobe && cover_model);
+  cp_registers_wait_calib: cover property (@(posedge clk) cover_waiting && cover_calib);
+  cp_registers_wait_counters: cover property (@(posedge clk) cover_waiting && cover_counters);
+  cp_registers_wait_model: cover property (@(posedge clk) cover_waiting && cover_model);
+  cp_registers_clear_lane_increment: cover property (@(posedge clk) lane_counter_clear &&
+      class_pulse != '0);
+  cp_registers_clear_event_increment: cover property (@(posedge clk) psel && penable && pready &&
+      !pslverr && pwrite && paddr == COUNTER_CLEAR && pwdata[1] && events[1:0] != '0);
+
 endmodule

@@ -505,4 +505,24 @@ module tb_sorter
     $finish;
   end
 
+  // COVER POINTS
+  logic cover_equal_et3;
+
+  always_comb begin
+    cover_equal_et3 = 1'b0;
+    for (int i = 0; i + 1 < NUM_OBJECTS; i++) begin
+      if (sorted.objects[i].valid && sorted.objects[i+1].valid &&
+          sorted.objects[i].et3 == sorted.objects[i+1].et3)
+        cover_equal_et3 = 1'b1;
+    end
+  end
+
+  cp_sorter_pass_none: cover property (@(posedge clk) sorted.valid && sorted.pass_count == 0);
+  cp_sorter_pass_under_12: cover property (@(posedge clk) sorted.valid && sorted.pass_count >= 1 &&
+      sorted.pass_count < NUM_OBJECTS);
+  cp_sorter_pass_12: cover property (@(posedge clk) sorted.valid && sorted.pass_count == NUM_OBJECTS);
+  cp_sorter_pass_over_12: cover property (@(posedge clk) sorted.valid &&
+      sorted.pass_count > NUM_OBJECTS);
+  cp_sorter_equal_et3: cover property (@(posedge clk) sorted.valid && cover_equal_et3);
+
 endmodule

@@ -972,4 +972,55 @@ module tb_tree;
     $finish;
   end
 
+  // COVER POINTS
+  // The reason for a refused write is the store's state at the accept, which no port shows,
+  // so those points look into the store. The refusal itself is the error response after it.
+  logic cover_accept_write;
+  logic cover_status_passed;
+  logic cover_cancel_done;
+  logic cover_invalid_bank;
+
+  assign cover_accept_write = u_store.accept && bus_req.write;
+  assign cover_status_passed = bus_req.valid && !bus_req.write && bus_req.addr == REG_STATUS &&
+      bus_rsp.ready && bus_rsp.rdata[ST_PASSED];
+  assign cover_cancel_done = bus_req.valid && bus_req.write && bus_req.addr == REG_CANCEL &&
+      bus_rsp.ready;
+
+  always_comb begin
+    cover_invalid_bank = 1'b0;
+    for (int q = 0; q < NUM_ENGINES; q++) begin
+      if (score[q].valid && score[q].bank_invalid) cover_invalid_bank = 1'b1;
+    end
+  end
+
+  cp_model_check_pass: cover property (@(posedge clk) cover_status_passed);
+  cp_model_check_fail: cover property (@(posedge clk) check_fail);
+  cp_model_swap_fired: cover property (@(posedge clk) swap_fired);
+  cp_model_cancel_accepted: cover property (@(posedge clk) cover_cancel_done && !bus_rsp.err);
+  cp_model_cancel_refused: cover property (@(posedge clk) cover_cancel_done && bus_rsp.err);
+  cp_model_refused_unmapped: cover property (@(posedge clk) cover_accept_write &&
+      !u_store.is_bank_word && bus_req.addr != REG_EXPECTED && bus_req.addr != REG_CHECK &&
+      bus_req.addr != REG_SWAP && bus_req.addr != REG_CANCEL && bus_req.addr != REG_STATUS &&
+      bus_req.addr != REG_COMPUTED ##1 bus_rsp.err);
+  cp_model_refused_read_only: cover property (@(posedge clk) cover_accept_write &&
+      (bus_req.addr == REG_STATUS || bus_req.addr == REG_COMPUTED) ##1 bus_rsp.err);
+  cp_model_refused_write_checking: cover property (@(posedge clk) cover_accept_write &&
+      u_store.is_bank_word && u_store.check_busy_q ##1 bus_rsp.err);
+  cp_model_refused_write_pending: cover property (@(posedge clk) cover_accept_write &&
+      u_store.is_bank_word && u_store.pending_q ##1 bus_rsp.err);
+  cp_model_refused_write_drain: cover property (@(posedge clk) cover_accept_write &&
+      u_store.is_bank_word && u_store.drain_q != '0 ##1 bus_rsp.err);
+  cp_model_refused_check_busy: cover property (@(posedge clk) cover_accept_write &&
+      bus_req.addr == REG_CHECK && u_store.check_busy_q ##1 bus_rsp.err);
+  cp_model_refused_check_pending: cover property (@(posedge clk) cover_accept_write &&
+      bus_req.addr == REG_CHECK && u_store.pending_q ##1 bus_rsp.err);
+  cp_model_refused_swap_unsealed: cover property (@(posedge clk) cover_accept_write &&
+      bus_req.addr == REG_SWAP && !u_store.sealed_q ##1 bus_rsp.err);
+  cp_model_refused_swap_target: cover property (@(posedge clk) cover_accept_write &&
+      bus_req.addr == REG_SWAP && u_store.sealed_q && !u_store.pending_q &&
+      bus_req.wdata[TAG_W-1:0] >= timing.orbit_len ##1 bus_rsp.err);
+  cp_model_refused_swap_pending: cover property (@(posedge clk) cover_accept_write &&
+      bus_req.addr == REG_SWAP && u_store.pending_q ##1 bus_rsp.err);
+  cp_model_invalid_bank: cover property (@(posedge clk) cover_invalid_bank);
+
 endmodule

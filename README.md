@@ -55,7 +55,7 @@ It runs `make lint` (Verilator `-Wall` and slang on the shipped build `rtl/mzg.f
 `make elab` (synthesis lint of the whole design, refusing latches, loops, undriven and
 multiply driven nets), `make test` (unit and top-level tests in the simulator and in
 Verilator, the top-level tests from a random start state, the simulator forms of the proved
-properties, and the two measurements), `make formal` (SymbiYosys proofs) and
+properties, and the measurements: missing-ET accuracy, decision agreement and coverage), `make formal` (SymbiYosys proofs) and
 `make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
 target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
@@ -80,6 +80,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
@@ -113,7 +114,9 @@ disagreement is printed with its distance to the deciding threshold and its node
 - The missing-ET margin is small: the specified rounding and CORDIC give 0.838% at worst
   near 20 GeV against the 1% target.
 - The clamp at zero of the second moments may be unreachable with a valid seed (about seven
-  million searched cases found none), so its cover point is not hit.
+  million searched cases found none), so its cover point is left out, and Verilator cannot
+  count the early return that holds it. Features 0, 1, 3 and 8 to 15 cannot reach 0xFFFF,
+  and the hadronic fractions cannot reach 1.0, so those saturation points are left out too.
 - A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
   never a seed, so no test can tell it apart.
 - Top-level tests compare no frame within 9 cycles before to 4 cycles after a re-timing or
