@@ -86,6 +86,9 @@ Invariants checked on every top-level test:
 Cover points
 ------------
 
+Each point is a labelled cover statement in the unit bench named, and ``make coverage``
+fails when one is never hit.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -102,7 +105,9 @@ Cover points
      - each tie direction, overflow in each quadrant, seed at eta 0 and 23, seed at the phi
        wrap
    * - features
-     - each feature saturated, ratio 1.0, moment clamped at zero
+     - 5x5 sum, 5x5 hadronic sum and isolation saturated, ratios 10 and 11 at exactly 1.0
+       (the other features cannot reach 0xFFFF, and the clamp of a moment at zero was not
+       reached in about seven million searched windows)
    * - model
      - check pass and fail, swap fired, cancel accepted and refused, each refused write
        reason, invalid bank classified
