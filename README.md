@@ -103,10 +103,11 @@ disagreement is printed with its distance to the deciding threshold and its node
   between units are not covered, and the reset is not timed.
 - Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
   slack after layout is unknown.
-- A full CI run takes longer than the ten-minute aim. A run of lint, elaboration, the unit
-  tests in both simulators, the measurements and the mutants took 15.5 minutes on the
-  8-core machine, before the top-level tests and proofs were added. The Verilator builds
-  dominate.
+- CI takes longer than its aim of ten minutes on a 2-core machine (half an hour once
+  coverage, proofs and mutants run). A full `.ci/run` from a clean clone with an empty HOME
+  took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
+  machine will take well over an hour. The Verilator builds of the benches, with and
+  without coverage, take most of it.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
