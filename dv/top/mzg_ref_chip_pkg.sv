@@ -167,6 +167,7 @@ package mzg_ref_chip_pkg;
     int        tag;
     longint    p_time;
     bit [47:0] mask;
+    mzg_ref_regs regs;
     bit        has[REF_LANES];
     bit        good[REF_LANES];
     bit        locked[REF_LANES];
@@ -189,8 +190,16 @@ package mzg_ref_chip_pkg;
     longint          abs_crossing;
     longint          p_time;
     int              tag;
+    int              anchor;
     bit [31:0]       words[2][9];
     mzg_ref_crossing detail;
+    mzg_ref_regs     regs;
+  endclass
+
+  // Frame of one lane that replaces the live one after the aligner
+  class mzg_ref_played;
+    bit [31:0] words[8];
+    bit        good;
   endclass
 
   // THE BLOCK AS A CYCLE MODEL
@@ -220,12 +229,15 @@ package mzg_ref_chip_pkg;
     mzg_ref_slot slots[longint];
     mzg_ref_out  outputs[$];
     mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
-    mzg_ref_regs used_regs[longint];
+    mzg_ref_played played[longint][int];
     int          class_count[REF_LANES][5];
 
     // registers
-    mzg_ref_regs regs;
+    mzg_ref_regs regs;           // as the host reads them
     bit [47:0]   lane_mask;
+    mzg_ref_regs regs_in_use;    // as crossings starting in the next cycle see them
+    bit [47:0]   mask_in_use;
+    bit          regs_written;
     bit [8:0]    status;
     bit [8:0]    irq_enable;
     int          tag_err_count;
@@ -258,6 +270,7 @@ package mzg_ref_chip_pkg;
     function new(bit snoop_mode);
       snoop = snoop_mode;
       regs  = new();
+      regs_in_use = new();
       banks[0] = new();
       banks[1] = new();
       for (int l = 0; l < REF_LANES; l++) lanes[l] = new(l);
@@ -294,9 +307,12 @@ package mzg_ref_chip_pkg;
       slots.delete();
       outputs.delete();
       issued.delete();
-      used_regs.delete();
+      played.delete();
       regs.reset();
       lane_mask = '0;
+      regs_in_use = new();
+      mask_in_use = '0;
+      regs_written = 0;
       status = '0;
       irq_enable = '0;
       tag_err_count = 0;
@@ -347,6 +363,7 @@ package mzg_ref_chip_pkg;
       if (reset_hold > 0) begin
         reset_hold--;
         drive_outputs();
+        latch_registers();
         cycle++;
         return;
       end
@@ -358,7 +375,8 @@ package mzg_ref_chip_pkg;
         slot.abs_crossing = abs_crossing;
         slot.tag = crossing;
         slot.p_time = cycle;
-        slot.mask = lane_mask;
+        slot.mask = mask_in_use;
+        slot.regs = regs_in_use;
         slots[abs_crossing] = slot;
       end
 
@@ -385,7 +403,32 @@ package mzg_ref_chip_pkg;
       // fast commands and counters
       fast_command(fc_valid, fc_code);
       drive_outputs();
+      latch_registers();
       cycle++;
+    endfunction
+
+    // A datapath write that completes in cycle t is used by every crossing whose phase 0 comes
+    // after t, so the copy in use is taken at the end of the cycle.
+    function void latch_registers();
+      mzg_ref_regs fresh;
+      mask_in_use = lane_mask;
+      if (!regs_written) return;
+      fresh = new();
+      fresh.copy_from(regs);
+      regs_in_use = fresh;
+      regs_written = 0;
+    endfunction
+
+    // PLAYBACK
+    // Replaces the towers and verdict of one lane in crossing abs_crossing everywhere after the
+    // aligner. The live frame still sets the lane's class, counters and lock. Call it before the
+    // crossing completes at P(N)+A+8.
+    function void replace_frame(longint abs_crossing, int lane, bit [31:0] words[8], bit good);
+      mzg_ref_played frame;
+      frame = new();
+      frame.words = words;
+      frame.good = good;
+      played[abs_crossing][lane] = frame;
     endfunction
 
     function void advance_counters();
@@ -429,6 +472,7 @@ package mzg_ref_chip_pkg;
 
     // Marker in this cycle makes the next cycle phase 0 of crossing 0.
     function void establish(bit flush);
+      longint stale[$];
       running = 1;
       armed = 0;
       phase = 0;
@@ -449,10 +493,15 @@ package mzg_ref_chip_pkg;
           lanes[l].unlock_from = -1;
           lanes[l].bad_run = 0;
         end
-        // frames not finished by this cycle are cut
+        // frames whose word 0 left by this cycle are sent whole, the rest are dropped
         for (int i = outputs.size() - 1; i >= 0; i--) begin
-          if (outputs[i].start + 8 > cycle) outputs.delete(i);
+          if (outputs[i].start > cycle) outputs.delete(i);
         end
+        for (int i = issued.size() - 1; i >= 0; i--) begin
+          if (issued[i].start > cycle) issued.delete(i);
+        end
+        foreach (played[key]) if (key < abs_crossing) stale.push_back(key);
+        foreach (stale[i]) played.delete(stale[i]);
       end
     endfunction
 
@@ -492,7 +541,7 @@ package mzg_ref_chip_pkg;
       good   = code == CLS_GOOD;
       masked = 0;
       if (slots.exists(lane.capture_abs)) masked = slots[lane.capture_abs].mask[lane.id];
-      else masked = lane_mask[lane.id];
+      else masked = mask_in_use[lane.id];
       frame_locked = lane.capture_locked;
       other_sof = 0;
       for (int j = 1; j < 9; j++) other_sof |= lane.capture_sof[j];
@@ -556,11 +605,24 @@ package mzg_ref_chip_pkg;
     function void finish_crossing(mzg_ref_slot slot);
       mzg_ref_crossing x;
       mzg_ref_out      o;
+      mzg_ref_played   lane_frames[int];
       int              bank_index;
       bit              fired;
       x = new();
       x.clear_input();
       x.tag = slot.tag;
+      if (played.exists(slot.abs_crossing)) begin
+        lane_frames = played[slot.abs_crossing];
+        foreach (lane_frames[l]) begin
+          mzg_ref_played frame;
+          frame = lane_frames[l];
+          slot.locked[l] = !slot.mask[l];
+          slot.good[l] = !slot.mask[l] && frame.good;
+          slot.bad[l] = !slot.mask[l] && !frame.good;
+          for (int j = 0; j < 8; j++) slot.words[l][j] = frame.words[j];
+        end
+        played.delete(slot.abs_crossing);
+      end
       for (int l = 0; l < REF_LANES; l++) begin
         x.lane_good[l] = slot.good[l];
         x.lane_bad[l]  = slot.bad[l];
@@ -571,7 +633,7 @@ package mzg_ref_chip_pkg;
       select_bank(slot.tag, cycle + REF_ENTRY, bank_index, fired);
       x.bank_index = bank_index;
       x.bank_valid = bank_valid[bank_index];
-      x.compute(regs, banks[bank_index]);
+      x.compute(slot.regs, banks[bank_index]);
 
       // flags and rates
       for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
@@ -590,16 +652,12 @@ package mzg_ref_chip_pkg;
       o.abs_crossing = slot.abs_crossing;
       o.p_time = slot.p_time;
       o.tag = slot.tag;
+      o.anchor = anchor();
       o.words = x.out;
       o.detail = x;
+      o.regs = slot.regs;
       outputs.push_back(o);
-      if (snoop) begin
-        mzg_ref_regs snapshot;
-        snapshot = new();
-        snapshot.copy_from(regs);
-        used_regs[slot.abs_crossing] = snapshot;
-        issued.push_back(o);
-      end
+      if (snoop) issued.push_back(o);
     endfunction
 
     function void drive_outputs();
@@ -718,19 +776,31 @@ package mzg_ref_chip_pkg;
           rdata = (addr == A_SKEW_ERR0) ? value[31:0] : {16'h0, value[47:32]};
         end
         A_SEED_THR: begin
-          if (write) regs.seed_thr = wdata[11:0];
+          if (write) begin
+            regs.seed_thr = wdata[11:0];
+            regs_written = 1;
+          end
           rdata = {20'h0, regs.seed_thr};
         end
         A_NOISE_THR: begin
-          if (write) regs.noise_thr = wdata[11:0];
+          if (write) begin
+            regs.noise_thr = wdata[11:0];
+            regs_written = 1;
+          end
           rdata = {20'h0, regs.noise_thr};
         end
         A_HT_THR: begin
-          if (write) regs.ht_thr = wdata[11:0];
+          if (write) begin
+            regs.ht_thr = wdata[11:0];
+            regs_written = 1;
+          end
           rdata = {20'h0, regs.ht_thr};
         end
         A_WP_SEL: begin
-          if (write) regs.wp_sel = wdata[1:0];
+          if (write) begin
+            regs.wp_sel = wdata[1:0];
+            regs_written = 1;
+          end
           rdata = {30'h0, regs.wp_sel};
         end
         A_STATUS: begin
@@ -790,13 +860,19 @@ package mzg_ref_chip_pkg;
       if (addr >= A_BIN_EDGE) begin
         index = int'(addr - A_BIN_EDGE) / 4;
         if (index >= 15) return 1;
-        if (write) regs.bin_edge[index] = wdata[9:0];
+        if (write) begin
+          regs.bin_edge[index] = wdata[9:0];
+          regs_written = 1;
+        end
         rdata = {22'h0, regs.bin_edge[index]};
         return 0;
       end
       index = int'(addr - A_CALIB_FACTOR) / 4;
       if (index >= REF_ETA * 16) return 1;
-      if (write) regs.factor[index / 16][index % 16] = wdata[11:0];
+      if (write) begin
+        regs.factor[index / 16][index % 16] = wdata[11:0];
+        regs_written = 1;
+      end
       rdata = {20'h0, regs.factor[index / 16][index % 16]};
       return 0;
     endfunction

@@ -91,12 +91,26 @@ module tb_top;
 
   // scoreboard
   mzg_ref_out expected_frames[$];
-  longint relax_until;         // frames starting up to here get format checks only
-  longint tolerate_from;
-  longint tolerate_to;
+  mzg_ref_out previous_frame;
   bit     receiver_running;
   longint receiver_start;
   int     receiver_orbit_len;
+  longint receiver_old_start;
+  int     receiver_old_orbit_len;
+  longint receiver_switch;     // flush cycle: frames starting earlier keep the old counter
+  longint model_start[2];
+  longint word_failed[2];
+  longint n_cycles;
+  longint n_quiet;
+  int     write_sensitive;     // crossings whose output a write just before them changed
+  bit     irq_reported;
+
+  // register writes
+  longint last_write_cycle;
+  longint write_log[$];
+  int     writes_done;
+  bit     phase_hit[8][9];
+  bit     log_writes;
   bit     aligned_check;       // device timing equals the sources' timing
   int     leak_visible;        // crossings where a leak of bad towers would change the output
   int     bank_sensitive;      // crossings where the other bank gives another output
@@ -115,15 +129,16 @@ module tb_top;
     pass_count_total++;
   endfunction
 
-  function automatic void fail(string what);
+  // The first 200 failures are printed, and every loud one
+  function automatic void fail(string what, bit loud = 0);
     fail_count_total++;
-    if (n_printed < 200) $display("[%0t] FAIL %s", $time, what);
+    if (n_printed < 200 || loud) $display("[%0t] FAIL %s", $time, what);
     n_printed++;
   endfunction
 
   function automatic void check(bit ok, string what);
     if (ok) pass(what);
-    else fail(what);
+    else fail(what, 1);
   endfunction
 
   // STIMULUS DRIVER
@@ -178,6 +193,9 @@ module tb_top;
     bit        in_valid[2];
     bit        in_sof[2];
     bit [31:0] in_data[2];
+    bit        model_valid[2];
+    bit        model_sof[2];
+    bit [31:0] model_data[2];
     longint    c;
     c = predictor.cycle;
     for (int i = 0; i < 2; i++) begin
@@ -188,51 +206,116 @@ module tb_top;
     end
     for (int l = 0; l < REF_LANES; l++) data[l] = link_data[l];
 
-    // register writes the device took, seen by the predictor at completion
-    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite)
+    // The previous step left the model's outputs for this cycle. A low rst_n clears the
+    // lanes at once, so a frame in flight is cut.
+    for (int i = 0; i < 2; i++) begin
+      model_valid[i] = rst_n && predictor.out_valid[i];
+      model_sof[i]   = rst_n && predictor.out_sof[i];
+      model_data[i]  = predictor.out_data[i];
+    end
+
+    // register writes the device took, seen by the predictor in the cycle they complete
+    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite) begin
       void'(predictor.access(1'b1, 32'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, rdata, apb_bus.pslverr));
+      if (!apb_bus.pslverr) note_write(c, int'(apb_bus.paddr), apb_bus.pwdata);
+    end
+
+    // a tag error is the one STATUS bit the model never sets
+    if (rst_n && predictor.irq_enable == 9'h1 && irq !== 1'b0 && !irq_reported) begin
+      fail($sformatf("irq raised at cycle %0d with only the tag-error bit enabled", c), 1);
+      irq_reported = 1;
+    end
 
     predictor.step(rst_n, link_valid, link_sof, data, fc_valid, fc_code);
+    compare_cycle(c, in_valid, in_sof, in_data, model_valid, model_sof, model_data);
 
     if (!rst_n) begin
-      if (in_valid[0] || in_valid[1]) fail($sformatf("output valid during reset at cycle %0d", c));
       expected_frames.delete();
       seen_index[0] = -1;
       seen_index[1] = -1;
       receiver_running = 0;
-      tolerate_from = c;
-      tolerate_to = c + 2;
+      receiver_switch = -1;
+      previous_frame = null;
     end else begin
+      while (predictor.issued.size() > 0) expected_frames.push_back(predictor.issued.pop_front());
       if (predictor.timing_event) begin
+        // frames that started before the flush keep the old counter
+        receiver_old_start = receiver_start;
+        receiver_old_orbit_len = receiver_orbit_len;
+        receiver_switch = c + 1;
         receiver_running = 1;
         receiver_start = predictor.p0_time + longint'(predictor.align_in_force + SPEC_D_OFFSET);
         receiver_orbit_len = predictor.orbit_len_in_force;
       end
       if (predictor.flush_event) begin
-        tolerate_from = c - 9;
-        tolerate_to = c + 4;
-        for (int i = expected_frames.size() - 1; i >= 0; i--) if (expected_frames[i].start + 8 > c) expected_frames.delete(i);
+        for (int i = expected_frames.size() - 1; i >= 0; i--) if (expected_frames[i].start > c) expected_frames.delete(i);
       end
-      while (predictor.issued.size() > 0) expected_frames.push_back(predictor.issued.pop_front());
       observe(c, in_valid, in_sof, in_data);
       expire(c);
     end
   end
 
-  function automatic bit tolerated(longint t);
-    return t >= tolerate_from && t <= tolerate_to;
+  // Completed writes, and the phase each datapath register was written in
+  function automatic void note_write(longint c, int addr, bit [31:0] data);
+    int kind;
+    last_write_cycle = c;
+    write_log.push_back(c);
+    writes_done++;
+    kind = register_kind(addr);
+    if (kind >= 0 && predictor.running) phase_hit[kind][predictor.phase] = 1;
+    if (kind >= 0 && log_writes)
+      $display("write %04h <= %08h completed in cycle %0d, crossing %0d phase %0d", addr, data, c,
+               predictor.crossing, predictor.phase);
+  endfunction
+
+  function automatic int register_kind(int addr);
+    case (addr)
+      A_LANE_MASK0: return 0;
+      A_LANE_MASK1: return 1;
+      A_SEED_THR:   return 2;
+      A_NOISE_THR:  return 3;
+      A_HT_THR:     return 4;
+      A_WP_SEL:     return 5;
+      default: begin
+        if (addr >= A_CALIB_FACTOR && addr < A_BIN_EDGE) return 6;
+        if (addr >= A_BIN_EDGE && addr < A_BIN_EDGE + 4 * 15) return 7;
+        return -1;
+      end
+    endcase
+  endfunction
+
+  // Every output cycle against the model: valid and sof always, data inside frames
+  function automatic void compare_cycle(longint c, bit v[2], bit s[2], bit [31:0] d[2], bit model_v[2],
+                                        bit model_s[2], bit [31:0] model_d[2]);
+    for (int i = 0; i < 2; i++) begin
+      if (model_v[i] && model_s[i]) model_start[i] = c;
+      n_cycles++;
+      if (v[i] != model_v[i]) begin
+        fail($sformatf("lane %0d cycle %0d: valid %0b, model %0b", i, c, v[i], model_v[i]));
+      end else if (!v[i]) begin
+        n_quiet++;
+        if (s[i]) fail($sformatf("lane %0d cycle %0d: sof with valid low", i, c));
+      end else if (s[i] != model_s[i]) begin
+        fail($sformatf("lane %0d cycle %0d: sof %0b, model %0b", i, c, s[i], model_s[i]));
+      end else if (d[i] != model_d[i] && word_failed[i] != model_start[i]) begin
+        // one report per lane and frame; the frame check prints the diagnosis
+        word_failed[i] = model_start[i];
+        fail($sformatf("lane %0d cycle %0d: word %0d of the frame from cycle %0d is %08h, model %08h", i, c,
+                       c - model_start[i], model_start[i], d[i], model_d[i]));
+      end
+    end
   endfunction
 
   function automatic void observe(longint c, bit v[2], bit s[2], bit [31:0] d[2]);
     for (int i = 0; i < 2; i++) begin
       if (v[i]) begin
         if (s[i]) begin
-          if (seen_index[i] > 0 && seen_index[i] < 9 && !tolerated(c))
+          if (seen_index[i] > 0 && seen_index[i] < 9)
             fail($sformatf("lane %0d: sof inside a frame at cycle %0d", i, c));
           seen_index[i] = 0;
           seen_start[i] = c;
         end else if (seen_index[i] < 0 || seen_index[i] >= 9) begin
-          if (!tolerated(c)) fail($sformatf("lane %0d: valid word outside a frame at cycle %0d", i, c));
+          fail($sformatf("lane %0d: valid word outside a frame at cycle %0d", i, c));
           seen_index[i] = -1;
           continue;
         end
@@ -240,8 +323,7 @@ module tb_top;
         seen_index[i]++;
       end else begin
         if (seen_index[i] > 0 && seen_index[i] < 9) begin
-          if (!tolerated(c))
-            fail($sformatf("lane %0d: frame from cycle %0d cut after %0d words", i, seen_start[i], seen_index[i]));
+          fail($sformatf("lane %0d: frame from cycle %0d cut after %0d words", i, seen_start[i], seen_index[i]));
           seen_index[i] = -1;
         end
       end
@@ -252,10 +334,10 @@ module tb_top;
       seen_index[0] = -1;
       seen_index[1] = -1;
     end else if (seen_index[0] == 9 && seen_index[1] != 8 && seen_index[1] != 9) begin
-      if (!tolerated(c)) fail($sformatf("lane 0 frame at cycle %0d without lane 1", seen_start[0]));
+      fail($sformatf("lane 0 frame at cycle %0d without lane 1", seen_start[0]));
       seen_index[0] = -1;
     end else if (seen_index[1] == 9 && seen_index[0] != 8 && seen_index[0] != 9) begin
-      if (!tolerated(c)) fail($sformatf("lane 1 frame at cycle %0d without lane 0", seen_start[1]));
+      fail($sformatf("lane 1 frame at cycle %0d without lane 0", seen_start[1]));
       seen_index[1] = -1;
     end
   endfunction
@@ -263,9 +345,7 @@ module tb_top;
   // Expected frames that never came
   function automatic void expire(longint c);
     while (expected_frames.size() > 0 && expected_frames[0].start + 10 < c) begin
-      if (!tolerated(expected_frames[0].start) && !tolerated(expected_frames[0].start + 8))
-        fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
-      void'(predictor.used_regs.delete(expected_frames[0].abs_crossing));
+      fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
       void'(expected_frames.pop_front());
     end
   endfunction
@@ -274,23 +354,26 @@ module tb_top;
   function automatic void check_pair(longint t0);
     int         tag;
     longint     rel;
+    longint     anchor_start;
+    int         orbit_len;
     bit [15:0]  crc;
     mzg_ref_out e;
     bit         format_ok;
     bit [31:0]  flags_word;
     n_frames++;
     format_ok = 1;
-    if (tolerated(t0)) return;
-    if (!receiver_running || t0 < receiver_start) begin
+    anchor_start = (t0 < receiver_switch) ? receiver_old_start : receiver_start;
+    orbit_len = (t0 < receiver_switch) ? receiver_old_orbit_len : receiver_orbit_len;
+    if (!receiver_running || anchor_start < 0 || t0 < anchor_start) begin
       fail($sformatf("output frame at cycle %0d before the anchor of the timing", t0));
       return;
     end
-    rel = t0 - receiver_start;
+    rel = t0 - anchor_start;
     if (rel % 9 != 0) begin
       fail($sformatf("output frame at cycle %0d: word 0 at phase %0d of the anchor counter", t0, rel % 9));
       format_ok = 0;
     end
-    tag = int'((rel / 9) % receiver_orbit_len);
+    tag = int'((rel / 9) % orbit_len);
     for (int i = 0; i < 2; i++) begin
       crc = frame_crc(tag, seen_words[i]);
       if (crc != seen_words[i][8][31:16]) begin
@@ -319,8 +402,7 @@ module tb_top;
 
     // expected frame
     while (expected_frames.size() > 0 && expected_frames[0].start < t0) begin
-      if (!tolerated(expected_frames[0].start))
-        fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
+      fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
       void'(expected_frames.pop_front());
     end
     if (expected_frames.size() == 0 || expected_frames[0].start != t0) begin
@@ -329,45 +411,67 @@ module tb_top;
     end
     e = expected_frames.pop_front();
     if (e.tag != tag) fail($sformatf("frame at cycle %0d: model crossing %0d, anchor counter %0d", t0, e.tag, tag));
-    if (t0 - e.p_time != longint'(predictor.align_in_force + SPEC_D_OFFSET))
+    if (t0 - e.p_time != longint'(e.anchor))
       fail($sformatf("frame of crossing %0d: word 0 %0d cycles after phase 0, expected %0d", e.tag,
-                     t0 - e.p_time, predictor.align_in_force + SPEC_D_OFFSET));
+                     t0 - e.p_time, e.anchor));
     if (aligned_check && sources.tag_of(sources.abs_of(e.p_time)) != e.tag)
       fail($sformatf("frame of crossing %0d came from source crossing %0d", e.tag, sources.tag_of(sources.abs_of(e.p_time))));
     if (format_ok) pass("frame format");
     if (e.detail.candidates() == REF_CANDS) full_crossings++;
-    if (t0 <= relax_until) begin
-      pass("frame in a relaxed window");
-      return;
-    end
     n_compared++;
     compare_frame(t0, e);
+    previous_frame = e;
   endfunction
 
-  // Word by word against the model, with a diagnosis of mixed banks and leaked bad towers
+  // Output of crossing e computed with other registers
+  function automatic mzg_ref_crossing recompute(mzg_ref_out e, mzg_ref_regs regs);
+    mzg_ref_crossing x;
+    x = new();
+    x.copy_input_from(e.detail);
+    x.compute(regs, predictor.banks[e.detail.bank_index]);
+    return x;
+  endfunction
+
+  function automatic bit same_words(mzg_ref_crossing x, int last_word);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j <= last_word; j++) if (seen_words[i][j] != x.out[i][j]) return 0;
+    return 1;
+  endfunction
+
+  // Word by word against the model, with a diagnosis of mixed banks, leaked bad towers and
+  // registers taken one crossing early or late
   function automatic void compare_frame(longint t0, mzg_ref_out e);
     bit same;
     mzg_ref_crossing other;
     mzg_ref_crossing leak;
-    mzg_ref_regs regs_used;
+    mzg_ref_crossing earlier;
+    mzg_ref_crossing later;
     bit other_same;
     bit leak_same;
     bit any_bad;
+    bit first_after_write;
     same = 1;
     for (int i = 0; i < 2; i++)
       for (int j = 0; j < 9; j++) if (seen_words[i][j] != e.words[i][j]) same = 0;
 
-    regs_used = predictor.used_regs.exists(e.abs_crossing) ? predictor.used_regs[e.abs_crossing] : predictor.regs;
+    // crossings that are the first to use a register write
+    first_after_write = previous_frame != null && previous_frame.regs != e.regs;
+    if (first_after_write) begin
+      bit differs;
+      earlier = recompute(e, previous_frame.regs);
+      differs = 0;
+      for (int i = 0; i < 2; i++)
+        for (int j = 0; j < 9; j++) if (earlier.out[i][j] != e.words[i][j]) differs = 1;
+      if (differs) write_sensitive++;
+    end
 
     // bank sensitivity and leak sensitivity of this crossing
     other = new();
     other.copy_input_from(e.detail);
     other.bank_index = 1 - e.detail.bank_index;
     other.bank_valid = predictor.bank_valid[other.bank_index];
-    other.compute(regs_used, predictor.banks[other.bank_index]);
-    other_same = 1;
-    for (int i = 0; i < 2; i++)
-      for (int j = 0; j < 6; j++) if (seen_words[i][j] != other.out[i][j]) other_same = 0;
+    other.compute(e.regs, predictor.banks[other.bank_index]);
+    other_same = same_words(other, 5);
     begin
       bit differs;
       differs = 0;
@@ -388,11 +492,9 @@ module tb_top;
     end
     leak_same = 0;
     if (any_bad) begin
-      leak.compute(regs_used, predictor.banks[e.detail.bank_index]);
+      leak.compute(e.regs, predictor.banks[e.detail.bank_index]);
       if (leak.out[0][6][15:0] != e.words[0][6][15:0]) leak_visible++;
-      leak_same = 1;
-      for (int i = 0; i < 2; i++)
-        for (int j = 0; j < 8; j++) if (seen_words[i][j] != leak.out[i][j]) leak_same = 0;
+      leak_same = same_words(leak, 7);
     end
 
     if (same) begin
@@ -403,6 +505,13 @@ module tb_top;
     fail($sformatf("frame of crossing %0d at cycle %0d differs from the model", e.tag, t0));
     if (other_same) fail($sformatf("crossing %0d objects match the other bank %0d", e.tag, other.bank_index));
     if (any_bad && leak_same) fail($sformatf("crossing %0d matches a model that lets bad-frame towers through", e.tag));
+    if (first_after_write && same_words(earlier, 7))
+      fail($sformatf("crossing %0d matches the registers before the last write, so it took the write one crossing late", e.tag));
+    if (expected_frames.size() > 0 && expected_frames[0].regs != e.regs) begin
+      later = recompute(e, expected_frames[0].regs);
+      if (same_words(later, 7))
+        fail($sformatf("crossing %0d matches the registers of the next crossing, so it took a write one crossing early", e.tag));
+    end
     if (mismatch_frames <= PRINT_LIMIT) describe_mismatch(e);
   endfunction
 
@@ -435,7 +544,7 @@ module tb_top;
     int noise;
     string good;
     diff = int'(e.words[0][6][15:0]) - int'(seen_words[0][6][15:0]);
-    noise = predictor.used_regs.exists(e.abs_crossing) ? int'(predictor.used_regs[e.abs_crossing].noise_thr) : 0;
+    noise = int'(e.regs.noise_thr);
     good = "";
     for (int l = 0; l < REF_LANES; l++) if (e.detail.lane_good[l]) good = {good, $sformatf(" %0d", l)};
     if (diff == 0) return;
@@ -542,10 +651,6 @@ module tb_top;
     return c;
   endfunction
 
-  function automatic void relax_for(int cycles);
-    relax_until = predictor.cycle + cycles;
-  endfunction
-
   function automatic bit [47:0] lock_mask();
     bit [47:0] value;
     for (int l = 0; l < REF_LANES; l++) value[l] = predictor.lanes[l].locked;
@@ -580,6 +685,7 @@ module tb_top;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean_a8";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    log_writes = $test$plusargs("WRITE_LOG");
     predictor = new(1'b1);
     sources = new(seed);
     test_rng = new(seed * 7 + 3);
@@ -591,10 +697,25 @@ module tb_top;
     sources_on = 0;
     auto_markers = 0;
     markers_from = 0;
-    relax_until = -1;
-    tolerate_from = -100;
-    tolerate_to = -100;
     receiver_running = 0;
+    receiver_start = -1;
+    receiver_old_start = -1;
+    receiver_orbit_len = 1;
+    receiver_old_orbit_len = 1;
+    receiver_switch = -1;
+    previous_frame = null;
+    n_cycles = 0;
+    n_quiet = 0;
+    write_sensitive = 0;
+    irq_reported = 0;
+    last_write_cycle = -1;
+    writes_done = 0;
+    for (int i = 0; i < 2; i++) begin
+      model_start[i] = -1;
+      word_failed[i] = -1;
+    end
+    for (int k = 0; k < 8; k++)
+      for (int p = 0; p < 9; p++) phase_hit[k][p] = 0;
     aligned_check = 1;
     leak_visible = 0;
     bank_sensitive = 0;
@@ -622,6 +743,7 @@ module tb_top;
 
     $display("frames seen %0d, compared %0d, crossings with 36 candidates %0d", n_frames, n_compared,
              full_crossings);
+    $display("lane cycles compared %0d, quiet %0d", n_cycles, n_quiet);
     if (expect_frames && n_frames == 0) fail("no output frame was seen");
     pass_count_total += host.pass_count_total;
     fail_count_total += host.fail_count_total;

@@ -26,8 +26,15 @@ task automatic drain_outputs();
 endtask
 
 task automatic common_end_checks();
+  bit [8:0] enables;
   apb_expect(A_TAG_ERR_COUNT, 32'h0, 32'h0000_FFFF, "no tag errors");
   apb_expect(A_STATUS, 32'h0, 32'h0000_0001, "STATUS tag-error bit clear");
+  enables = predictor.irq_enable;
+  apb_write(A_IRQ_ENABLE, 32'h1);
+  wait_cycles(3);
+  if (irq !== 1'b0) fail("no interrupt with the tag-error bit enabled", 1);
+  else pass("no interrupt with the tag-error bit enabled");
+  apb_write(A_IRQ_ENABLE, 32'(enables));
 endtask
 
 // CLEAN TRAFFIC
@@ -94,15 +101,12 @@ task automatic test_latency();
   mask[5] = 1;
   mask[30] = 1;
   mask[44] = 1;
-  relax_for(predictor.anchor() + 30);
   apb_write(A_LANE_MASK0, mask[31:0]);
   apb_write(A_LANE_MASK1, {16'h0, mask[47:32]});
   sources.style_mix = 1;
   wait_cycles(ORBIT_CYCLES);
 
-  // thresholds, working point and calibration in traffic; crossings near the writes may
-  // see either value, later ones the new
-  relax_for(100000);
+  // thresholds, working point and calibration in traffic
   apb_write(A_WP_SEL, 32'd1);
   apb_write(A_SEED_THR, 32'd4);
   apb_write(A_NOISE_THR, 32'd2);
@@ -110,7 +114,6 @@ task automatic test_latency();
   for (int n = 0; n < 16; n++)
     apb_write(A_CALIB_FACTOR + 4 * test_rng.below(REF_ETA * 16), 32'(test_rng.below(4096)));
   apb_write(A_BIN_EDGE + 4 * 2, 32'd40);
-  relax_for(predictor.anchor() + 30);
   wait_cycles(ORBIT_CYCLES);
 
   // another model with other working points
@@ -789,10 +792,8 @@ task automatic test_mask_unmask();
   wait_cycles(ORBIT_CYCLES);
   at = next_crossing_cycle(8, 0);
   wait_cycles(int'(at - predictor.cycle));
-  relax_for(predictor.anchor() + 40);
   apb_write(A_LANE_MASK0, 32'h0000_0008);
   wait_cycles(9 * 3);
-  relax_for(predictor.anchor() + 40);
   apb_write(A_LANE_MASK0, 32'h0);
   wait_cycles(9 * 4);
   check(!predictor.lanes[3].locked, "model keeps lane 3 unlocked after the unmask");
@@ -829,6 +830,232 @@ task automatic test_early_slip();
   drain_outputs();
 endtask
 
+// REGISTER WRITES IN TRAFFIC
+// Every datapath register at each phase, back to back, in the cycle of a resync and around
+// re-timings. A write that completes in cycle t is used from the first crossing with P(N) > t.
+function automatic string kind_name(int kind);
+  case (kind)
+    0: return "LANE_MASK0";
+    1: return "LANE_MASK1";
+    2: return "SEED_THR";
+    3: return "NOISE_THR";
+    4: return "HT_THR";
+    5: return "WP_SEL";
+    6: return "CALIB_FACTOR";
+    default: return "BIN_EDGE";
+  endcase
+endfunction
+
+// First cycle at or after min_ahead cycles from now with the given phase
+function automatic longint cycle_at_phase(int phase, int min_ahead);
+  longint c;
+  c = predictor.cycle + min_ahead;
+  return c + longint'((phase - (predictor.phase + min_ahead) % 9 + 9) % 9);
+endfunction
+
+// A new value for one register kind, with its address
+function automatic bit [31:0] next_value(int kind, output int unsigned addr);
+  case (kind)
+    0: begin
+      addr = A_LANE_MASK0;
+      return (predictor.lane_mask[31:0] != 0) ? 32'h0 : 32'h1 << test_rng.below(32);
+    end
+    1: begin
+      addr = A_LANE_MASK1;
+      return (predictor.lane_mask[47:32] != 0) ? 32'h0 : 32'h1 << test_rng.below(16);
+    end
+    2: begin
+      addr = A_SEED_THR;
+      return 32'(1 + test_rng.below(24));
+    end
+    3: begin
+      addr = A_NOISE_THR;
+      return 32'(test_rng.below(12));
+    end
+    4: begin
+      addr = A_HT_THR;
+      return 32'(test_rng.below(150));
+    end
+    5: begin
+      addr = A_WP_SEL;
+      return 32'((predictor.regs.wp_sel + 1 + test_rng.below(3)) % 4);
+    end
+    6: begin
+      addr = A_CALIB_FACTOR + 4 * (16 * test_rng.below(REF_ETA) + test_rng.below(4));
+      return 32'(256 + test_rng.below(1024));
+    end
+    default: begin
+      addr = A_BIN_EDGE + 4 * test_rng.below(5);
+      return 32'(test_rng.below(320));
+    end
+  endcase
+endfunction
+
+// Starts a write so that it completes in cycle t, given the cycles from setup to PREADY
+task automatic write_at(int unsigned addr, bit [31:0] data, longint t, int delay, output bit on_time);
+  @(negedge clk);
+  while (predictor.cycle < t - delay - 1) @(negedge clk);
+  apb_write(addr, data);
+  on_time = last_write_cycle == t;
+endtask
+
+// Back-to-back writes whose first one completes in cycle t
+task automatic chain_at(int unsigned addr[$], bit [31:0] data[$], longint t, int delay, output longint done[$]);
+  int first;
+  @(negedge clk);
+  while (predictor.cycle < t - delay - 1) @(negedge clk);
+  first = write_log.size();
+  host.write_chain(addr, data);
+  done.delete();
+  for (int i = first; i < write_log.size(); i++) done.push_back(write_log[i]);
+endtask
+
+task automatic test_reg_writes();
+  mzg_ref_bank bank;
+  int file_delay;
+  int window_delay;
+  int delay;
+  int calib_waits;
+  int unsigned addr;
+  int unsigned addrs[$];
+  bit [31:0] values[$];
+  bit [31:0] value;
+  longint done[$];
+  longint t;
+  longint marker;
+  bit on_time;
+  bank = new();
+  bring_up(5, 5, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+
+  // setup-to-PREADY cycles of a register write and of a calibration write that finds the
+  // holding register empty
+  @(negedge clk);
+  t = predictor.cycle + 1;
+  apb_write(A_HT_THR, 32'd20);
+  file_delay = int'(last_write_cycle - t);
+  @(negedge clk);
+  t = predictor.cycle + 1;
+  apb_write(A_CALIB_FACTOR + 4 * 17, 32'd600);
+  window_delay = int'(last_write_cycle - t);
+  $display("cycles from setup to PREADY: %0d for a register, %0d for a calibration write", file_delay,
+           window_delay);
+
+  // every register at every phase, one crossing apart
+  for (int phase = 0; phase < 9; phase++) begin
+    for (int kind = 0; kind < 8; kind++) begin
+      int attempts;
+      attempts = 0;
+      delay = (kind >= 6) ? window_delay : file_delay;
+      do begin
+        value = next_value(kind, addr);
+        t = cycle_at_phase(phase, 9 + delay);
+        write_at(addr, value, t, delay, on_time);
+        attempts++;
+      end while (!phase_hit[kind][phase] && attempts < 4);
+    end
+  end
+
+  // random writes at random gaps
+  for (int n = 0; n < 40; n++) begin
+    value = next_value(int'(test_rng.below(8)), addr);
+    apb_write(addr, value);
+    wait_cycles(int'(test_rng.below(20)));
+  end
+
+  // back to back, including calibration writes that find the holding register full
+  calib_waits = 0;
+  for (int n = 0; n < 8; n++) begin
+    addrs.delete();
+    values.delete();
+    case (n % 4)
+      0: for (int kind = 0; kind < 6; kind++) begin
+        values.push_back(next_value(kind, addr));
+        addrs.push_back(addr);
+      end
+      1: repeat (2) begin
+        values.push_back(next_value(6, addr));
+        addrs.push_back(addr);
+      end
+      2: for (int kind = 7; kind >= 2; kind--) begin
+        values.push_back(next_value(kind, addr));
+        addrs.push_back(addr);
+      end
+      default: for (int i = 0; i < 3; i++) begin
+        values.push_back(next_value(6 + i % 2, addr));
+        addrs.push_back(addr);
+      end
+    endcase
+    t = cycle_at_phase(int'(test_rng.below(9)), 9 + window_delay);
+    chain_at(addrs, values, t, register_kind(addrs[0]) >= 6 ? window_delay : file_delay, done);
+    check(done.size() == addrs.size(), $sformatf("%0d of %0d back-to-back writes completed", done.size(), addrs.size()));
+    for (int i = 1; i < done.size(); i++)
+      if (register_kind(addrs[i]) >= 6 && register_kind(addrs[i-1]) >= 6 && done[i] - done[i-1] - 1 > window_delay)
+        calib_waits++;
+    wait_cycles(9 + int'(test_rng.below(9)));
+  end
+  check(calib_waits > 0, $sformatf("%0d calibration writes waited for the holding register", calib_waits));
+
+  // a write completing in the cycle of a resync in the last crossing; the marker frame that
+  // follows locks every lane again
+  for (int kind = 2; kind < 8; kind += 4) begin
+    int attempts;
+    attempts = 0;
+    delay = (kind >= 6) ? window_delay : file_delay;
+    do begin
+      t = next_crossing_cycle(ORBIT - 1, 9 + delay) + test_rng.below(8);
+      schedule_fc(t, 2);
+      value = next_value(kind, addr);
+      write_at(addr, value, t, delay, on_time);
+      attempts++;
+      wait_cycles(9 * 4);
+    end while (!on_time && attempts < 3);
+    check(on_time, $sformatf("%s write completed in the cycle of a resync", kind_name(kind)));
+    expect_lanes_locked(lock_mask(), "lock state after a resync with a write");
+  end
+
+  // re-timings by ALIGN_DEPTH, with writes completing just before, in and after the flush
+  // cycle F, one cycle after the marker
+  for (int n = 0; n < 3; n++) begin
+    int kinds[2];
+    int delays[2];
+    apb_write(A_ALIGN_DEPTH, (n == 1) ? 32'd5 : 32'd7);
+    t = next_crossing_cycle(10, 20);
+    schedule_fc(t, 2);
+    marker = next_crossing_cycle(0, int'(t - predictor.cycle) + 9) - 1;
+    case (n)
+      0: kinds = '{2, 3};
+      1: kinds = '{6, 4};
+      default: kinds = '{6, -1};
+    endcase
+    addrs.delete();
+    values.delete();
+    for (int i = 0; i < 2; i++) begin
+      delays[i] = (kinds[i] >= 6) ? window_delay : file_delay;
+      if (kinds[i] >= 0) begin
+        values.push_back(next_value(kinds[i], addr));
+        addrs.push_back(addr);
+      end
+    end
+    // first write in cycle F-2, F-1 or F
+    chain_at(addrs, values, marker - 1 + n, delays[0], done);
+    check(done.size() == addrs.size() && done[0] == marker - 1 + n &&
+          (done.size() == 1 || done[1] == done[0] + 1 + delays[1]),
+          $sformatf("writes around the re-timing marker of cycle %0d completed in cycles %p", marker, done));
+    wait_cycles(2 * ORBIT_CYCLES);
+    apb_expect(A_TIMING_STATUS, {8'h0, 8'h0, 8'h0, 4'((n == 1) ? 5 : 7), 4'h1}, 32'h0000_00F3,
+               "re-timed with the new ALIGN_DEPTH");
+  end
+
+  for (int kind = 0; kind < 8; kind++)
+    for (int phase = 0; phase < 9; phase++)
+      check(phase_hit[kind][phase], $sformatf("%s written at phase %0d", kind_name(kind), phase));
+  check(write_sensitive > 20, $sformatf("%0d crossings changed by the write just before them", write_sensitive));
+  $display("%0d crossings changed by the write just before them", write_sensitive);
+  common_end_checks();
+  drain_outputs();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "model_selftest": test_model_selftest();
@@ -848,6 +1075,7 @@ task automatic run_test(string name);
     "registers": test_registers();
     "mask_unmask": test_mask_unmask();
     "early_slip": test_early_slip();
+    "reg_writes": test_reg_writes();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
