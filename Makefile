@@ -45,7 +45,8 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr \
+        planted-tag
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -113,6 +114,10 @@ formal-%:
 
 formal-planted:
 	$(PYTHON) dv/formal/planted_faults.py build/formal/planted
+
+# Deliberate test bugs in copies of the RTL, each run through a top-level test (outside CI)
+planted-tag:
+	bash dv/top/planted.sh $(BUILD)/planted
 
 sva-%:
 	$(call sim_run,dv/formal/$*/tb.f,tb_$*_sva,$(SEED),)
