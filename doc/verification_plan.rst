@@ -75,9 +75,17 @@ Top-level tests
   reset ends.
 - Resync under traffic, a swap named for the resync crossing, ALIGN_DEPTH written in
   mid-traffic, a misplaced first orbit marker.
+- Every datapath register (both lane masks, the three thresholds, WP_SEL, calibration
+  factors and bin edges) written in traffic so that the write completes at each phase 0 to
+  8, at random cycles, back to back with a second calibration write waiting for the holding
+  register, in the cycle of a resync, and in the cycles around the flush of a re-timing
+  (``reg_writes``).
 
 Invariants checked on every top-level test:
 
+- every output cycle of both lanes matches the model, valid, sof and data, with quiet
+  cycles quiet, around register writes, re-timings and resets too,
+- a datapath write completing in cycle t is used by exactly the crossings with P(N) > t,
 - every output frame belongs to exactly the crossing that produced it, after the one
   latency,
 - no crossing is classified by a mix of banks,
@@ -133,6 +141,11 @@ Thirty one-line faults drawn once across the units, half in control logic, are k
 table with old text, new text and the unit test that should catch each. They are deliberate
 test bugs, applied to a copy of the tree and never to the product. A build error is no
 kill, the testbench's cycle watchdog is.
+
+No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
+bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
+test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
+``irq_o`` (``make planted-tag``, outside CI).
 
 Monitoring block, for when it is built
 --------------------------------------

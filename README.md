@@ -61,8 +61,9 @@ target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
 Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
 in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the two
-equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
-deliberate faults. The tool commands, versions and the tool behind each step are in
+equivalence proofs of the mutation table, `make formal-planted` runs the proofs against
+deliberate faults, and `make planted-tag` runs a top-level test on a copy of the RTL with a
+deliberate tag fault. The tool commands, versions and the tool behind each step are in
 `tools/`.
 
 ## Measured results
