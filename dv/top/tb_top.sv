@@ -92,6 +92,7 @@ module tb_top;
   // scoreboard
   mzg_ref_out expected_frames[$];
   mzg_ref_out previous_frame;
+  int     source_tag[longint];  // source crossing of each expected frame
   bit     receiver_running;
   longint receiver_start;
   int     receiver_orbit_len;
@@ -236,8 +237,15 @@ module tb_top;
       receiver_running = 0;
       receiver_switch = -1;
       previous_frame = null;
+      source_tag.delete();
     end else begin
-      while (predictor.issued.size() > 0) expected_frames.push_back(predictor.issued.pop_front());
+      // the source crossing is taken now, before a test can restart the sources
+      while (predictor.issued.size() > 0) begin
+        mzg_ref_out issued_frame;
+        issued_frame = predictor.issued.pop_front();
+        source_tag[issued_frame.abs_crossing] = sources.tag_of(sources.abs_of(issued_frame.p_time));
+        expected_frames.push_back(issued_frame);
+      end
       if (predictor.timing_event) begin
         // frames that started before the flush keep the old counter
         receiver_old_start = receiver_start;
@@ -346,6 +354,7 @@ module tb_top;
   function automatic void expire(longint c);
     while (expected_frames.size() > 0 && expected_frames[0].start + 10 < c) begin
       fail($sformatf("missing output frame of crossing %0d due at cycle %0d", expected_frames[0].tag, expected_frames[0].start));
+      source_tag.delete(expected_frames[0].abs_crossing);
       void'(expected_frames.pop_front());
     end
   endfunction
@@ -414,8 +423,9 @@ module tb_top;
     if (t0 - e.p_time != longint'(e.anchor))
       fail($sformatf("frame of crossing %0d: word 0 %0d cycles after phase 0, expected %0d", e.tag,
                      t0 - e.p_time, e.anchor));
-    if (aligned_check && sources.tag_of(sources.abs_of(e.p_time)) != e.tag)
-      fail($sformatf("frame of crossing %0d came from source crossing %0d", e.tag, sources.tag_of(sources.abs_of(e.p_time))));
+    if (aligned_check && source_tag[e.abs_crossing] != e.tag)
+      fail($sformatf("frame of crossing %0d came from source crossing %0d", e.tag, source_tag[e.abs_crossing]));
+    source_tag.delete(e.abs_crossing);
     if (format_ok) pass("frame format");
     if (e.detail.candidates() == REF_CANDS) full_crossings++;
     n_compared++;
