@@ -80,6 +80,9 @@ Top-level tests
   8, at random cycles, back to back with a second calibration write waiting for the holding
   register, in the cycle of a resync, and in the cycles around the flush of a re-timing
   (``reg_writes``).
+- Re-timings from every ALIGN_DEPTH 0 to 8 to the next, up and down, with the frames kept
+  across each flush, the quiet cycles and the first re-timed frame compared
+  (``retime_depths``).
 
 Invariants checked on every top-level test:
 

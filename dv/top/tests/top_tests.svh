@@ -1056,6 +1056,34 @@ task automatic test_reg_writes();
   drain_outputs();
 endtask
 
+// RE-TIMING FROM EVERY ALIGN_DEPTH
+// Up from 0 to 8 and down again, so the flush meets every old and new anchor. The kept
+// frames, the quiet cycles and the first re-timed frame are compared at each step.
+task automatic test_retime_depths();
+  mzg_ref_bank bank;
+  longint t;
+  longint marker;
+  int depths[16] = '{1, 2, 3, 4, 5, 6, 7, 8, 7, 6, 5, 4, 3, 2, 1, 0};
+  bank = new();
+  bring_up(0, 0, 1, bank);
+  wait_cycles(ORBIT_CYCLES);
+  foreach (depths[i]) begin
+    apb_write(A_ALIGN_DEPTH, 32'(depths[i]));
+    t = next_crossing_cycle(10, 20);
+    schedule_fc(t, 2);
+    marker = next_crossing_cycle(0, int'(t - predictor.cycle) + 9) - 1;
+    $display("re-timing to ALIGN_DEPTH %0d, marker in cycle %0d (time %0t)", depths[i], marker, 5 + 2 * marker);
+    wait_cycles(int'(marker - predictor.cycle) + 9 * 12);
+    apb_expect(A_TIMING_STATUS, {8'h0, 8'h0, 8'h0, 4'(depths[i]), 4'h1}, 32'h0000_00F3,
+               "re-timed with the new ALIGN_DEPTH");
+    apb_expect(A_LATENCY, {16'h0, 8'(depths[i] + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF,
+               "LATENCY after the re-timing");
+  end
+  expect_lanes_locked({48{1'b1}}, "lanes locked after the last re-timing");
+  common_end_checks();
+  drain_outputs();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "model_selftest": test_model_selftest();
@@ -1076,6 +1104,7 @@ task automatic run_test(string name);
     "mask_unmask": test_mask_unmask();
     "early_slip": test_early_slip();
     "reg_writes": test_reg_writes();
+    "retime_depths": test_retime_depths();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
