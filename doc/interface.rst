@@ -41,11 +41,82 @@ A resync fast command re-arms timing. The next orbit marker is then compared wit
 running timing. If it agrees and no timing register was written to a new value, nothing
 moves. Otherwise the counters are re-timed to the marker (cycle t+1 becomes phase 0 of
 crossing 0), the held timing registers take effect, and every valid bit in the pipeline is
-cleared. The output lanes are then invalid until the first re-timed crossing reaches them.
+cleared. The output lanes around a re-timing follow the rule below.
 
 ORBIT_LEN and ALIGN_DEPTH are timing registers. A write is held in the register and only
 takes effect when timing is next established, after reset or at a re-timing. TIMING_STATUS
 shows the values in force.
+
+Register writes and the crossings that use them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, every
+CALIB_FACTOR entry and every BIN_EDGE entry. A write completes in cycle t, the access-phase
+cycle in which ``pready_o`` is high and ``pslverr_o`` low. One rule holds for all of them:
+
+- every crossing N with P(N) > t uses the written value,
+- every crossing N with P(N) <= t uses the value from before the write.
+
+A write completing in cycle P(N)-1 is therefore used by crossing N, and a write completing in
+cycle P(N) is used from crossing N+1 on. A crossing uses exactly one value of each datapath
+register for all of its towers, seeds, sums and candidates. P(N) counts in the timing in
+force, so after a re-timing the rule applies to the re-timed crossings with P'(N). A write
+completed before timing is established is used by every crossing of that timing. Crossings
+dropped by a flush produce no output, so the value they would have used is never seen.
+
+The registers of the register file complete in the access phase without wait states. A
+CALIB_FACTOR or BIN_EDGE write goes through the calibration window, which completes a
+write in the second access cycle (one wait state) when its holding entry is free.
+
+Calibration writes and the holding entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration table and the bin edges are changed only between two crossings. A
+CALIB_FACTOR or BIN_EDGE write completing in cycle t is placed in a one-entry holding register
+and applied to the table later:
+
+- While timing runs, let C be the crossing current in cycle t (P(C) <= t < P(C+1)). The entry
+  is applied at the end of cycle T(C)+R, the cycle in which word 8 of crossing C leaves the
+  aligner (T(C) = P(C)+A+8 and R = 3, see the aligner schedule). Crossing C and earlier ones
+  are calibrated entirely with the old table and crossing C+1 and later ones entirely with
+  the new table.
+- While timing is not running, the entry is applied at the end of cycle t.
+- At a re-timing flush in cycle F, an entry that completed before F is applied at the end of
+  cycle F. A write completing in cycle F itself belongs to re-timed crossing 0 and is applied
+  at the end of cycle T'(0)+R.
+- Reset empties the holding register and the entry is lost.
+
+A CALIB_FACTOR or BIN_EDGE write that finds the holding register full waits with
+``pready_o`` low. It is taken in the cycle the waiting entry is applied and completes in the
+following cycle, so while timing runs it completes in cycle T(C)+R+1. Its own crossing follows
+from that completion cycle. A refused access (an unmapped offset inside the window) and a read
+never wait.
+
+Reads of CALIB_FACTOR and BIN_EDGE return the applied table. A read of an entry whose write
+waits in the holding register returns the value from before that write until the entry is
+applied.
+
+Output lanes around reset and re-timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_n`` is low, ``out_valid_o`` and ``out_sof_o`` are low. The reset acts at once,
+without a clock edge, so a frame in flight is cut. After the release the lanes stay invalid
+until word 0 of crossing 0 of the first established timing, in cycle P(0)+D.
+
+Let F be the flush cycle of a re-timing, which is phase 0 of re-timed crossing 0 (the cycle
+after the orbit marker that re-times). Then:
+
+- An output frame whose word 0 left the block in a cycle before F is sent whole. All nine
+  words follow at the usual spacing and the CRC, tag error and flags are those of its
+  crossing. Such a frame ends at the latest in cycle F+7.
+- Every other frame of the old timing is dropped, including one whose word 0 would leave in
+  cycle F. No word of a dropped frame is valid.
+- ``out_valid_o`` stays low from the end of the completed frame (or from F, if none
+  completes) until word 0 of re-timed crossing 0 in cycle P'(0)+D', where D' = A'+8+L uses
+  the ALIGN_DEPTH A' now in force.
+
+The tag checker restarts at the re-timing and judges word 0 from cycle P'(0)+D'. A frame that
+completes across F keeps the tag error bit decided for it before F.
 
 Ports
 -----
@@ -270,7 +341,8 @@ P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 3 is the receiver's verd
 plus one register. The schedule depends only on A, never on masks or lock state. The last
 input word of crossing N is word 8 of a lane at skew A, in cycle T(N) = P(N)+A+8.
 
-Lane masks are sampled once per crossing at phase 0 of the crossing the frame belongs to.
+The lane masks used for the frames of crossing N are the values in the register in cycle
+P(N), as given by the rule for register writes.
 
 Processing
 ----------
@@ -286,6 +358,8 @@ or below its raw ET, so a bin is 0 to 15. The factor is the table entry for the 
 ring and bin, a 12-bit unsigned u3.9 value (512 is 1.0). The calibrated ET is
 ``min(rne(ET * factor / 512), 4095)``, and a raw ET of 1023 always gives 4095. The h code,
 fine grain and quality pass unchanged. Edges need not be ascending, the count is still used.
+Every tower of a crossing is calibrated with one version of the table and the edges, chosen
+as described under calibration writes.
 
 Gate
 ~~~~
@@ -417,8 +491,7 @@ engines. If that bank is invalid, none of its candidates passes any working poin
 Sorter
 ~~~~~~
 
-A candidate passes when it has a seed and passes the working point named by WP_SEL. WP_SEL
-is sampled once per crossing, when the crossing's first candidate reaches the sorter. The
+A candidate passes when it has a seed and passes the working point named by WP_SEL. The
 passing candidates are ordered by feature 1 (3x3 ET), larger first, with ties to the lower
 eta*32+phi, and the first 12 become objects 0 to 11. Unused objects are all zero. The pass
 count is the number of passing candidates (0 to 36), and the sorter overflow flag is set
@@ -575,13 +648,25 @@ Outcomes where requests meet
      - the increment counts after the clear, so the counter reads 1
    * - STATUS bit written 1 in the cycle its event occurs
      - the event wins and the bit stays set
-   * - calibration-table or bin-edge write during traffic
-     - the table is not double-buffered. A crossing that overlaps the write may see the old
-       or the new value, per tower word. Crossings calibrated entirely after the write see
-       the new value
-   * - SEED_THR, NOISE_THR, HT_THR, WP_SEL or a lane mask written during traffic
-     - each is sampled once per crossing by its unit, so a crossing sees either the old or
-       the new value, never a mix
+   * - CALIB_FACTOR or BIN_EDGE write completing in cycle t while crossing C is current
+     - held, then applied at the end of cycle T(C)+3. Crossings up to C use the old table,
+       crossings from C+1 on the new one
+   * - second CALIB_FACTOR or BIN_EDGE write while the first waits in the holding register
+     - ``pready_o`` stays low until the first entry is applied. The second write completes in
+       the cycle after, T(C)+4, and its crossing follows from that cycle
+   * - CALIB_FACTOR or BIN_EDGE write completing in the cycle of a resync
+     - the resync does not touch the holding entry, so the usual rule holds. If the next
+       marker re-times, the entry is applied at the flush if it is still waiting
+   * - CALIB_FACTOR or BIN_EDGE write completing in the flush cycle F
+     - belongs to re-timed crossing 0, applied at the end of cycle T'(0)+3, used from
+       re-timed crossing 1 on. An entry that completed before F is applied at the end of F
+       and used from re-timed crossing 0 on
+   * - datapath register write completing in cycle P(N)-1
+     - used by crossing N and every later one
+   * - datapath register write completing in cycle P(N)
+     - not used by crossing N, used from crossing N+1 on
+   * - datapath register written twice before P(N)
+     - crossing N uses the later value
    * - ORBIT_LEN or ALIGN_DEPTH written while timing runs
      - held, read back as written, and used only at the next establishment of timing
    * - resync while a swap is pending
@@ -828,17 +913,14 @@ Timing registers and thresholds in use
    :widths: 30 70
 
    * - Register
-     - Sampled
+     - Value used
    * - ORBIT_LEN, ALIGN_DEPTH
-     - when timing is established or re-timed
-   * - LANE_MASK
-     - at phase 0 of each crossing, for that crossing's frames
-   * - SEED_THR
-     - by the cluster finder once per crossing
-   * - NOISE_THR, HT_THR
-     - by the energy sums once per crossing
-   * - WP_SEL
-     - by the sorter at the crossing's first candidate
+     - the value held when timing is established or re-timed, for the whole of that timing
+   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL
+     - for crossing N, the last value written by a write completing in a cycle t < P(N)
+   * - CALIB_FACTOR, BIN_EDGE
+     - for crossing N, the last value written by a write completing in a cycle t < P(N),
+       applied through the holding entry described under calibration writes
 
 Monitoring block
 ----------------
