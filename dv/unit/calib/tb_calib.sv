@@ -5,7 +5,9 @@ module tb_calib;
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int STAGES = int'(CFG.calib_stages);
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int BUS_TIMEOUT = 16;
+  localparam int BUS_TIMEOUT = 32;
+  localparam int RELEASE_OFFSET = int'(release_offset(CFG));
+  localparam int ENTRY_FREE = FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET + 2;  // entry applied by then
   localparam int EDGE_BASE = 'h200;
   localparam int WINDOW_WORDS = 'h400;
 
@@ -118,8 +120,6 @@ module tb_calib;
   typedef struct {
     int            cycle;
     mzg_cal_word_t word;
-    mzg_cal_word_t alternative;      // per-tower second answer while a table write lands
-    bit            has_alternative;
   } expect_t;
 
   expect_t expected[$];
@@ -134,8 +134,7 @@ module tb_calib;
   function automatic bit towers_match(mzg_cal_word_t seen, expect_t exp);
     for (int q = 0; q < NUM_QUADS; q++) begin
       for (int eta = 0; eta < ETA_ROWS; eta++) begin
-        if (seen.towers[q][eta] != exp.word.towers[q][eta]
-            && !(exp.has_alternative && seen.towers[q][eta] == exp.alternative.towers[q][eta])) begin
+        if (seen.towers[q][eta] != exp.word.towers[q][eta]) begin
           $display(
               "  tower q%0d eta%0d seen et %0d h %0d fg %0d qual %0d, expected et %0d h %0d fg %0d qual %0d",
               q, eta, seen.towers[q][eta].et, seen.towers[q][eta].had,
@@ -240,21 +239,101 @@ module tb_calib;
     history[0] = cal.valid ? cal : '0;
   end
 
+  // TIMING
+  // Crossing counters like the control block's. A marker requested in cycle m makes cycle m+1
+  // phase 0 of crossing 0, with a flush when timing already runs.
+  bit marker_request = 1'b0;
+  bit flush_request = 1'b0;
+  bit stop_request = 1'b0;
+  int marker_depth = MAX_SKEW;
+
+  always @(posedge clk) begin
+    timing.flush <= flush_request || (marker_request && timing.running);
+    timing.resync <= 1'b0;
+    timing.orbit_len <= TAG_W'(ORBIT_LEN_RESET);
+    if (stop_request) begin
+      timing.running <= 1'b0;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b0;
+    end else if (marker_request) begin
+      timing.running <= 1'b1;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth <= WORD_IDX_W'(marker_depth);
+    end else if (timing.running) begin
+      timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
+      timing.crossing_start <= timing.phase == PHASE_W'(FRAME_WORDS - 1);
+      if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
+        timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+            timing.crossing + 1'b1;
+      end
+    end
+    marker_request <= 1'b0;
+    flush_request <= 1'b0;
+    stop_request <= 1'b0;
+  end
+
+  initial begin
+    timing = '0;
+    timing.align_depth = WORD_IDX_W'(MAX_SKEW);
+  end
+
+  // ALIGNER STREAM
+  // While the stream is on, word j of crossing N is released in cycle P(N) + A + R + j, as the
+  // aligner does, and its expectation uses the table version of crossing N.
+  bit stream_on = 1'b0;
+  int word_cycle[$];
+  int word_phase0[$];
+  mzg_release_t word_queue[$];
+  int last_phase0 = -1;
+
+  always @(negedge clk) begin
+    mzg_release_t w;
+    if (timing.flush || !rst_n) begin
+      word_cycle.delete();
+      word_phase0.delete();
+      word_queue.delete();
+      for (int i = expected.size() - 1; i >= 0; i--) begin
+        if (expected[i].cycle > cycle) expected.delete(i);
+      end
+    end
+    if (stream_on && timing.running && timing.crossing_start) begin
+      last_phase0 = cycle;
+      for (int word = 0; word < FRAME_WORDS; word++) begin
+        w = random_word(word);
+        w.tag = timing.crossing;
+        word_cycle.push_back(cycle + int'(timing.align_depth) + RELEASE_OFFSET + word);
+        word_phase0.push_back(cycle);
+        word_queue.push_back(w);
+      end
+    end
+    if (stream_on) begin
+      release_word = '0;
+      if (word_cycle.size() != 0 && word_cycle[0] == cycle) begin
+        sync_table(word_phase0[0]);
+        release_word = word_queue[0];
+        release_word.valid = 1'b1;
+        push_expect(ref_word(release_word));
+        void'(word_cycle.pop_front());
+        void'(word_phase0.pop_front());
+        void'(word_queue.pop_front());
+      end
+    end
+  end
+
   // STIMULUS
   int next_tag = 0;
 
   task automatic idle_inputs();
     release_word = '0;
-    timing = '0;
-    timing.running = 1'b1;
   endtask
 
-  task automatic push_expect(mzg_cal_word_t exp, mzg_cal_word_t alternative, bit has_alt);
+  task automatic push_expect(mzg_cal_word_t exp);
     expect_t item;
     item.cycle = cycle + STAGES;
     item.word = exp;
-    item.alternative = alternative;
-    item.has_alternative = has_alt;
     expected.push_back(item);
   endtask
 
@@ -262,7 +341,7 @@ module tb_calib;
   task automatic drive_word(mzg_release_t word);
     release_word = word;
     release_word.valid = 1'b1;
-    push_expect(ref_word(release_word), '0, 1'b0);
+    push_expect(ref_word(release_word));
     @(negedge clk);
     release_word.valid = 1'b0;
   endtask
@@ -307,6 +386,30 @@ module tb_calib;
   endtask
 
   // REGISTER WINDOW
+  typedef struct {
+    int cycle;
+    int addr;
+    int data;
+  } table_write_t;
+
+  table_write_t write_log[$];
+  bit log_writes = 1'b0;
+  int last_done = 0;  // completion cycle of the last access
+
+  function automatic void ref_table_write(int addr, int data);
+    if (addr < ETA_ROWS * NUM_BINS) factor_ref[addr/16][addr%16] = data % 4096;
+    else if (addr >= EDGE_BASE && addr < EDGE_BASE + NUM_EDGES)
+      edge_ref[addr-EDGE_BASE] = data % 1024;
+  endfunction
+
+  // Brings the reference table to the version of a crossing with phase 0 in cycle p.
+  function automatic void sync_table(int p);
+    while (write_log.size() != 0 && write_log[0].cycle < p) begin
+      ref_table_write(write_log[0].addr, write_log[0].data);
+      void'(write_log.pop_front());
+    end
+  endfunction
+
   task automatic bus_access(input bit write, input int addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     int wait_cycles = 0;
@@ -322,6 +425,7 @@ module tb_calib;
     end while (!bus_rsp.ready);
     rdata = bus_rsp.rdata;
     err = bus_rsp.err;
+    last_done = cycle;
     bus_req = '0;
   endtask
 
@@ -332,10 +436,12 @@ module tb_calib;
     if (err != expect_err)
       fail($sformatf("write 0x%0h: err %0b, expected %0b", addr, err, expect_err));
     else passed++;
-    if (!err) begin
-      if (addr < ETA_ROWS * NUM_BINS) factor_ref[addr/16][addr%16] = int'(data[11:0]);
-      else if (addr >= EDGE_BASE && addr < EDGE_BASE + NUM_EDGES)
-        edge_ref[addr-EDGE_BASE] = int'(data[9:0]);
+    if (!err && log_writes) begin
+      write_log.push_back('{cycle: last_done, addr: addr, data: int'(data[30:0])});
+    end else if (!err) begin
+      ref_table_write(addr, int'(data[30:0]));
+      // Without running timing the entry is applied at the end of the completion cycle.
+      @(negedge clk);
     end
   endtask
 
@@ -505,40 +611,168 @@ module tb_calib;
     end
   endtask
 
-  // A factor write lands while its ring streams through, so either value may be used.
-  task automatic test_write_during_traffic();
-    mzg_release_t w;
-    mzg_cal_word_t old_word, new_word;
-    for (int k = 0; k < 12; k++) begin
-      int ring = $urandom_range(0, ETA_ROWS - 1);
-      int bin = $urandom_range(0, NUM_BINS - 1);
-      int value = $urandom_range(0, 4095);
+  // TABLE WRITES IN TRAFFIC
+  // Every crossing N must use exactly the writes that complete before P(N).
+  task automatic wait_cycle(int target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  task automatic marker(int depth);
+    marker_depth = depth;
+    marker_request = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic start_traffic(int depth);
+    write_log.delete();
+    log_writes = 1'b1;
+    stream_on = 1'b1;
+    marker(depth);
+    @(negedge clk);
+  endtask
+
+  task automatic stop_traffic();
+    repeat (FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET) @(negedge clk);
+    stop_request = 1'b1;
+    @(negedge clk);
+    repeat (FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET + STAGES) @(negedge clk);
+    stream_on = 1'b0;
+    release_word = '0;
+    sync_table(cycle + 1);
+    log_writes = 1'b0;
+    drain();
+  endtask
+
+  function automatic int edge_address(int i);
+    return EDGE_BASE + i;
+  endfunction
+
+  // Starts a write so that it completes in cycle done when the entry is free.
+  task automatic write_done_at(int done, int addr, int data);
+    wait_cycle(done - 1);
+    bus_write(addr, data);
+    if (last_done != done) fail($sformatf("write 0x%0h completed in %0d, planned %0d", addr,
+                                          last_done, done));
+  endtask
+
+  task automatic read_expect(int addr, int value);
+    logic [31:0] rdata;
+    bit err;
+    bus_access(1'b0, addr, '0, rdata, err);
+    if (err || rdata != 32'(value))
+      fail($sformatf("read 0x%0h: 0x%0h err %0b, expected 0x%0h", addr, rdata, err, value));
+    else passed++;
+  endtask
+
+  // Edge 0 swings between 1 and 1000, so most towers change bin with it.
+  task automatic test_boundary_writes();
+    for (int depth = 0; depth <= MAX_SKEW; depth += 4) begin
+      start_traffic(depth);
+      for (int k = 0; k < 18; k++) begin
+        int p;
+        repeat (ENTRY_FREE) @(negedge clk);
+        p = last_phase0 + FRAME_WORDS;
+        if (p - 1 - cycle < 2) p += FRAME_WORDS;
+        // alternately the cycle before the next phase 0 and phase 0 itself
+        write_done_at(p - 1 + (k % 2), edge_address(0), (k % 4 < 2) ? 1 : 1000);
+        repeat (ENTRY_FREE) @(negedge clk);
+        bus_write((k % ETA_ROWS) * NUM_BINS + k % NUM_BINS, $urandom_range(0, 4095));
+      end
+      stop_traffic();
+    end
+  endtask
+
+  // A second write waits with ready low until the first entry is applied, in the cycle of
+  // word 8 of the crossing the first write completed in, and completes in the cycle after.
+  task automatic test_second_write_waits();
+    for (int depth = 0; depth <= MAX_SKEW; depth += 2) begin
+      start_traffic(depth);
+      for (int k = 0; k < FRAME_WORDS; k++) begin
+        int p;
+        int first_done;
+        wait_cycle(last_phase0 + 1);
+        p = last_phase0 + FRAME_WORDS;
+        write_done_at(p + k, edge_address(k % NUM_EDGES), $urandom_range(0, 1023));
+        first_done = last_done;
+        bus_write(16 * (k % ETA_ROWS) + k, $urandom_range(0, 4095));
+        if (last_done != p + (FRAME_WORDS - 1) + depth + RELEASE_OFFSET + 1) begin
+          fail($sformatf("second write completed in %0d, expected %0d (first in %0d)", last_done,
+                         p + (FRAME_WORDS - 1) + depth + RELEASE_OFFSET + 1, first_done));
+        end else passed++;
+        repeat (ENTRY_FREE) @(negedge clk);
+      end
+      stop_traffic();
+    end
+  endtask
+
+  // Reads return the applied table, so the old value until the entry reaches the table.
+  task automatic test_read_while_waiting();
+    int addr = 16 * 7 + 3;
+    int old_value;
+    start_traffic(MAX_SKEW);
+    repeat (3 * FRAME_WORDS) @(negedge clk);
+    sync_table(cycle + 1);
+    old_value = factor_ref[7][3];
+    wait_cycle(last_phase0 + 1);
+    bus_write(addr, old_value ^ 12'hA5A);
+    read_expect(addr, old_value);
+    wait_cycle(last_phase0 + FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET + 2);
+    read_expect(addr, old_value ^ 12'hA5A);
+    stop_traffic();
+  endtask
+
+  // Writes around the first marker: one completing in the marker cycle is used by crossing 0,
+  // one completing in P(0) is not.
+  task automatic test_writes_at_start();
+    for (int late = 0; late < 2; late++) begin
+      int marker_cycle;
+      write_log.delete();
+      log_writes = 1'b1;
+      stream_on = 1'b1;
+      wait_cycle(cycle + 2);
+      marker_cycle = cycle + 2;
       fork
+        write_done_at(marker_cycle + late, edge_address(0), late ? 900 : 2);
         begin
-          for (int j = 0; j < 6; j++) begin
-            w = random_word(j);
-            release_word = w;
-            release_word.valid = 1'b1;
-            old_word = ref_word(release_word);
-            begin
-              int saved = factor_ref[ring][bin];
-              factor_ref[ring][bin] = value;
-              new_word = ref_word(release_word);
-              factor_ref[ring][bin] = saved;
-            end
-            push_expect(old_word, new_word, 1'b1);
-            @(negedge clk);
-          end
-          release_word.valid = 1'b0;
-        end
-        begin
-          repeat (2) @(negedge clk);
-          bus_write(16 * ring + bin, value);
+          wait_cycle(marker_cycle);
+          marker_depth = 3;
+          marker_request = 1'b1;
         end
       join
-      drain();
-      bus_check(16 * ring + bin);
+      stop_traffic();
     end
+  endtask
+
+  // An entry waiting at a flush is applied in the flush cycle. One completing in the flush
+  // cycle belongs to re-timed crossing 0 and is first used by crossing 1.
+  task automatic test_flush_with_entry();
+    for (int offset = -6; offset <= 0; offset++) begin
+      int flush_cycle;
+      start_traffic(5);
+      repeat (2 * FRAME_WORDS + 3) @(negedge clk);
+      flush_cycle = cycle + 10;
+      fork
+        write_done_at(flush_cycle + offset, edge_address(0), (offset % 2 == 0) ? 3 : 950);
+        begin
+          wait_cycle(flush_cycle - 1);
+          marker_depth = (offset < -3) ? 1 : 7;
+          marker_request = 1'b1;
+        end
+      join
+      stop_traffic();
+    end
+  endtask
+
+  // Random table writes at random times while crossings stream through.
+  task automatic test_random_writes();
+    start_traffic(6);
+    for (int k = 0; k < 120; k++) begin
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+      if ($urandom_range(0, 1)) bus_write(edge_address($urandom_range(0, NUM_EDGES - 1)),
+                                          $urandom_range(0, 1023));
+      else bus_write($urandom_range(0, ETA_ROWS * NUM_BINS - 1), $urandom_range(0, 4095));
+    end
+    stop_traffic();
   endtask
 
   // A reset in mid-traffic returns the table to its reset values. A register access and a
@@ -564,6 +798,7 @@ module tb_calib;
   initial begin
     bus_req = '0;
     idle_inputs();
+    timing = '0;
     foreach (factor_ref[r, b]) factor_ref[r][b] = 512;
     foreach (edge_ref[i]) edge_ref[i] = 64 * (i + 1);
     rst_n = 1'b0;
@@ -578,7 +813,12 @@ module tb_calib;
     test_bin_edges();
     test_random_tables();
     test_flush();
-    test_write_during_traffic();
+    test_boundary_writes();
+    test_second_write_waits();
+    test_read_while_waiting();
+    test_writes_at_start();
+    test_flush_with_entry();
+    test_random_writes();
     test_reset();
 
     repeat (4) @(negedge clk);
