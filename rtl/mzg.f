@@ -1,6 +1,7 @@
 rtl/mzg_pkg.sv
 rtl/mzg_sums_pkg.sv
 rtl/mzg_reset_sync.sv
+rtl/mzg_crossing_sample.sv
 rtl/mzg_control.sv
 rtl/mzg_link_rx_lane.sv
 rtl/mzg_link_rx.sv

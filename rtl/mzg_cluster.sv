@@ -29,6 +29,7 @@ module mzg_cluster
   localparam int unsigned FORWARD = 4;  // (eta+1, phi-1), (eta+1, phi), (eta+1, phi+1), (eta, phi+1)
   localparam logic [WORD_IDX_W-1:0] STATUS_WORD = WORD_IDX_W'(TOWER_WORDS);
   localparam logic [CAL_ET_W-1:0] MIN_THR = CAL_ET_W'(1);
+  localparam int unsigned EVENT_OFFSET = release_offset(CFG) + CFG.calib_stages + FRAME_WORDS - 1;
 
   // The gated snapshot is read in the cycle of the event, so the event may not come later
   // than the next crossing's snapshot load nine cycles after this one.
@@ -111,6 +112,23 @@ module mzg_cluster
     end
   end
 
+  // SEED THRESHOLD OF THE CROSSING
+  // The status word of crossing N arrives EVENT_OFFSET cycles after P(N) + ALIGN_DEPTH.
+  logic [CAL_ET_W-1:0] crossing_thr;
+  logic [   TAG_W-1:0] thr_crossing;
+
+  mzg_crossing_sample #(
+      .value_t(logic [CAL_ET_W-1:0]),
+      .OFFSET (EVENT_OFFSET)
+  ) u_seed_thr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing_i),
+      .value_i   (seed_thr_i),
+      .value_o   (crossing_thr),
+      .crossing_o(thr_crossing)
+  );
+
   // STAGE 1: GATED SNAPSHOT
   // The snapshot is held until the next crossing's status word and drives the event's grid.
   grid_t grid_q;
@@ -135,7 +153,7 @@ module mzg_cluster
     if (!rst_n) begin
       seed_thr_q <= MIN_THR;
     end else if (take_event) begin
-      seed_thr_q <= (seed_thr_i == '0) ? MIN_THR : seed_thr_i;
+      seed_thr_q <= (crossing_thr == '0) ? MIN_THR : crossing_thr;
     end
   end
 
@@ -327,8 +345,7 @@ module mzg_cluster
 
   logic unused_timing;
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
-                           timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
-                           timing_i.resync};
+                           timing_i.crossing_start, timing_i.orbit_len, timing_i.resync};
 
   // ASSERTIONS
   // verilog_format: off
@@ -345,6 +362,10 @@ module mzg_cluster
       cal_i.valid && cal_i.word == STATUS_WORD && !timing_i.flush && !flushed_q
       |-> &words_seen_q)
   else $error("status word arrived before every tower word of its crossing");
+
+  a_threshold_crossing :
+  assert property (@(posedge clk) take_event |-> thr_crossing == cal_i.tag)
+  else $error("seed threshold taken for another crossing than the status word's");
 
   a_event_spacing :
   assert property (@(posedge clk) stage_valid_q[1] |=> !stage_valid_q[1] [* FRAME_WORDS - 1])

@@ -7,6 +7,7 @@ module tb_cluster;
   localparam int KEEP = int'(CFG.seeds_per_quad);
   localparam int WATCHDOG_CYCLES = 100000;
   localparam int RANDOM_CROSSINGS = 300;
+  localparam int WORD0_OFFSET = int'(release_offset(CFG) + CFG.calib_stages);
 
   typedef mzg_ctower_t [ETA_ROWS-1:0][PHI_COLS-1:0] grid_t;
 
@@ -16,6 +17,7 @@ module tb_cluster;
     logic                 unlocked;
     logic                 bad_frame;
     int                   thr;
+    int                   thr_at;     // cycle after phase 0 in which SEED_THR takes thr
     int                   tag;
     int                   flush_at;   // cycle of a flush counted from word 0, or -1
     int                   reset_at;   // cycle of a reset counted from word 0, or -1
@@ -256,45 +258,102 @@ module tb_cluster;
     return w;
   endfunction
 
+  // TIMING
+  // Crossing counters like the control block's. A marker requested in cycle m makes cycle m+1
+  // phase 0 of crossing 0, with a flush when timing already runs. Reset stops them.
+  bit marker_request = 1'b0;
+  int marker_depth = MAX_SKEW;
+
+  always @(posedge clk) begin
+    timing.flush <= marker_request && timing.running && rst_n;
+    timing.resync <= 1'b0;
+    timing.orbit_len <= TAG_W'(ORBIT_LEN_RESET);
+    if (!rst_n) begin
+      timing.running <= 1'b0;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b0;
+    end else if (marker_request) begin
+      timing.running <= 1'b1;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth <= WORD_IDX_W'(marker_depth);
+    end else if (timing.running) begin
+      timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
+      timing.crossing_start <= timing.phase == PHASE_W'(FRAME_WORDS - 1);
+      if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
+        timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+            timing.crossing + 1'b1;
+      end
+    end
+    marker_request <= 1'b0;
+  end
+
+  // DRIVER
+  // At phase 0 of each crossing the next queued stimulus is taken. SEED_THR is set in the
+  // cycle it names, and word j reaches the unit in cycle P(N) + ALIGN_DEPTH + WORD0_OFFSET + j
+  // as it does behind the aligner and calibration.
+  mzg_cal_word_t word_at[int];
+  int thr_at[int];
+  bit marker_at[int];
+  bit reset_at[int];
+  int reset_release = -1;
+
   initial begin : driver
     crossing_t x;
     mzg_cluster_t exp;
     expect_t item;
-    int length;
+    int word0;
     cal = '0;
     forever begin
       @(negedge clk);
-      while (pending.size() != 0) begin
+      if (reset_release == cycle) begin
+        rst_n = 1'b1;
+        marker_request = 1'b1;
+        reset_release = -1;
+      end
+      if (thr_at.exists(cycle)) seed_thr = CAL_ET_W'(thr_at[cycle]);
+      if (timing.flush) begin
+        foreach (word_at[c]) if (c >= cycle) word_at.delete(c);
+        for (int i = expected.size() - 1; i >= 0; i--) begin
+          if (expected[i].cycle > cycle) expected.delete(i);
+        end
+      end
+      if (rst_n && timing.running && timing.crossing_start && pending.size() != 0) begin
         x = pending.pop_front();
-        x.tag = next_tag;
-        next_tag = (next_tag + 1) % ORBIT_LEN_RESET;
+        x.tag = int'(timing.crossing);
+        word0 = cycle + int'(timing.align_depth) + WORD0_OFFSET;
+        if (x.thr_at == 0) seed_thr = CAL_ET_W'(x.thr);
+        else thr_at[cycle+x.thr_at] = x.thr;
+        x.thr = int'(seed_thr);
         exp = ref_cluster(x);
         last_gated = exp.grid;
         result_log.push_back('{seeds: exp.seeds, overflow: exp.overflow});
-        seed_thr = CAL_ET_W'(x.thr);
-        length   = (x.flush_at < 0 && x.reset_at < 0) ? FRAME_WORDS : FRAME_WORDS + STAGES;
-        for (int t = 0; t < length; t++) begin
-          cal = (t < FRAME_WORDS) ? crossing_word(x, t) : '0;
-          timing.flush = (t == x.flush_at);
-          if (t == FRAME_WORDS - 1 && x.flush_at < 0) begin
-            item.cycle = cycle + STAGES;
-            item.event_data = exp;
-            expected.push_back(item);
-          end
-          // The reset drops what the unit holds, and the rest of this crossing is not sent.
-          if (t == x.reset_at) begin
-            cal   = '0;
-            rst_n = 1'b0;
-            expected.delete();
-            repeat (2) @(negedge clk);
-            rst_n = 1'b1;
-            break;
-          end
-          @(negedge clk);
+        for (int t = 0; t < FRAME_WORDS; t++) word_at[word0+t] = crossing_word(x, t);
+        if (x.flush_at >= 0) begin
+          marker_at[word0+x.flush_at-1] = 1'b1;
+        end else if (x.reset_at >= 0) begin
+          reset_at[word0+x.reset_at] = 1'b1;
+        end else begin
+          item.cycle = word0 + FRAME_WORDS - 1 + STAGES;
+          item.event_data = exp;
+          expected.push_back(item);
         end
-        timing.flush = 1'b0;
       end
-      cal = '0;
+      if (marker_at.exists(cycle)) begin
+        marker_depth = $urandom_range(0, MAX_SKEW);
+        marker_request = 1'b1;
+      end
+      // The reset drops what the unit holds, and the rest of the crossing is not sent.
+      if (reset_at.exists(cycle)) begin
+        rst_n = 1'b0;
+        expected.delete();
+        word_at.delete();
+        reset_release = cycle + 2;
+      end
+      cal = word_at.exists(cycle) ? word_at[cycle] : '0;
+      if (word_at.exists(cycle)) word_at.delete(cycle);
     end
   end
 
@@ -314,7 +373,7 @@ module tb_cluster;
 
   task automatic drain();
     wait (pending.size() == 0);
-    repeat (FRAME_WORDS + STAGES + 2) @(negedge clk);
+    repeat (FRAME_WORDS + MAX_SKEW + WORD0_OFFSET + STAGES + 2) @(negedge clk);
     if (expected.size() != 0) fail("events left in the scoreboard after drain");
   endtask
 
@@ -324,6 +383,7 @@ module tb_cluster;
     stim.unlocked = 1'b0;
     stim.bad_frame = 1'b0;
     stim.thr = 1;
+    stim.thr_at = 0;
     stim.tag = 0;
     stim.flush_at = -1;
     stim.reset_at = -1;
@@ -635,39 +695,83 @@ module tb_cluster;
              RANDOM_CROSSINGS, overflows);
   endtask
 
-  // A flush drops the crossing in the assembly buffer or in the stages, and the next
-  // crossing comes through whole.
+  // A re-timing flush drops the crossing in the assembly buffer or in the stages, with any
+  // crossing behind it, and the crossings of the new timing come through whole.
   task automatic test_flush();
     for (int at = 0; at < FRAME_WORDS - 1 + STAGES; at++) begin
       random_stim(0);
       stim.flush_at = at;
       queue_crossing();
-      random_stim(0);
-      queue_crossing();
+      repeat (3) begin
+        random_stim(0);
+        queue_crossing();
+      end
       drain();
     end
   endtask
 
-  // A reset in the assembly buffer or in the stages, then a crossing whose word 0 comes in
-  // the first cycle after the reset ends.
+  // A reset in the assembly buffer or in the stages, then crossings of the timing that is
+  // established after it.
   task automatic test_reset();
     for (int at = 0; at < FRAME_WORDS - 1 + STAGES; at += 3) begin
       random_stim(0);
       stim.reset_at = at;
       queue_crossing();
-      random_stim(2);
-      queue_crossing();
+      repeat (3) begin
+        random_stim(2);
+        queue_crossing();
+      end
+      drain();
+    end
+  endtask
+
+  // SEED_THR seen in cycle P(N) is the one crossing N uses. Setting it in P(N) stands for a
+  // write completing in P(N)-1, setting it in P(N)+1 for a write completing in P(N).
+  task automatic test_threshold_carry();
+    result_t r;
+    for (int depth = 0; depth <= MAX_SKEW; depth += 4) begin
+      drain();
+      marker_depth = depth;
+      marker_request = 1'b1;
+      @(negedge clk);
+      clear_stim();
+      put(6, 3, 5);
+      put(6, 12, 9);
+      stim.thr = 1;
+      send(r);
+      expect_seeds("threshold 1 at phase 0", r, 0, {6, 3});
+      stim.thr = 8;
+      stim.thr_at = 1;
+      send(r);
+      expect_seeds("threshold 8 one cycle after phase 0", r, 0, {6, 3});
+      stim.thr = 3;
+      stim.thr_at = 0;
+      send(r);
+      expect_seeds("threshold 3 at phase 0", r, 0, {6, 3});
+      for (int at = 1; at < FRAME_WORDS; at++) begin
+        stim.thr = (at % 2) ? 6 : 1;
+        stim.thr_at = at;
+        send(r);
+        if (at % 2) expect_seeds($sformatf("threshold 6 set %0d after phase 0", at), r, 0, {6, 3});
+        else expect_no_seeds($sformatf("threshold 1 set %0d after phase 0", at), r, 0);
+      end
+      // back to back with changes in every crossing
+      for (int k = 0; k < 40; k++) begin
+        random_stim(0);
+        stim.thr_at = $urandom_range(0, FRAME_WORDS - 1);
+        queue_crossing();
+      end
       drain();
     end
   endtask
 
   initial begin
     timing = '0;
-    timing.running = 1'b1;
     seed_thr = 12'd1;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    marker_request = 1'b1;
     @(negedge clk);
 
     test_equal_neighbours();
@@ -677,6 +781,7 @@ module tb_cluster;
     test_eta_edges();
     test_gate();
     test_threshold();
+    test_threshold_carry();
     test_random();
     test_flush();
     test_reset();
