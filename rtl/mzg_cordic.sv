@@ -162,9 +162,11 @@ module mzg_cordic
     else $error("CORDIC Y out of range at step %0d", i);
   end
 
+  // A request in the flush cycle is dropped, and the flush is no longer high when that cycle's
+  // attempt could be disabled, so the antecedent leaves it out.
   property p_latency;
     logic [TAG_W-1:0] tag;
-    @(posedge clk) disable iff (!rst_n || flush_i) (req_i.valid,
+    @(posedge clk) disable iff (!rst_n || flush_i) (req_i.valid && !flush_i,
     tag = req_i.tag
     ) |-> ##CORDIC_STAGES(rsp_o.valid && rsp_o.tag == tag);
   endproperty

@@ -20,6 +20,7 @@ module mzg_energy_sums
   localparam int unsigned BALANCE_STAGES = OUTPUT_DELAY - SUMS_LOGIC_STAGES;  // padding and balance
   localparam int unsigned QUARTER_COLS = PHI_COLS / NUM_QUADS;
   localparam int unsigned QUARTER_SUM_W = COL_SUM_W + 3;
+  localparam int unsigned EVENT_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(CFG);
 
   // CONFIGURATION CHECKS
   if (CFG.sums_stages < SUMS_LOGIC_STAGES) begin : g_stages_short
@@ -53,9 +54,32 @@ module mzg_energy_sums
   logic      [SUMS_FRONT_STAGES-1:0] front_valid_q;
   crossing_t                         front_q       [SUMS_FRONT_STAGES];
 
+  // THRESHOLDS OF THE CROSSING
+  // The cluster event of crossing N comes EVENT_OFFSET cycles after P(N) + ALIGN_DEPTH.
+  typedef struct packed {
+    logic [CAL_ET_W-1:0] noise;
+    logic [CAL_ET_W-1:0] ht;
+  } thresholds_t;
+
+  thresholds_t thr_now;
+  thresholds_t thr;
+  logic [TAG_W-1:0] thr_crossing;
+
+  assign thr_now = '{noise: noise_thr_i, ht: ht_thr_i};
+
+  mzg_crossing_sample #(
+      .value_t(thresholds_t),
+      .OFFSET (EVENT_OFFSET)
+  ) u_thresholds (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing_i),
+      .value_i   (thr_now),
+      .value_o   (thr),
+      .crossing_o(thr_crossing)
+  );
+
   // STAGE 1: THRESHOLDS AND PARTIAL COLUMN SUMS
-  // Both thresholds are taken in the cycle of the cluster event, which samples them once per
-  // crossing without a holding register.
   logic      [       PART_SUM_W-1:0] noise_part_d  [         PHI_COLS] [ROW_GROUPS];
   logic      [       PART_SUM_W-1:0] ht_part_d     [         PHI_COLS] [ROW_GROUPS];
   logic      [       PART_SUM_W-1:0] noise_part_q  [         PHI_COLS] [ROW_GROUPS];
@@ -67,10 +91,10 @@ module mzg_energy_sums
         noise_part_d[c][g] = '0;
         ht_part_d[c][g]    = '0;
         for (int unsigned r = 0; r < GROUP_ROWS; r++) begin
-          if (cluster_i.grid[GROUP_ROWS*g+r][c].et >= noise_thr_i) begin
+          if (cluster_i.grid[GROUP_ROWS*g+r][c].et >= thr.noise) begin
             noise_part_d[c][g] += PART_SUM_W'(cluster_i.grid[GROUP_ROWS*g+r][c].et);
           end
-          if (cluster_i.grid[GROUP_ROWS*g+r][c].et >= ht_thr_i) begin
+          if (cluster_i.grid[GROUP_ROWS*g+r][c].et >= thr.ht) begin
             ht_part_d[c][g] += PART_SUM_W'(cluster_i.grid[GROUP_ROWS*g+r][c].et);
           end
         end
@@ -386,6 +410,10 @@ module mzg_energy_sums
   };
 
   // ASSERTIONS
+  a_threshold_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) cluster_i.valid |-> thr_crossing == cluster_i.tag)
+  else $error("thresholds taken for another crossing than the cluster event's");
+
   a_event_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || timing_i.flush)
     cluster_i.valid |=> !cluster_i.valid [* FRAME_WORDS - 1])

@@ -26,6 +26,7 @@ module tb_energy_sums
   localparam int unsigned LATENCY = (CFG.seeds_per_quad - 1) + CFG.feature_stages
                                   + CFG.tree_stages + CFG.sorter_stages;
   localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int EVENT_OFFSET = FRAME_WORDS - 1 + int'(cluster_event_delay(CFG));
 
   typedef struct {
     longint    due;
@@ -33,6 +34,14 @@ module tb_energy_sums
     logic      dropped;
     string     columns;  // column sums for the missing-ET accuracy file
   } expect_t;
+
+  typedef struct {
+    mzg_cluster_t         event_data;
+    expect_t              x;
+    logic [CAL_ET_W-1:0]  noise_thr;
+    logic [CAL_ET_W-1:0]  ht_thr;
+    int                   thr_at;     // cycle after phase 0 in which the thresholds change
+  } pending_t;
 
   // CLOCK, RESET AND DUT
   logic                        clk;
@@ -78,38 +87,127 @@ module tb_energy_sums
     // Everything but the event cycle is noise that the unit must ignore
     cluster.tag = TAG_W'($urandom);
     cluster.grid = sums_crossing::noise_grid();
-    noise_thr = CAL_ET_W'($urandom);
-    ht_thr    = CAL_ET_W'($urandom);
   endtask
 
-  // Drives one cluster event and eight idle cycles after it, at the next falling edge or, with
-  // at_once, in the current cycle
-  task automatic send_event(int gap = FRAME_WORDS - 1, bit at_once = 1'b0);
-    expect_t x;
-    if (!at_once) @(negedge clk);
-    cluster           = '0;
-    cluster.valid     = 1'b1;
-    cluster.tag       = next_tag;
-    cluster.grid      = ev.packed_grid();
-    cluster.seeds     = '1;
-    cluster.overflow  = ev.overflow;
-    cluster.unlocked  = ev.unlocked;
-    cluster.bad_frame = ev.bad_frame;
-    noise_thr         = CAL_ET_W'(ev.noise_thr);
-    ht_thr            = CAL_ET_W'(ev.ht_thr);
-    x.due             = cycle + LATENCY;
-    x.sums            = ev.reference(next_tag);
-    x.dropped         = 1'b0;
-    x.columns         = "";
+  // TIMING
+  // Crossing counters like the control block's. A marker requested in cycle m makes cycle m+1
+  // phase 0 of crossing 0, with a flush when timing already runs. Reset stops them.
+  bit marker_request = 1'b0;
+  int marker_depth = MAX_SKEW;
+
+  always @(posedge clk) begin
+    timing.flush <= marker_request && timing.running && rst_n;
+    timing.resync <= 1'b0;
+    timing.orbit_len <= TAG_W'(ORBIT_LEN_RESET);
+    if (!rst_n) begin
+      timing.running <= 1'b0;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b0;
+    end else if (marker_request) begin
+      timing.running <= 1'b1;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth <= WORD_IDX_W'(marker_depth);
+    end else if (timing.running) begin
+      timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
+      timing.crossing_start <= timing.phase == PHASE_W'(FRAME_WORDS - 1);
+      if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
+        timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+            timing.crossing + 1'b1;
+      end
+    end
+    marker_request <= 1'b0;
+  end
+
+  task automatic marker(int depth);
+    marker_depth = depth;
+    marker_request = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // EVENT SCHEDULE
+  // At phase 0 of a crossing the next queued event takes the crossing's number, the thresholds
+  // take its values in the cycle it names, and the event is sent where the cluster finder
+  // sends it. In every other cycle the thresholds are noise unless an event holds them.
+  pending_t pending[$];
+  mzg_cluster_t event_at[longint];
+  longint thr_change_cycle = -1;
+  logic [CAL_ET_W-1:0] thr_change_noise;
+  logic [CAL_ET_W-1:0] thr_change_ht;
+  int thr_noise_window = 1;
+
+  always @(negedge clk) begin
+    pending_t item;
+    longint event_cycle;
+    idle_inputs();
+    if (thr_noise_window != 0) begin
+      noise_thr = CAL_ET_W'($urandom);
+      ht_thr    = CAL_ET_W'($urandom);
+    end
+    if (cycle == thr_change_cycle) begin
+      noise_thr = thr_change_noise;
+      ht_thr    = thr_change_ht;
+    end
+    if (timing.flush) begin
+      foreach (event_at[c]) if (c >= cycle) event_at.delete(c);
+      foreach (expected[i]) if (expected[i].due > cycle) expected[i].dropped = 1'b1;
+    end
+    if (rst_n && timing.running && timing.crossing_start && pending.size() != 0) begin
+      item = pending.pop_front();
+      item.event_data.tag = timing.crossing;
+      item.x.sums.tag = timing.crossing;
+      event_cycle = cycle + longint'(timing.align_depth) + EVENT_OFFSET;
+      item.x.due = event_cycle + LATENCY;
+      if (item.thr_at == 0) begin
+        noise_thr = item.noise_thr;
+        ht_thr    = item.ht_thr;
+      end else begin
+        // The crossing takes what the thresholds hold now and the change lands later. The
+        // test is still waiting in send_event, so ev is this event.
+        ev.noise_thr = int'(noise_thr);
+        ev.ht_thr = int'(ht_thr);
+        item.x.sums = ev.reference(timing.crossing);
+        ev.noise_thr = int'(item.noise_thr);
+        ev.ht_thr = int'(item.ht_thr);
+        thr_change_cycle = cycle + item.thr_at;
+        thr_change_noise = item.noise_thr;
+        thr_change_ht = item.ht_thr;
+      end
+      expected.push_back(item.x);
+      event_at[event_cycle] = item.event_data;
+    end
+    if (event_at.exists(cycle)) begin
+      cluster = event_at[cycle];
+      event_at.delete(cycle);
+    end
+  end
+
+  // Queues one cluster event of ev and returns once a crossing has taken it
+  task automatic send_event(int thr_at = 0);
+    pending_t item;
+    item.event_data           = '0;
+    item.event_data.valid     = 1'b1;
+    item.event_data.grid      = ev.packed_grid();
+    item.event_data.seeds     = '1;
+    item.event_data.overflow  = ev.overflow;
+    item.event_data.unlocked  = ev.unlocked;
+    item.event_data.bad_frame = ev.bad_frame;
+    item.noise_thr            = CAL_ET_W'(ev.noise_thr);
+    item.ht_thr               = CAL_ET_W'(ev.ht_thr);
+    item.thr_at               = thr_at;
+    item.x.sums               = ev.reference(next_tag);
+    item.x.dropped            = 1'b0;
+    item.x.columns            = "";
     if (dump_fd != 0) begin
-      for (int c = 0; c < PHI_COLS; c++) x.columns = {x.columns, $sformatf(" %0d", ev.column[c])};
+      for (int c = 0; c < PHI_COLS; c++) begin
+        item.x.columns = {item.x.columns, $sformatf(" %0d", ev.column[c])};
+      end
     end
-    expected.push_back(x);
-    next_tag = (next_tag == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 : next_tag + 1;
-    repeat (gap) begin
-      @(negedge clk);
-      idle_inputs();
-    end
+    pending.push_back(item);
+    wait (pending.size() == 0);
+    @(negedge clk);
   endtask
 
   task automatic check_field(string name, longint seen, longint want, logic [TAG_W-1:0] tag);
@@ -152,20 +250,14 @@ module tb_energy_sums
     end
   end
 
-  // Flush in the current cycle drops every event sent in the last LATENCY cycles
-  task automatic flush_now();
-    @(negedge clk);
-    idle_inputs();
-    timing.flush = 1'b1;
-    foreach (expected[i]) begin
-      if (expected[i].due > cycle) expected[i].dropped = 1'b1;
-    end
-    @(negedge clk);
-    timing.flush = 1'b0;
+  // A re-timing marker in the current cycle, whose flush drops every event in the unit
+  task automatic flush_now(int depth);
+    marker(depth);
   endtask
 
   task automatic drain();
-    repeat (LATENCY + 2) @(negedge clk);
+    wait (pending.size() == 0);
+    repeat (MAX_SKEW + EVENT_OFFSET + LATENCY + 2) @(negedge clk);
     if (expected.size() != 0) begin
       failed++;
       $error("%0d sums still expected after draining", expected.size());
@@ -303,16 +395,37 @@ module tb_energy_sums
   endtask
 
   task automatic test_flush();
-    repeat (6) begin
-      ev.make_random();
-      send_event();
-    end
-    flush_now();
-    repeat (3) begin
-      ev.make_random();
-      send_event();
+    for (int k = 0; k < 12; k++) begin
+      repeat (4 + k % 5) begin
+        ev.make_random();
+        send_event();
+      end
+      repeat (k) @(negedge clk);
+      flush_now((k * 5) % (MAX_SKEW + 1));
+      repeat (3) begin
+        ev.make_random();
+        send_event();
+      end
     end
     drain();
+    passed++;
+  endtask
+
+  // The thresholds seen in cycle P(N) are the ones crossing N uses. Changing them in P(N)
+  // stands for a write completing in P(N)-1, changing them later for one completing in P(N)
+  // or after, which the next crossing sees.
+  task automatic test_threshold_carry();
+    for (int depth = 0; depth <= MAX_SKEW; depth += 4) begin
+      drain();
+      marker(depth);
+      thr_noise_window = 0;
+      for (int k = 0; k < 60; k++) begin
+        ev.make_random();
+        send_event((k < FRAME_WORDS) ? k : $urandom_range(0, FRAME_WORDS - 1));
+      end
+      drain();
+      thr_noise_window = 1;
+    end
     passed++;
   endtask
 
@@ -324,6 +437,7 @@ module tb_energy_sums
     #3;
     rst_n = 1'b0;
     expected.delete();
+    event_at.delete();
     #1;
     if (sums.valid !== 1'b0 || sums !== '0) begin
       failed++;
@@ -331,19 +445,18 @@ module tb_energy_sums
     end
     // An event during reset must leave no trace
     @(negedge clk);
-    cluster.valid = 1'b1;
+    event_at[cycle+1] = '0;
+    event_at[cycle+1].valid = 1'b1;
     @(negedge clk);
-    idle_inputs();
     @(negedge clk);
     if (sums !== '0) begin
       failed++;
       $error("sums not held clear in reset");
     end
-    // Event in the first cycle after reset
+    // Timing is established again after the reset
     rst_n = 1'b1;
-    ev.make_random();
-    send_event(FRAME_WORDS - 1, 1'b1);
-    repeat (4) begin
+    marker($urandom_range(0, MAX_SKEW));
+    repeat (5) begin
       ev.make_random();
       send_event();
     end
@@ -397,6 +510,7 @@ module tb_energy_sums
     idle_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    marker(MAX_SKEW);
 
     if ($value$plusargs("met_dump=%s", dump_name)) begin
       int accuracy_count;
@@ -412,6 +526,7 @@ module tb_energy_sums
       test_directed();
       test_random(random_count);
       test_flush();
+      test_threshold_carry();
       test_reset();
     end
 
