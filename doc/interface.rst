@@ -92,9 +92,9 @@ following cycle, so while timing runs it completes in cycle T(C)+R+1. Its own cr
 from that completion cycle. A refused access (an unmapped offset inside the window) and a read
 never wait.
 
-Reads of CALIB_FACTOR and BIN_EDGE return the applied table. A read of an entry whose write
-waits in the holding register returns the value from before that write until the entry is
-applied.
+Reads of CALIB_FACTOR and BIN_EDGE return the applied table as it stood in the cycle before
+the read completes. A read of an entry whose write still waits in the holding register
+returns the value from before that write.
 
 Output lanes around reset and re-timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
