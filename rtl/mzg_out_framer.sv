@@ -137,7 +137,9 @@ module mzg_out_framer
   logic [ OUT_LANES-1:0][      CRC16_W-1:0] crc_q;
   logic                                     tag_err_q;
   logic                                     advance;
+  logic                                     start;
   logic                                     load;
+  logic                                     drop_now;
   logic [WORD_IDX_W-1:0]                    next_word;
   logic [ OUT_LANES-1:0][       LANE_W-1:0] next_data;
   logic [ OUT_LANES-1:0][      CRC16_W-1:0] next_crc;
@@ -145,9 +147,19 @@ module mzg_out_framer
   logic [ OUT_LANES-1:0][TRAILER_LOW_W-1:0] trailer_low;
   logic [  STATUS_W-1:0]                    status_byte;
 
-  assign advance = busy_q && (word_q != WORD_IDX_W'(TRAILER_WORD));
-  assign load = frame_valid_q || advance;
-  assign next_word = frame_valid_q ? '0 : word_q + 1'b1;
+  logic [ OUT_LANES-1:0]                    out_valid_q;
+  logic [ OUT_LANES-1:0]                    out_sof_q;
+  logic [ OUT_LANES-1:0][       LANE_W-1:0] out_data_q;
+
+  // FLUSH
+  // A frame whose word 0 left before the flush cycle runs to its trailer. The word 0 that the
+  // registers show in the flush cycle is withdrawn at the port, because the flush is known only
+  // in that cycle.
+  assign drop_now = timing_i.flush && out_sof_q[0];
+  assign advance = busy_q && (word_q != WORD_IDX_W'(TRAILER_WORD)) && !drop_now;
+  assign start = frame_valid_q && !timing_i.flush;
+  assign load = start || advance;
+  assign next_word = start ? '0 : word_q + 1'b1;
 
   assign status_byte = {4'b0, tag_err_q, frame_invalid_model_q, frame_bad_q, frame_unlocked_q};
 
@@ -170,33 +182,45 @@ module mzg_out_framer
       end else begin
         next_data[lane] = word_data[lane];
       end
-      next_crc[lane] = crc16_word(frame_valid_q ? frame_seed_q : crc_q[lane], word_data[lane]);
+      next_crc[lane] = crc16_word(start ? frame_seed_q : crc_q[lane], word_data[lane]);
     end
   end
 
+  // OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
       word_q <= '0;
-      out_valid_o <= '0;
-      out_sof_o <= '0;
-      out_data_o <= '0;
+      out_valid_q <= '0;
+      out_sof_q <= '0;
+      out_data_q <= '0;
       out_tag_o <= '0;
-    end else if (timing_i.flush || !load) begin
+    end else if (!load) begin
       busy_q <= 1'b0;
       word_q <= '0;
-      out_valid_o <= '0;
-      out_sof_o <= '0;
-      out_data_o <= '0;
+      out_valid_q <= '0;
+      out_sof_q <= '0;
+      out_data_q <= '0;
     end else begin
       busy_q <= 1'b1;
       word_q <= next_word;
-      out_valid_o <= '1;
-      out_sof_o <= {OUT_LANES{frame_valid_q}};
-      out_data_o <= next_data;
-      if (frame_valid_q) begin
+      out_valid_q <= '1;
+      out_sof_q <= {OUT_LANES{start}};
+      out_data_q <= next_data;
+      if (start) begin
         out_tag_o <= frame_tag_q;
       end
+    end
+  end
+
+  always_comb begin
+    out_valid_o = out_valid_q;
+    out_sof_o   = out_sof_q;
+    out_data_o  = out_data_q;
+    if (drop_now) begin
+      out_valid_o = '0;
+      out_sof_o   = '0;
+      out_data_o  = '0;
     end
   end
 
@@ -209,7 +233,7 @@ module mzg_out_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_err_q <= 1'b0;
-    end else if (frame_valid_q) begin
+    end else if (start) begin
       tag_err_q <= 1'b0;
     end else if (busy_q && (word_q == TAG_CHECK_WORD)) begin
       // The tag checker answers in the cycle after word 0
@@ -246,10 +270,17 @@ module mzg_out_framer
       out_valid_o == {OUT_LANES{out_valid_o[0]}} && out_sof_o == {OUT_LANES{out_sof_o[0]}});
 
   a_frame_length :
-  assert property (@(posedge clk) disable iff (!rst_n || timing_i.flush)
-      out_sof_o[0] |-> out_valid_o[0] ##1 (out_valid_o[0] && !out_sof_o[0]) [* PAYLOAD_WORDS]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_sof_o[0] |-> out_valid_o[0] ##1 (out_valid_o[0] && !out_sof_o[0]) [* PAYLOAD_WORDS]
+      ##1 (!out_valid_o[0] || out_sof_o[0]))
+  else $error("output frame cut or longer than nine words");
 
   a_sof_word_zero :
   assert property (@(posedge clk) disable iff (!rst_n) out_sof_o[0] |-> word_q == '0);
+
+  a_flush_no_new_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_i.flush |-> !out_sof_o[0] ##1 !out_sof_o[0])
+  else $error("a frame of the old timing started at the flush");
 
 endmodule

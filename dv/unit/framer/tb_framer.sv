@@ -21,7 +21,7 @@ module tb_framer
 
   typedef struct {
     int     start;
-    int     cut;      // first cycle without output after a flush, or start + FRAME_WORDS
+    int     cut;      // start + FRAME_WORDS, or start for a frame dropped by a flush or reset
     int     tag;
     bit     tag_err;
     frame_t words;
@@ -184,11 +184,12 @@ module tb_framer
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Flush in the cycle that is now, cutting the frames in flight
+  // Flush in the cycle that is now. A frame whose word 0 left before it is sent whole, and
+  // every later frame is dropped.
   task automatic flush_now();
     timing.flush = 1'b1;
     foreach (expected[i]) begin
-      if (expected[i].cut > cycle + 1) expected[i].cut = cycle + 1;
+      if (expected[i].start >= cycle) expected[i].cut = expected[i].start;
     end
     @(negedge clk);
     timing.flush = 1'b0;
@@ -286,7 +287,7 @@ module tb_framer
     wait_cycles(FRAME_WORDS + 4);
 
     // Flush while a frame is on the lanes and while one waits in the frame register
-    send("flushed at word 4", 77, 1'b0);
+    send("whole across a flush at word 4", 77, 1'b0);
     wait_cycles(LATENCY + 3);
     flush_now();
     wait_cycles(10);
@@ -295,6 +296,17 @@ module tb_framer
     wait_cycles(10);
     send("after flush", 79, 1'b1);
     wait_cycles(FRAME_WORDS + 4);
+
+    // Word 0 at every cycle from F-9 to F+1 around a flush in cycle F, with tag errors on the
+    // frames that complete, and frames back to back before it
+    for (int lead = -1; lead <= int'(FRAME_WORDS); lead++) begin
+      send($sformatf("ahead of word 0 %0d cycles before F", lead), 200 + lead, 1'b1);
+      wait_cycles(FRAME_WORDS - 2);
+      send($sformatf("word 0 %0d cycles before F", lead), 300 + lead, 1'b1);
+      wait_cycles(LATENCY - 1 + lead);
+      flush_now();
+      wait_cycles(FRAME_WORDS + LATENCY + 2);
+    end
 
     // Reset in mid-frame cuts the lanes at once, and a crossing in the first cycle after
     // reset ends gives a whole frame
