@@ -28,6 +28,8 @@ module mzg_sorter
   localparam int unsigned ARRIVAL_CNT_W = $clog2(ARRIVALS + 1);
   localparam int unsigned MAX_PASS = NUM_QUADS * CFG.seeds_per_quad;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(CFG.seeds_per_quad - 1);
+  localparam int unsigned ARRIVAL_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(CFG)
+      + CFG.feature_stages + CFG.tree_stages;
 
   if (CFG.sorter_stages < CORE_STAGES) begin : g_stage_check
     $error(
@@ -47,6 +49,23 @@ module mzg_sorter
     return valid ? {1'b1, et3, ~{eta, phi}} : '0;
   endfunction
 
+  // WORKING POINT OF THE CROSSING
+  // Slot 0 of crossing N arrives ARRIVAL_OFFSET cycles after P(N) + ALIGN_DEPTH.
+  logic [WP_SEL_W-1:0] crossing_wp_sel;
+  logic [   TAG_W-1:0] wp_sel_crossing;
+
+  mzg_crossing_sample #(
+      .value_t(logic [WP_SEL_W-1:0]),
+      .OFFSET (ARRIVAL_OFFSET)
+  ) u_wp_sel (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing_i),
+      .value_i   (wp_sel_i),
+      .value_o   (crossing_wp_sel),
+      .crossing_o(wp_sel_crossing)
+  );
+
   // INPUT SAMPLING
   logic                first_slot;
   logic [  SLOT_W-1:0] arrival_slot;
@@ -60,13 +79,13 @@ module mzg_sorter
   assign arrival_slot = score_i[0].slot;
   assign first_slot = arrival_active && (score_i[0].slot == '0);
   assign last_slot = arrival_active && (score_i[0].slot == LAST_SLOT);
-  assign wp_sel_now = first_slot ? wp_sel_i : wp_sel_q;
+  assign wp_sel_now = first_slot ? crossing_wp_sel : wp_sel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wp_sel_q <= '0;
     end else if (first_slot) begin
-      wp_sel_q <= wp_sel_i;
+      wp_sel_q <= crossing_wp_sel;
     end
   end
 
@@ -325,6 +344,11 @@ module mzg_sorter
                                    && score_i[q].tag == score_i[0].tag
                                    && score_i[q].bank == score_i[0].bank)));
   end
+
+  a_wp_sel_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_slot && !timing_i.flush |-> wp_sel_crossing == score_i[0].tag)
+  else $error("working point taken for another crossing than the arriving one");
 
   a_slots_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,9 @@ module tb_sorter_sva
   localparam int unsigned SLOTS = CFG.seeds_per_quad;
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = CROSSINGS * 40 + 1000;
+  localparam int unsigned ALIGN_DEPTH = 5;
+  localparam int unsigned ARRIVAL_OFFSET = ALIGN_DEPTH + FRAME_WORDS - 1 + cluster_event_delay(CFG)
+      + CFG.feature_stages + CFG.tree_stages;
 
   logic                       clk;
   logic                       rst_n;
@@ -38,7 +41,7 @@ module tb_sorter_sva
       .rst_n      (rst_n),
       .flush_i    (timing.flush),
       .score_i    (score),
-      .wp_sel_i   (wp_sel),
+      .wp_sel_i   (dut.crossing_wp_sel),
       .sorted_i   (sorted),
       .watch_eta_i(watch_eta),
       .watch_phi_i(watch_phi),
@@ -58,6 +61,36 @@ module tb_sorter_sva
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: stimulus still running after %0d cycles", cycle);
     end
+  end
+
+  // TIMING
+  // Crossings of nine cycles from the first edge after reset. The sorter takes WP_SEL from phase
+  // 0 of each crossing, so slot 0 of crossing N arrives ARRIVAL_OFFSET cycles after P(N) and
+  // carries N as its tag. The checker reads the working point the sorter holds for it.
+  int unsigned crossing_at[int unsigned];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timing.running <= 1'b0;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b0;
+    end else begin
+      timing.running <= 1'b1;
+      timing.align_depth <= WORD_IDX_W'(ALIGN_DEPTH);
+      timing.crossing_start <= !timing.running || (timing.phase == PHASE_W'(FRAME_WORDS - 1));
+      if (timing.running) begin
+        timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
+        if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
+          timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+              timing.crossing + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (timing.crossing_start) crossing_at[cycle] = timing.crossing;
   end
 
   // CROSSING STIMULUS
@@ -102,9 +135,15 @@ module tb_sorter_sva
     wp_sel <= WP_SEL_W'($urandom);
   endtask
 
-  task automatic send_crossing(input logic [TAG_W-1:0] tag);
+  task automatic send_crossing();
     int unsigned watch_slot;
     int unsigned watch_quad;
+    logic [TAG_W-1:0] tag;
+    // The slots are driven after a rising edge and show in the cycle that it starts.
+    if (!crossing_at.exists(cycle + 1 - ARRIVAL_OFFSET)) begin
+      $fatal(1, "slot 0 at cycle %0d has no phase 0 %0d cycles before", cycle + 1, ARRIVAL_OFFSET);
+    end
+    tag = TAG_W'(crossing_at[cycle+1-ARRIVAL_OFFSET]);
     plan_crossing(tag, $urandom_range(19) == 0);
     watch_slot = $urandom_range(SLOTS - 1);
     watch_quad = $urandom_range(NUM_QUADS - 1);
@@ -137,7 +176,6 @@ module tb_sorter_sva
   initial begin
     rst_n = 1'b0;
     timing = '0;
-    timing.running = 1'b1;
     timing.orbit_len = TAG_W'(ORBIT_LEN_RESET);
     wp_sel = '0;
     watch_eta = '0;
@@ -149,12 +187,13 @@ module tb_sorter_sva
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    while (!crossing_at.exists(cycle + 1 - ARRIVAL_OFFSET)) @(posedge clk);
     for (int n = 0; n < CROSSINGS; n++) begin
-      send_crossing(TAG_W'(n));
+      send_crossing();
       if ($urandom_range(3) == 0) begin
         repeat ($urandom_range(
             1, 5
-        )) begin
+        ) * FRAME_WORDS) begin
           idle_slot();
           @(posedge clk);
         end

@@ -17,6 +17,8 @@ module tb_sorter
   localparam int LATENCY = CFG.sorter_stages;
   localparam int CANDS = NUM_QUADS * SLOTS;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int ARRIVAL_OFFSET = FRAME_WORDS - 1 + int'(cluster_event_delay(CFG))
+      + int'(CFG.feature_stages) + int'(CFG.tree_stages);
 
   // CANDIDATES AND REFERENCE
   typedef struct {
@@ -183,49 +185,173 @@ module tb_sorter
     end
   endtask
 
-  // Drives one crossing in SLOTS consecutive cycles. A new WP_SEL can be offered at slot 0
-  // and a different one in the middle; only the first counts.
-  task automatic drive_crossing(string name, int tag, bit bank, bit bank_invalid, int sel,
-                                int mid_sel, int flush_slot);
-    expect_t item;
-    for (int n = 0; n < SLOTS; n++) begin
-      @(negedge clk);
-      rst_n = 1'b1;
-      if (n == 0) quiet = 1'b0;
-      wp_sel = (n == 0) ? 2'(sel) : (n == SLOTS / 2) ? 2'(mid_sel) : wp_sel;
-      timing.flush = (n == flush_slot);
-      for (int q = 0; q < NUM_QUADS; q++) begin
-        score[q] = '0;
-        score[q].active = 1'b1;
-        score[q].valid = cands[q][n].valid;
-        score[q].slot = SLOT_W'(n);
-        score[q].tag = TAG_W'(tag);
-        score[q].eta = ETA_W'(cands[q][n].eta);
-        score[q].phi = PHI_W'(cands[q][n].phi);
-        score[q].et3 = OBJ_ET_W'(cands[q][n].et3);
-        score[q].quality = cands[q][n].quality;
-        score[q].score = SCORE_W'($urandom);
-        score[q].wp_pass = cands[q][n].wp_pass;
-        score[q].bank = bank;
-        score[q].bank_invalid = bank_invalid;
-      end
-      if (n == flush_slot) begin
-        @(negedge clk);
-        timing.flush = 1'b0;
-        idle_inputs();
-        return;
+  // TIMING
+  // Crossing counters like the control block's. A marker requested in cycle m makes cycle m+1
+  // phase 0 of crossing 0, with a flush when timing already runs. Reset stops them.
+  bit marker_request = 1'b0;
+  int marker_depth = MAX_SKEW;
+
+  always @(posedge clk) begin
+    timing.flush <= marker_request && timing.running && rst_n;
+    timing.resync <= 1'b0;
+    timing.orbit_len <= TAG_W'(ORBIT_LEN_RESET);
+    if (!rst_n) begin
+      timing.running <= 1'b0;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b0;
+    end else if (marker_request) begin
+      timing.running <= 1'b1;
+      timing.phase <= '0;
+      timing.crossing <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth <= WORD_IDX_W'(marker_depth);
+    end else if (timing.running) begin
+      timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
+      timing.crossing_start <= timing.phase == PHASE_W'(FRAME_WORDS - 1);
+      if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
+        timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+            timing.crossing + 1'b1;
       end
     end
-    item.cycle  = cycle + LATENCY;
-    item.sorted = reference(tag, bank, bank_invalid, sel);
-    item.name   = name;
-    expected.push_back(item);
+    marker_request <= 1'b0;
+  end
+
+  // DRIVER
+  // At phase 0 of each crossing the next queued crossing is taken. WP_SEL takes its value in the
+  // cycle named by sel_at and is noise in other cycles unless wp_sel_noise is clear. Slot n
+  // arrives in cycle P(N) + ALIGN_DEPTH + ARRIVAL_OFFSET + n, as behind the tree engines.
+  typedef struct {
+    cand_t cands[NUM_QUADS][SLOTS];
+    string name;
+    bit    bank;
+    bit    bank_invalid;
+    int    sel;
+    int    sel_at;      // cycle after phase 0 in which WP_SEL takes sel
+    int    flush_slot;  // a re-timing flush in this cycle counted from slot 0, or -1
+    int    reset_slot;  // a reset in this cycle counted from slot 0, or -1
+  } crossing_t;
+
+  typedef mzg_score_t [NUM_QUADS-1:0] slot_scores_t;
+
+  crossing_t pending[$];
+  slot_scores_t slot_at[int];
+  int sel_change[int];
+  bit marker_at[int];
+  bit reset_at[int];
+  int reset_release = -1;
+  int reset_noise = 0;  // cycles of slots offered while reset is held
+  bit wp_sel_noise = 1'b1;
+  bit reset_next_edge = 1'b0;
+
+  // The reset comes with a rising edge, so every check at the falling edges sees it settled.
+  // It drops what the unit holds, and slots still offered are ignored.
+  always @(posedge clk) begin
+    if (reset_next_edge) begin
+      rst_n = 1'b0;
+      expected.delete();
+      slot_at.delete();
+      reset_release = cycle + 3 + reset_noise;
+      reset_next_edge = 1'b0;
+    end
+  end
+
+  initial begin : driver
+    crossing_t x;
+    expect_t item;
+    int slot0;
+    forever begin
+      @(negedge clk);
+      if (reset_release == cycle) begin
+        rst_n = 1'b1;
+        marker_depth = $urandom_range(0, MAX_SKEW);
+        marker_request = 1'b1;
+        reset_release = -1;
+      end
+      if (wp_sel_noise) wp_sel = 2'($urandom);
+      if (sel_change.exists(cycle)) wp_sel = 2'(sel_change[cycle]);
+      if (timing.flush) begin
+        foreach (slot_at[c]) if (c >= cycle) slot_at.delete(c);
+        for (int i = expected.size() - 1; i >= 0; i--) begin
+          if (expected[i].cycle > cycle) expected.delete(i);
+        end
+      end
+      if (rst_n && timing.running && timing.crossing_start && pending.size() != 0) begin
+        x = pending.pop_front();
+        slot0 = cycle + int'(timing.align_depth) + ARRIVAL_OFFSET;
+        if (x.sel_at == 0) wp_sel = 2'(x.sel);
+        else sel_change[cycle+x.sel_at] = x.sel;
+        cands = x.cands;
+        for (int n = 0; n < SLOTS; n++) begin
+          for (int q = 0; q < NUM_QUADS; q++) begin
+            slot_at[slot0+n][q] = '0;
+            slot_at[slot0+n][q].active = 1'b1;
+            slot_at[slot0+n][q].valid = cands[q][n].valid;
+            slot_at[slot0+n][q].slot = SLOT_W'(n);
+            slot_at[slot0+n][q].tag = timing.crossing;
+            slot_at[slot0+n][q].eta = ETA_W'(cands[q][n].eta);
+            slot_at[slot0+n][q].phi = PHI_W'(cands[q][n].phi);
+            slot_at[slot0+n][q].et3 = OBJ_ET_W'(cands[q][n].et3);
+            slot_at[slot0+n][q].quality = cands[q][n].quality;
+            slot_at[slot0+n][q].score = SCORE_W'($urandom);
+            slot_at[slot0+n][q].wp_pass = cands[q][n].wp_pass;
+            slot_at[slot0+n][q].bank = x.bank;
+            slot_at[slot0+n][q].bank_invalid = x.bank_invalid;
+          end
+        end
+        if (x.flush_slot >= 0) marker_at[slot0+x.flush_slot-1] = 1'b1;
+        if (x.reset_slot >= 0) reset_at[slot0+x.reset_slot] = 1'b1;
+        item.cycle  = slot0 + SLOTS - 1 + LATENCY;
+        item.sorted = reference(int'(timing.crossing), x.bank, x.bank_invalid, int'(wp_sel));
+        item.name   = x.name;
+        expected.push_back(item);
+      end
+      if (marker_at.exists(cycle)) begin
+        marker_depth = $urandom_range(0, MAX_SKEW);
+        marker_request = 1'b1;
+      end
+      if (reset_at.exists(cycle)) reset_next_edge = 1'b1;
+      idle_inputs();
+      if (slot_at.exists(cycle)) begin
+        for (int q = 0; q < NUM_QUADS; q++) score[q] = slot_at[cycle][q];
+        if (slot_at[cycle][0].slot == '0) quiet = 1'b0;
+        slot_at.delete(cycle);
+      end else if (!rst_n && reset_noise != 0) begin
+        for (int q = 0; q < NUM_QUADS; q++) begin
+          score[q].active = 1'b1;
+          score[q].valid = 1'b1;
+          score[q].tag = TAG_W'(q);
+          score[q].et3 = OBJ_ET_W'(100 + q);
+          score[q].wp_pass = '1;
+        end
+      end
+    end
+  end
+
+  // Queues the crossing in cands and returns at once
+  task automatic queue_crossing(string name, bit bank, bit bank_invalid, int sel, int sel_at = 0,
+                                int flush_slot = -1, int reset_slot = -1);
+    crossing_t x;
+    x.cands = cands;
+    x.name = name;
+    x.bank = bank;
+    x.bank_invalid = bank_invalid;
+    x.sel = sel;
+    x.sel_at = sel_at;
+    x.flush_slot = flush_slot;
+    x.reset_slot = reset_slot;
+    pending.push_back(x);
   endtask
 
-  task automatic gap(int cycles);
-    for (int i = 0; i < cycles; i++) begin
+  task automatic drain();
+    wait (pending.size() == 0);
+    repeat (FRAME_WORDS + MAX_SKEW + ARRIVAL_OFFSET + SLOTS + LATENCY + PAD_EXTRA + 2) begin
       @(negedge clk);
-      idle_inputs();
+    end
+    if (expected.size() != 0) begin
+      failed++;
+      $error("%0d sorted lists never appeared", expected.size());
+      expected.delete();
     end
   endtask
 
@@ -338,41 +464,55 @@ module tb_sorter
   end
 
   // TESTS
-  int tag;
-
   task automatic directed(string name, fill_e fill, int valid_rate, int pass_rate, int sel,
                           bit bank_invalid);
     make_crossing(fill, valid_rate, pass_rate, sel);
-    drive_crossing(name, tag, 1'($urandom), bank_invalid, sel, sel, -1);
-    tag++;
+    queue_crossing(name, 1'($urandom), bank_invalid, sel);
+  endtask
+
+  // WP_SEL seen in cycle P(N) is the one crossing N uses. Setting it in P(N) stands for a write
+  // completing in P(N)-1, setting it k cycles later for a write completing in P(N)+k-1, which
+  // the next crossing sees.
+  task automatic test_wp_sel_carry();
+    for (int depth = 0; depth <= MAX_SKEW; depth += 4) begin
+      drain();
+      marker_depth = depth;
+      marker_request = 1'b1;
+      @(negedge clk);
+      wp_sel_noise = 1'b0;
+      for (int k = 0; k < 3 * FRAME_WORDS; k++) begin
+        make_crossing(FILL_RANDOM, 100, 50, k % NUM_WP);
+        queue_crossing($sformatf("wp_sel set %0d after phase 0", k % FRAME_WORDS), 1'b1, 1'b0,
+                       (k + k / FRAME_WORDS) % NUM_WP, k % FRAME_WORDS);
+      end
+      drain();
+      wp_sel_noise = 1'b1;
+    end
   endtask
 
   initial begin
     cycle = 0;
     passed = 0;
     failed = 0;
-    tag = 5;
     rst_n = 1'b0;
     timing = '0;
     wp_sel = '0;
     idle_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    timing.running = 1'b1;
-    gap(LATENCY + PAD_EXTRA + SLOTS);
+    marker_request = 1'b1;
+    repeat (LATENCY + PAD_EXTRA + SLOTS) @(negedge clk);
 
     // Ties on 3x3 ET resolve by position
     directed("all equal", FILL_ALL_EQUAL, 100, 100, 0, 1'b0);
     directed("three values", FILL_FEW_VALUES, 100, 100, 1, 1'b0);
     directed("extremes", FILL_EXTREMES, 100, 100, 2, 1'b0);
-    gap(4);
 
     // Pass counts
     directed("fewer than 12", FILL_RANDOM, 100, 20, 3, 1'b0);
     directed("all 36", FILL_RANDOM, 100, 100, 0, 1'b0);
     directed("none", FILL_RANDOM, 100, 0, 1, 1'b0);
     directed("no seeds", FILL_RANDOM, 0, 100, 2, 1'b0);
-    gap(1);
 
     // Exactly twelve: seeds only in three slots of every lane
     make_crossing(FILL_RANDOM, 100, 100, 1);
@@ -381,7 +521,7 @@ module tb_sorter
         cands[q][n].valid = 1'b0;
       end
     end
-    drive_crossing("twelve", tag++, 1'b0, 1'b0, 1, 1, -1);
+    queue_crossing("twelve", 1'b0, 1'b0, 1);
     make_crossing(FILL_RANDOM, 100, 100, 1);
     for (int q = 0; q < NUM_QUADS; q++) begin
       cands[q][SLOTS-1].valid = q == 0;
@@ -389,110 +529,59 @@ module tb_sorter
         cands[q][n].valid = 1'b0;
       end
     end
-    drive_crossing("thirteen", tag++, 1'b0, 1'b0, 1, 1, -1);
+    queue_crossing("thirteen", 1'b0, 1'b0, 1);
 
     // Invalid bank passes nothing
     directed("invalid bank", FILL_RANDOM, 100, 100, 0, 1'b1);
     directed("valid after invalid", FILL_RANDOM, 100, 100, 0, 1'b0);
+    drain();
 
-    // WP_SEL changes at the crossing boundary and in mid-crossing
-    for (int k = 0; k < 8; k++) begin
-      make_crossing(FILL_RANDOM, 90, 50, k % NUM_WP);
-      drive_crossing($sformatf("wp_sel change %0d", k), tag++, 1'b1, 1'b0, k % NUM_WP,
-                     (k + 1) % NUM_WP, -1);
-    end
+    test_wp_sel_carry();
 
-    // Flush in mid-crossing and just after the last slot
+    // Re-timing flush in mid-crossing and just after the last slot
     make_crossing(FILL_RANDOM, 100, 100, 0);
-    drive_crossing("flushed mid", tag++, 1'b0, 1'b0, 0, 0, 4);
-    gap(3);
+    queue_crossing("flushed mid", 1'b0, 1'b0, 0, 0, 4);
+    directed("lost to the flush", FILL_RANDOM, 100, 60, 0, 1'b0);
+    drain();
     directed("after flush", FILL_RANDOM, 100, 60, 0, 1'b0);
     make_crossing(FILL_RANDOM, 100, 100, 0);
-    drive_crossing("flushed late", tag, 1'b0, 1'b0, 0, 0, -1);
-    @(negedge clk);
-    timing.flush = 1'b1;
-    idle_inputs();
-    void'(expected.pop_back());
-    @(negedge clk);
-    timing.flush = 1'b0;
-    tag++;
-    gap(6);
+    queue_crossing("flushed late", 1'b0, 1'b0, 0, 0, SLOTS);
+    drain();
 
-    // Reset in mid-crossing, with the next crossing in the first cycle after reset ends.
-    // The crossing before it is still in the pipeline and must not appear either.
+    // Reset in mid-crossing. The crossing before it is still in the pipeline and must not
+    // appear either.
     make_crossing(FILL_RANDOM, 100, 100, 0);
-    drive_crossing("lost to reset", tag++, 1'b0, 1'b0, 0, 0, -1);
+    queue_crossing("lost to reset", 1'b0, 1'b0, 0);
     make_crossing(FILL_RANDOM, 100, 100, 0);
-    for (int n = 0; n < 2; n++) begin
-      @(negedge clk);
-      for (int q = 0; q < NUM_QUADS; q++) begin
-        score[q] = '0;
-        score[q].active = 1'b1;
-        score[q].valid = 1'b1;
-        score[q].slot = SLOT_W'(n);
-        score[q].tag = TAG_W'(tag);
-        score[q].et3 = OBJ_ET_W'(n);
-        score[q].wp_pass = '1;
-      end
-    end
-    @(posedge clk);
-    rst_n = 1'b0;
-    idle_inputs();
-    void'(expected.pop_back());
-    tag++;
-    repeat (3) @(negedge clk);
+    queue_crossing("cut by reset", 1'b0, 1'b0, 0, 0, -1, 2);
+    drain();
     if (sorted.valid) begin
       failed++;
-      $error("sorted list valid during reset");
+      $error("sorted list valid after reset");
     end
     make_crossing(FILL_RANDOM, 100, 70, 2);
-    drive_crossing("first after reset", tag++, 1'b1, 1'b0, 2, 1, -1);
+    queue_crossing("first after reset", 1'b1, 1'b0, 2);
     directed("second after reset", FILL_RANDOM, 100, 70, 1, 1'b0);
-    gap(5);
+    drain();
 
-    // Reset just after a last slot, with slot 0 of a crossing offered while reset is held,
-    // then a quiet stretch longer than the pipeline before the next crossing
+    // Reset just after a last slot, with slots offered while reset is held
+    reset_noise = 3;
     make_crossing(FILL_RANDOM, 100, 100, 3);
-    drive_crossing("lost to held reset", tag++, 1'b1, 1'b0, 3, 3, -1);
-    @(posedge clk);
-    rst_n = 1'b0;
-    void'(expected.pop_back());
-    for (int n = 0; n < 3; n++) begin
-      @(negedge clk);
-      for (int q = 0; q < NUM_QUADS; q++) begin
-        score[q] = '0;
-        score[q].active = 1'b1;
-        score[q].valid = 1'b1;
-        score[q].tag = TAG_W'(tag);
-        score[q].et3 = OBJ_ET_W'(100 + q);
-        score[q].eta = ETA_W'(q);
-        score[q].wp_pass = '1;
-      end
-    end
-    @(negedge clk);
-    rst_n = 1'b1;
-    idle_inputs();
-    tag++;
-    gap(LATENCY + PAD_EXTRA + SLOTS);
+    queue_crossing("lost to held reset", 1'b1, 1'b0, 3, 0, -1, SLOTS);
+    drain();
+    reset_noise = 0;
     directed("first after held reset", FILL_RANDOM, 100, 80, 3, 1'b0);
-    gap(5);
+    drain();
 
-    // Back-to-back and random gaps
+    // Back to back
     for (int k = 0; k < 300; k++) begin
       int sel;
       sel = $urandom_range(NUM_WP - 1);
       make_crossing(fill_e'($urandom_range(3)), $urandom_range(100), $urandom_range(100), sel);
-      drive_crossing($sformatf("random %0d", k), tag, 1'($urandom), 1'($urandom_range(9) == 0), sel,
-                     $urandom_range(NUM_WP - 1), -1);
-      tag = (tag + 1) % 3564;
-      if ($urandom_range(3) == 0) gap($urandom_range(4));
+      queue_crossing($sformatf("random %0d", k), 1'($urandom), 1'($urandom_range(9) == 0), sel);
     end
+    drain();
 
-    gap(LATENCY + 4);
-    if (expected.size() != 0) begin
-      failed++;
-      $error("%0d sorted lists never appeared", expected.size());
-    end
     $display("padded instance (%0d stages): %0d cycles compared, %0d mismatches",
              CFG_PADDED.sorter_stages, padded_checked, padded_failed);
     $display("%0d cycles checked quiet after reset", quiet_cycles);
