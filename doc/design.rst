@@ -26,7 +26,8 @@ Units
    * - ``mzg_aligner``
      - small per-lane delay lines, lockstep release at phase A+j+R, lane masks
    * - ``mzg_calib``
-     - ET bin, factor table in flops, rounded and saturated product, table window
+     - ET bin, factor table in flops, rounded and saturated product, table window and the
+       holding entry for writes
    * - ``mzg_cluster``
      - grid assembly, gate, local maxima, block winners, all-pairs rank, top nine per
        quadrant
@@ -40,6 +41,8 @@ Units
        working points
    * - ``mzg_sorter``
      - running top 12 of passing candidates over the nine cycles of a crossing
+   * - ``mzg_crossing_sample``
+     - a register value taken at phase 0 and presented where a unit uses it
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_out_framer``
@@ -98,6 +101,34 @@ select is latched when its first candidate enters the engines and travels with i
 stage that reads the model uses the select of the crossing it holds. After a swap the old
 bank stays write-locked for the drain time, which covers every crossing still in the
 engines.
+
+Register writes in traffic
+--------------------------
+
+The datapath registers follow one rule: a crossing uses the value that the register file
+held at its phase 0. LANE_MASK has always been read that way by the aligner. SEED_THR,
+NOISE_THR, HT_THR and WP_SEL are now taken at phase 0 by ``mzg_crossing_sample`` and carried
+to the cycle where their unit uses them, which is P(N) + A plus an offset derived from
+``mzg_cfg_t`` (the cluster status word, the cluster event and slot 0 at the sorter). The
+history holds one entry per crossing in flight, at most six for the sorter, and the entry is
+picked by comparing A plus the offset with multiples of nine, so no divider is needed. Each
+unit asserts that the entry it picked carries the tag of the crossing it is working on.
+
+The calibration table cannot be double-buffered at a sensible cost (384 factors and 15
+edges), so a write is held in one entry and applied between two crossings. The entry is
+armed at phase 8 of the crossing current when the write completed and applied A + R cycles
+later, in the cycle in which word 8 of that crossing enters the unit. The edges are read
+with word j and the factors with word j one cycle later, so word 7 still reads the old
+factor in that cycle and word 0 of the next crossing reads the new edges. A second write
+waits with its ready low until the entry is free. Without running timing the entry is
+applied in the completion cycle, and a re-timing flush applies an entry that completed
+before it.
+
+A re-timing no longer cuts the output lanes. A frame whose word 0 left before the flush
+cycle runs to its trailer. The word 0 that the output registers hold in the flush cycle is
+withdrawn at the port, because the flush is a registered pulse and is only known in that
+cycle. The tag checker judged such a frame before the flush, so its tag-error bit stays
+right.
 
 Design rules
 ------------

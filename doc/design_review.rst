@@ -121,3 +121,30 @@ Second review
        waiting for sof, and always stop after 1,152 cycles.
      - not built: the monitoring block is not part of this release, the rule is in the
        verification plan for when it is
+
+Findings after the first release
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - C1
+     - A CALIB_FACTOR or BIN_EDGE write went straight into the table, so a crossing whose
+       words were being calibrated saw the old value for some tower words and the new one
+       for others, and a reference model could not predict the frame. SEED_THR, NOISE_THR,
+       HT_THR and WP_SEL were sampled by each unit at its own point in the pipeline, so the
+       crossing that first used a write depended on the unit.
+     - medium
+     - One rule for every datapath register: a write completing in cycle t is used by
+       every crossing N with P(N) > t. Thresholds are taken at phase 0 and carried with the
+       crossing. Table writes wait in a one-entry holding register and are applied between
+       two crossings.
+     - ``make top-reg_writes`` (writes at P(N)-1 and P(N), a second table write waiting,
+       writes at a flush), with ``make unit-calib``, ``unit-cluster``, ``unit-energy_sums``
+       and ``unit-sorter`` for the unit side
