@@ -16,7 +16,6 @@ module mzg_crossing_sample
 
   localparam int unsigned LONGEST = MAX_SKEW + OFFSET;
   localparam int unsigned DEPTH = (LONGEST - 2) / FRAME_WORDS + 1;
-  localparam int unsigned INDEX_W = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1;
 
   // The output register selects one cycle ahead, so the use comes at least two cycles after
   // phase 0.
@@ -49,16 +48,16 @@ module mzg_crossing_sample
   // Entry k holds crossing N from P(N)+9k+1 to P(N)+9k+9, and the register below loads in
   // the cycle before the use.
   logic [WORD_IDX_W-1:0] depth;
-  logic [   INDEX_W-1:0] back;
+  entry_t                selected;
 
   assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
       timing_i.align_depth;
 
   always_comb begin
-    back = '0;
+    selected = history_q[0];
     for (int unsigned k = 1; k < DEPTH; k++) begin
       if (32'(depth) + OFFSET >= FRAME_WORDS * k + 2) begin
-        back = INDEX_W'(k);
+        selected = history_q[k];
       end
     end
   end
@@ -69,7 +68,7 @@ module mzg_crossing_sample
     if (!rst_n) begin
       out_q <= '0;
     end else begin
-      out_q <= history_q[back];
+      out_q <= selected;
     end
   end
 
@@ -81,8 +80,10 @@ module mzg_crossing_sample
                            timing_i.resync};
 
   // ASSERTIONS
-  a_back_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(back) < DEPTH)
-  else $error("crossing sample history index out of range");
+  a_taken_at_phase0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_i.crossing_start |=> history_q[0].value == $past(value_i)
+      && history_q[0].crossing == $past(timing_i.crossing))
+  else $error("register value not taken at phase 0");
 
 endmodule
