@@ -106,13 +106,13 @@ Register writes in traffic
 --------------------------
 
 The datapath registers follow one rule: a crossing uses the value that the register file
-held at its phase 0. LANE_MASK has always been read that way by the aligner. SEED_THR,
-NOISE_THR, HT_THR and WP_SEL are now taken at phase 0 by ``mzg_crossing_sample`` and carried
-to the cycle where their unit uses them, which is P(N) + A plus an offset derived from
-``mzg_cfg_t`` (the cluster status word, the cluster event and slot 0 at the sorter). The
-history holds one entry per crossing in flight, at most six for the sorter, and the entry is
-picked by comparing A plus the offset with multiples of nine, so no divider is needed. Each
-unit asserts that the entry it picked carries the tag of the crossing it is working on.
+held at its phase 0. The aligner reads LANE_MASK that way. SEED_THR, NOISE_THR, HT_THR and
+WP_SEL are taken at phase 0 by ``mzg_crossing_sample`` and carried to the cycle where their
+unit uses them, which is P(N) + A plus an offset derived from ``mzg_cfg_t`` (the cluster
+status word, the cluster event and slot 0 at the sorter). The history holds one entry per
+crossing in flight, at most six for the sorter, and the entry is picked by comparing A plus
+the offset with multiples of nine, so no divider is needed. Each unit asserts that the entry
+it picked carries the tag of the crossing it is working on.
 
 The calibration table cannot be double-buffered at a sensible cost (384 factors and 15
 edges), so a write is held in one entry and applied between two crossings. The entry is
@@ -124,7 +124,7 @@ waits with its ready low until the entry is free. Without running timing the ent
 applied in the completion cycle, and a re-timing flush applies an entry that completed
 before it.
 
-A re-timing no longer cuts the output lanes. A frame whose word 0 left before the flush
+A re-timing does not cut the output lanes. A frame whose word 0 left before the flush
 cycle runs to its trailer. The word 0 that the output registers hold in the flush cycle is
 withdrawn at the port, because the flush is a registered pulse and is only known in that
 cycle. The tag checker judged such a frame before the flush, so its tag-error bit stays

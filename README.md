@@ -129,4 +129,11 @@ disagreement is printed with its distance to the deciding threshold and its node
   waived: it is believed equivalent by reading, but no proof was run.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
-  and no flush.
+  and no flush. The sorter proof checks the list against the working point that the sorter
+  took at phase 0 of the crossing, so the carry of WP_SEL from phase 0 to slot 0 is checked
+  only by `make unit-sorter` and the sorter's tag assertion.
+- The rules for register writes in traffic, the calibration holding entry and frames across
+  a re-timing are checked by the unit benches (`make unit-calib`, `unit-cluster`,
+  `unit-energy_sums`, `unit-sorter` and `unit-framer`). The top-level reference model does
+  not predict them yet, and `make top-reg_writes`, the cover of review row C1, is not in
+  this tree.
