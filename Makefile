@@ -107,7 +107,7 @@ formal: $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%:
 	@mkdir -p build/formal
-	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv
+	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv rtl/mzg_crossing_sample.sv
 	sby -f -d build/formal/$*_prove dv/formal/$*/$*.sby prove
 	sby -f -d build/formal/$*_cover dv/formal/$*/$*.sby cover
 

@@ -41,8 +41,15 @@ def main():
         if stock not in sby_text:
             results.append((fault_id, "not applied", f"{stock} not in {unit}.sby"))
             continue
+        sby_text = sby_text.replace(stock, str(copy))
+        # Other stripped sources the configuration reads are made here too, so the run does
+        # not depend on an earlier proof run
+        for other in sorted(set(re.findall(r"build/formal/rtl/(\S+\.sv)", sby_text))):
+            helper = rtl_dir / other
+            helper.write_text(strip_assertions.strip(pathlib.Path(f"rtl/{other}").read_text(), other))
+            sby_text = sby_text.replace(f"build/formal/rtl/{other}", str(helper))
         sby_file = work / f"{unit}.sby"
-        sby_file.write_text(sby_text.replace(stock, str(copy)))
+        sby_file.write_text(sby_text)
 
         command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), "prove"]
         try:

@@ -52,7 +52,7 @@ module fv_sorter
       .rst_n      (rst_n),
       .flush_i    (timing.flush),
       .score_i    (score_in),
-      .wp_sel_i   (wp_sel),
+      .wp_sel_i   (dut.crossing_wp_sel),
       .sorted_i   (sorted),
       .watch_eta_i(watch_eta),
       .watch_phi_i(watch_phi),

@@ -10,11 +10,12 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top m02_miter mzg_pkg.sv mzg_sorter.sv mzg_sorter_mutant.sv m02_miter.sv
+read_slang --top m02_miter mzg_pkg.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_sorter_mutant.sv m02_miter.sv
 prep -top m02_miter
 
 [files]
 mzg_pkg.sv
+mzg_crossing_sample.sv
 mzg_sorter.sv
 mzg_sorter_mutant.sv
 m02_miter.sv

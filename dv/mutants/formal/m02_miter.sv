@@ -72,6 +72,20 @@ module m02_miter
   assign crossing_loaded = (u_gold.in_crossing_q && !u_gold.pre_first_q) || u_gold.pre_last_q
       || u_gold.list_last_q;
 
+  // Both copies take WP_SEL from the same phase-0 history, as deep as the sorter's.
+  localparam int unsigned ARRIVAL_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(MZG_CFG_DEFAULT)
+      + MZG_CFG_DEFAULT.feature_stages + MZG_CFG_DEFAULT.tree_stages;
+  localparam int unsigned HISTORY_DEPTH = (MAX_SKEW + ARRIVAL_OFFSET - 2) / FRAME_WORDS + 1;
+
+  always_comb begin
+    if (!init_q) begin
+      assert (u_gold.u_wp_sel.out_q == u_mutant.u_wp_sel.out_q);
+      for (int k = 0; k < HISTORY_DEPTH; k++) begin
+        assert (u_gold.u_wp_sel.history_q[k] == u_mutant.u_wp_sel.history_q[k]);
+      end
+    end
+  end
+
   always_comb begin
     if (!init_q) begin
       assert (u_gold.pre_valid_q == u_mutant.pre_valid_q || (!u_gold.pre_valid_q

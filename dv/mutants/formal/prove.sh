@@ -39,7 +39,8 @@ if renamed == lines:
 with open(out, "w") as dst:
     dst.write("\n".join(renamed))
 PY
-python3 dv/formal/strip_assertions.py "$WORK/stripped" "$WORK/src/$name.sv" "$WORK/src/${name}_mutant.sv"
+python3 dv/formal/strip_assertions.py "$WORK/stripped" "$WORK/src/$name.sv" "$WORK/src/${name}_mutant.sv" \
+  rtl/mzg_crossing_sample.sv
 cp rtl/mzg_pkg.sv dv/mutants/formal/${ID}_miter.sv "$WORK/stripped/"
 cp "$CONFIG" "$WORK/stripped/$ID.sby"
 
