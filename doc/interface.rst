@@ -595,11 +595,26 @@ Outcomes where requests meet
    * - orbit marker after resync that agrees with the running timing, no timing register
        changed
      - nothing moves, no flush
-   * - test enable
-     - decoded and ignored, because the monitoring block with playback is not part of this
-       release
-   * - APB access to a spy or playback slot
-     - not mapped in this release, refused with PSLVERR
+   * - test enable while a playback slot is armed or playing
+     - ignored, STATUS bit 11 set, the running playback goes on unchanged
+   * - test enable in the cycle before P(0)
+     - playback starts at that crossing 0, because its P(0) is later than the command
+   * - MON_ARM naming a slot that is not idle, or an input slot in playback mode
+     - refused with PSLVERR, no slot is armed
+   * - slot window access while its slot is armed, capturing or playing
+     - refused with PSLVERR, nothing changes
+   * - slot window access in progress when a test enable arms its slot
+     - the access ends with PSLVERR and changes nothing, the playback goes on
+   * - re-timing flush during a capture or playback, or while a slot is armed
+     - the slot ends with the count reached (0 for an armed slot), done set, STATUS bit 9
+       or 10 set
+   * - MON_STOP in the cycle a capture or playback ends by itself
+     - the slot ends once, with the full count
+   * - two playback slots on one lane
+     - the lower-numbered slot is played
+   * - spy and playback on the same lane
+     - the spy slot records the live link, the playback slot replaces its frames after the
+       aligner
    * - two fast commands
      - one command per cycle by construction of the port
 
@@ -612,7 +627,7 @@ a write to a read-only register, a refused value, a write with ``pstrb_i`` other
 or a refusal by a unit returns PSLVERR and changes nothing. Refusals of a value look only at
 the register's fields, and bits outside the fields are ignored on write and read as zero. Reads of write-only registers
 return zero. Registers of the register file itself answer without wait states. Accesses to
-the calibration, counter and model windows insert wait states until the unit answers.
+the calibration, counter, model and monitor windows insert wait states until the unit answers.
 
 The C header ``sw/mzg_regs.h`` holds the same map for software.
 
@@ -725,12 +740,13 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RW1C
      - 0
      - sticky: 0 tag error, 1 misplaced marker, 2 bad frame, 3 lane lock lost, 4 cluster
-       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired
+       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired, 9
+       capture ended, 10 playback ended, 11 test enable ignored
    * - 0x084
      - IRQ_ENABLE
      - RW
      - 0
-     - 8:0 enables for the STATUS bits
+     - 11:0 enables for the STATUS bits
    * - 0x088
      - TAG_ERR_COUNT
      - RO
@@ -814,6 +830,51 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - WO
      - 
      - any write cancels the pending swap
+   * - 0x8000
+     - MON_MODE
+     - RW
+     - 0
+     - 7:0 input slot s in playback mode when bit s is set, a change for a slot that is not
+       idle refused
+   * - 0x8004
+     - MON_ARM
+     - RW
+     - 0
+     - 11:0 crossing A, 25:16 slots to arm (bit 16+s for slot s). A write arms, a read
+       returns the last accepted value
+   * - 0x8008
+     - MON_STOP
+     - WO
+     - 
+     - 9:0 slots to stop: each named slot that is armed, capturing or playing ends now
+   * - 0x800C
+     - MON_WINDOW
+     - RW
+     - 0
+     - 3:0 slot in the slot window, above 9 refused
+   * - 0x8020 + 4*s
+     - MON_LANE
+     - RW
+     - s
+     - 5:0 lane of input slot s (0 to 7), above 47 refused, refused while the slot is not
+       idle
+   * - 0x8040 + 4*s
+     - MON_SLOT_STATUS
+     - RO
+     - 0
+     - slot s (0 to 9): 1:0 state (0 idle, 1 armed, 2 capturing, 3 playing), 2 done (the
+       last capture or playback ended, cleared when the slot is armed again), 26:16 count
+       (words written by a capture, crossings played by a playback)
+   * - 0xC000 + 8*a
+     - MON_DATA
+     - RW
+     - undefined
+     - data of word a (0 to 1151) of the slot named in MON_WINDOW
+   * - 0xC004 + 8*a
+     - MON_FLAGS
+     - RW
+     - undefined
+     - word a of that slot: 0 valid, 1 sof
 
 Rate counters count candidates with a seed that pass each working point as they leave the
 engines. At the first candidate of crossing 0 the counts of the previous orbit are latched
@@ -843,17 +904,91 @@ Timing registers and thresholds in use
 Monitoring block
 ----------------
 
-The spy and playback memories are specified here but not part of this release. Their
-addresses are unmapped and return PSLVERR, and a test-enable command has no effect.
+The monitoring block holds ten slots of 1,152 words, enough for 128 crossings of nine
+words. Slots 0 to 7 are input slots. Each is tied to one link lane chosen in MON_LANE, and
+is either a spy slot, which records what the lane sent, or a playback slot, which replaces
+the lane's frames after the aligner (MON_MODE). Slots 8 and 9 spy on output lanes 0 and 1.
+A slot word holds 34 bits: ``valid``, ``sof`` and the 32-bit data word. The per-lane error
+counters and the rate counters are described with their registers and belong to the same
+block.
 
-- Eight input slots, each on a selectable lane, and one slot on the output lanes, each
-  1,152 words deep, hold 128 crossings from an armed crossing A.
-- An input slot starts capture at P(A) plus the lane's last recorded skew (0 if it never
-  locked), without waiting for ``sof``, and always stops after 1,152 cycles. Address 9n+j
-  then holds word j of crossing A+n, and a lost frame is recorded as what the lane sent.
-- The output slot starts at P(A)+D, so input and output slots hold the same crossings.
-- A slot is in spy or playback mode. After a test-enable command, crossings 0 to 127 of the
-  next orbit take their tower words (addresses 9n to 9n+7) from the playback slot at the
-  aligner's release slots, and played frames count as good.
-- APB access to a slot is allowed only while it is idle and is refused with PSLVERR while
-  it captures or plays back.
+Each slot is in one of four states, shown in MON_SLOT_STATUS: idle, armed (a capture waits
+for its crossing, or a playback waits for crossing 0), capturing and playing. Only an idle
+slot can be read or written by the host, so the host, a capture and a playback never use a
+slot in the same cycle. When a capture or playback ends for any reason, the slot returns to
+idle, its done bit is set, and its count shows how far it got.
+
+Spy
+~~~
+
+The host writes MON_ARM with a crossing number A and a set of slots. The request is refused
+with PSLVERR when A is at or above the ORBIT_LEN in force, the set is empty, a named slot is
+not idle, or a named input slot is in playback mode. Otherwise the named slots become armed
+together, and capture begins at the first P(A) after the cycle in which the write completed,
+which can be up to an orbit later. A slot armed before timing is established waits for the
+first crossing A of the established timing.
+
+An input slot records the link port of its lane (``link_valid_i``, ``link_sof_i`` and
+``link_data_i``) exactly as the lane sent it, in 1,152 consecutive cycles S to S+1151, at
+addresses 0 to 1151. The start S is chosen as follows, with A_d the ALIGN_DEPTH in force:
+
+#. the first cycle from P(A) to P(A)+A_d, both included, in which the lane has ``valid`` and
+   ``sof`` high,
+#. if there is none, P(A) plus the lane's LANE_SKEW (the skew recorded when the lane last
+   locked, 0 if it never locked since reset).
+
+So address 9n+j holds word j of crossing A+n for as long as the lane keeps its skew. A lost,
+slipped, repeated or dead frame is recorded as it came, including cycles with ``valid`` low.
+The lane is recorded whether or not it is masked or locked.
+
+An output slot records its output lane (``out_valid_o``, ``out_sof_o`` and ``out_data_o``)
+in the 1,152 cycles from P(A)+D, with D the anchor for the ALIGN_DEPTH in force at P(A).
+Address 9n+j then holds word j of output crossing A+n on that lane, and input and output
+slots armed together hold the same crossings.
+
+A capture ends after 1,152 words with a count of 1152. MON_STOP, a re-timing flush or a
+reset end it early. The count is then the number of words written, and addresses from the
+count up keep their earlier contents. An armed slot whose crossing has not come yet is ended
+by MON_STOP or a flush with a count of 0. The end of a capture sets STATUS bit 9.
+
+Playback
+~~~~~~~~
+
+An input slot in playback mode holds 128 frames, written by the host or left by an earlier
+capture. A test-enable command on the fast-command port in cycle t makes every idle input
+slot in playback mode armed. Playback then covers the 128 consecutive crossings that begin
+with the first crossing 0 whose P(0) is later than t, and runs across orbit ends when
+ORBIT_LEN is below 128. Played crossing k (0 to 127) uses, for the slot's lane:
+
+- addresses 9k to 9k+7 as tower words 0 to 7, in place of the words the aligner holds for
+  the lane, at the aligner's release slots,
+- a verdict that is good exactly when the stored words at addresses 9k to 9k+8 all have
+  ``valid`` set and the word at address 9k has ``sof`` set. The data of address 9k+8 is not
+  used and no CRC is checked.
+
+For a played crossing the played frame replaces the live frame of that lane everywhere after
+the aligner. A played lane counts as locked for the crossing flags, so lane 1 word 6 bit 0
+ignores it, and bit 1 is set when its played verdict is bad. A bad played frame is zeroed at
+the gate like a bad live frame. The lane mask still applies, so a masked lane stays zeroed.
+The live link keeps its own receiver classes, counters, lock and skew as usual, whatever is
+played. When two playback slots name the same lane, the lower-numbered slot is played.
+
+Playback ends after crossing 127 with a count of 128. MON_STOP, a re-timing flush or a reset
+end it early, and the count is the number of played crossings whose word 8 had left the
+aligner. A playback that is armed and not yet started is ended by MON_STOP or a flush with a
+count of 0. The end of a playback sets STATUS bit 10.
+
+A test-enable command while any slot in playback mode is armed or playing is ignored and
+sets STATUS bit 11. A test-enable command with no idle playback slot, or before timing is
+established, does nothing and sets no bit.
+
+Host access to the slots
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+MON_WINDOW selects the slot seen in the slot window. Word a (0 to 1151) of that slot is at
+byte offset 0xC000 + 8a (data) and 0xC004 + 8a (bit 0 ``valid``, bit 1 ``sof``). A write to
+one half keeps the other half of the word. Window accesses insert wait states. An access to
+a slot that is not idle, or that leaves idle before the access completes, returns PSLVERR
+and changes nothing. After a reset the slot contents are undefined, and until the
+synchronized reset is released no access is accepted (PREADY is low).
+

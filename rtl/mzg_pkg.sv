@@ -50,6 +50,14 @@ package mzg_pkg;
   localparam int unsigned PASS_CNT_W   = 6;
   localparam int unsigned LATENCY_MAX  = 54;
 
+  // MONITORING SLOTS
+  localparam int unsigned MON_IN_SLOTS   = 8;
+  localparam int unsigned MON_OUT_SLOTS  = 2;
+  localparam int unsigned MON_SLOTS      = MON_IN_SLOTS + MON_OUT_SLOTS;
+  localparam int unsigned MON_CROSSINGS  = 128;
+  localparam int unsigned MON_DEPTH      = MON_CROSSINGS * FRAME_WORDS;
+  localparam int unsigned MON_WORD_W     = LANE_W + 2;  // valid, sof, data
+
   // FAST COMMANDS
   typedef enum logic [1:0] {
     FC_NONE        = 2'd0,
@@ -290,6 +298,14 @@ package mzg_pkg;
     logic                   unlocked;
     logic                   bad_frame;
   } mzg_sums_t;
+
+  // Played frames into the aligner, one entry per lane, in the cycle the aligner reads the
+  // release slot of each word (align_stages before release_o shows it)
+  typedef struct packed {
+    logic [NUM_LANES-1:0]             active;  // lane's frame of this crossing is played
+    logic [NUM_LANES-1:0]             good;    // played verdict, read with word 8
+    logic [NUM_LANES-1:0][LANE_W-1:0] data;    // tower word, words 0 to 7
+  } mzg_play_t;
 
   // Internal register bus from the APB register file to unit windows
   typedef struct packed {
