@@ -45,7 +45,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout met-accuracy synth pnr
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -125,7 +125,11 @@ met-accuracy:
 	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
 
 agreement:
-	bash dv/agreement/run.sh $(BUILD)/model
+	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) main
+
+# Model C and its candidates come from seeds no other run uses
+agreement-heldout:
+	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) heldout
 
 mutants:
 	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh

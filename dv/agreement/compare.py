@@ -33,6 +33,28 @@ FEATURE_NAMES = (
 )
 
 
+RATIOS = (5, 6, 7, 10, 11)
+MOMENTS = (8, 9)
+EIGHTHS = (3, 4)
+
+
+def flip_cause(feature, real, real32, fixed, threshold):
+    """Which step of the feature quantization moved one node decision."""
+    if (real > threshold) != (real32 > threshold):
+        return "float32 cast"
+    if feature in MOMENTS and (fixed == 0 or real == 0.0):
+        return "moment clamp at 0"
+    if fixed == bank.THRESH_NEVER or real >= bank.THRESH_NEVER:
+        return "clamp at 65535"
+    if feature in RATIOS:
+        return "ratio rounding"
+    if feature in MOMENTS:
+        return "moment rounding"
+    if feature in EIGHTHS:
+        return "rounding of a sum / 8"
+    return "integer threshold"
+
+
 def read_scores(path, count):
     """Harness output: index, signed score, working-point bits in hex, one candidate a line."""
     score = np.full(count, np.iinfo(np.int64).min, dtype=np.int64)
@@ -153,16 +175,28 @@ def main():
     print(f"  all                    {int(flipped.sum()):8d} / {int((flipped & on_path).sum())}")
 
     # Working points
+    causes = {}
     for k in range(bank.NUM_WP):
         differ = np.flatnonzero(passes[:, k] != onnx_pass[:, k])
         agreement = 1.0 - differ.size / count
         for i in differ:
             path_flips = list(zip(*np.nonzero(flipped[i] & on_path[i])))
-            detail = ", ".join(
-                f"t{t}n{n} f{image['feature'][t, n]} {real32[i, image['feature'][t, n]]:.3f}"
-                f" vs {float(float_fields['float_threshold'][t, n]):.3f}"
-                for t, n in path_flips
-            )
+            parts = []
+            for t, n in path_flips:
+                f = int(image["feature"][t, n])
+                thr = float(float_fields["float_threshold"][t, n])
+                cause = flip_cause(f, real[i, f], float(real32[i, f]), int(fixed[i, f]), np.float32(thr))
+                entry = causes.setdefault((f, cause), [0, 0.0])
+                entry[0] += 1
+                entry[1] = max(entry[1], abs(real[i, f] - thr))
+                parts.append(
+                    f"t{t}n{n} f{f} float {real[i, f]:.3f} fixed {int(fixed[i, f])} vs {thr:.3f} "
+                    f"({int(image['threshold'][t, n])}), {cause}"
+                )
+            if not path_flips:
+                entry = causes.setdefault((-1, "no node flip, leaf and working-point rounding"), [0, 0.0])
+                entry[0] += 1
+            detail = "; ".join(parts)
             print(
                 f"  wp{k} candidate {i}: fixed {'pass' if passes[i, k] else 'fail'}, onnx "
                 f"{'pass' if onnx_pass[i, k] else 'fail'}, raw {onnx_raw[i]:+.6f} - wp {wp_raw[k]:+.6f} = "
@@ -177,6 +211,14 @@ def main():
         )
         if agreement < TARGET:
             failures.append(f"working point {k} agreement {100 * agreement:.3f}% below 99.9%")
+
+    print("node flips on the float path of the disagreements, by feature and cause (worst distance of")
+    print("the float feature from the float threshold, in feature LSB):")
+    for (f, cause), (number, worst) in sorted(causes.items()):
+        name = FEATURE_NAMES[f] if f >= 0 else "-"
+        print(f"  {name:<13} {cause:<46} {number:6d}   {worst:8.3f}")
+    if not causes:
+        print("  none")
 
     for text in failures:
         print(f"FAIL: {text}")

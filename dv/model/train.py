@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Train the two test ensembles, export them to ONNX and write their bank images."""
+"""Train the test ensembles of one candidate set, export them to ONNX and write their bank images."""
 
 import argparse
 import os
@@ -14,7 +14,6 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import bank  # noqa: E402
 import candidates  # noqa: E402
 
-EVAL_SEED = 20000
 EVAL_COUNT = 100_000
 TRAIN_COUNT = 60_000
 SIGNAL_EFFICIENCY = (0.98, 0.95, 0.90, 0.80)
@@ -22,16 +21,17 @@ SIGNAL_EFFICIENCY = (0.98, 0.95, 0.90, 0.80)
 # A leaf size floor keeps the largest leaf within a few times the typical one. Without it a
 # near-pure leaf set the leaf scale and the rounding of the other leaves alone moved about
 # 0.15% of decisions at the tightest working point.
+SETTINGS_A = {
+    "n_estimators": 32,
+    "max_depth": 5,
+    "learning_rate": 0.1,
+    "min_samples_leaf": 200,
+}
+
 MODELS = {
     "a": {
         "train_seed": 101,
-        "params": {
-            "n_estimators": 32,
-            "max_depth": 5,
-            "learning_rate": 0.1,
-            "min_samples_leaf": 200,
-            "random_state": 1,
-        },
+        "params": {**SETTINGS_A, "random_state": 1},
     },
     "b": {
         "train_seed": 202,
@@ -45,6 +45,18 @@ MODELS = {
             "random_state": 2,
         },
     },
+    # Model A's settings and working-point rule were chosen after a first agreement run, so
+    # model C repeats them from seeds no earlier run used, on candidates of a fresh seed.
+    "c": {
+        "train_seed": 303,
+        "params": {**SETTINGS_A, "random_state": 3},
+    },
+}
+
+# Candidate sets, each measured against its own models
+SETS = {
+    "main": {"eval_seed": 20000, "models": ("a", "b")},
+    "heldout": {"eval_seed": 30000, "models": ("c",)},
 }
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -92,12 +104,14 @@ def train(name, out_dir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/model", help="folder for ONNX files and candidate data")
+    parser.add_argument("--set", default="main", choices=sorted(SETS), help="candidate set and its models")
     parser.add_argument("--write-cases", action="store_true", help="rewrite the committed bank images")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+    chosen = SETS[args.set]
 
-    # Evaluation candidates, shared by both models
-    towers, eta, label = candidates.generate(EVAL_COUNT, EVAL_SEED)
+    # Evaluation candidates, shared by the models of the set
+    towers, eta, label = candidates.generate(EVAL_COUNT, chosen["eval_seed"])
     fixed = candidates.features_fixed(towers, eta)
     real = candidates.features_float(towers, eta)
     np.save(os.path.join(args.out, "eval_fixed.npy"), fixed)
@@ -108,11 +122,12 @@ def main():
             out.write("".join(f"{int(v):04x}" for v in row[::-1]) + "\n")
 
     status = 0
-    for name in MODELS:
+    print(f"candidate set {args.set}: {EVAL_COUNT} candidates from seed {chosen['eval_seed']}")
+    for name in chosen["models"]:
         model, fields = train(name, args.out)
         np.savez(os.path.join(args.out, f"bank_{name}.npz"), **fields)
         words = bank.image_words(fields)
-        generator = "dv/model/train.py"
+        generator = f"dv/model/train.py --set {args.set} --write-cases"
         case = os.path.normpath(os.path.join(CASES, f"model_bank_{name}.hex"))
         built = os.path.join(args.out, f"model_bank_{name}.hex")
         crc = bank.write_hex(built, words, generator)
@@ -129,7 +144,7 @@ def main():
 
         pruned = int((fields["threshold"] == bank.THRESH_NEVER).sum())
         print(
-            f"model {name}: crc32 {crc:08x}, scale {fields['scale']:.3f} per unit of raw score, "
+            f"model {name} (training seed {MODELS[name]['train_seed']}): crc32 {crc:08x}, scale {fields['scale']:.3f} per unit of raw score, "
             f"base {fields['base']:+.5f}, padding nodes {pruned}, working points {fields['wp'].tolist()}"
         )
     return status
