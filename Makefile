@@ -137,6 +137,7 @@ mutants:
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
 	bash dv/mutants/eqy/prove.sh m17
+	bash dv/mutants/formal/prove.sh m35
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)

@@ -130,8 +130,9 @@ done
 awk -F'\t' '{ printf "%-5s %-30s %-18s %-14s %5s s\n", $1, $2, $3, $4, $5 }' "$WORK/results.tsv"
 # A survivor listed in equivalent.tsv has a committed equivalence proof; the proofs run by
 # `make mutant-proofs`, not here, because they take minutes each.
-proved=$(grep -v -e '^#' -e '^id	' dv/mutants/equivalent.tsv | cut -f1)
-waived=$(grep -v -e '^#' -e '^id	' dv/mutants/waivers.tsv | cut -f1)
+# Either table may hold no rows.
+proved=$({ grep -v -e '^#' -e '^id	' dv/mutants/equivalent.tsv || true; } | cut -f1)
+waived=$({ grep -v -e '^#' -e '^id	' dv/mutants/waivers.tsv || true; } | cut -f1)
 if [ "$(grep -c . <<<"$waived")" -gt 2 ]; then
   echo "more than two waived rows in dv/mutants/waivers.tsv"
   exit 1

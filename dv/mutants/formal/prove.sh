@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Proves a mutation row equivalent to the unmodified RTL with SymbiYosys, using the miter and
-# the configuration dv/mutants/formal/ID.sby.
+# the configuration dv/mutants/formal/ID.sby. Both copies are read without their concurrent
+# assertions.
 # Usage: dv/mutants/formal/prove.sh ID   (run from the repository root)
 # The last line is equivalent, or not-proved with the status of sby. Only equivalent counts.
 set -euo pipefail
@@ -40,6 +41,19 @@ with open(out, "w") as dst:
     dst.write("\n".join(renamed))
 PY
 python3 dv/formal/strip_assertions.py "$WORK/stripped" "$WORK/src/$name.sv" "$WORK/src/${name}_mutant.sv"
+# Labelled concurrent assertions inside a module's body go too, for the same reason
+python3 - "$WORK/stripped/$name.sv" "$WORK/stripped/${name}_mutant.sv" <<'PY'
+import re
+import sys
+for path in sys.argv[1:]:
+    with open(path) as src:
+        text = src.read()
+    text = re.sub(r"^[ \t]*\w+ :\n[ \t]*assert property \(.*?\);[ \t]*\n", "", text, flags=re.S | re.M)
+    if "assert property" in text:
+        sys.exit(f"{path}: a concurrent assertion is left that the proof front end cannot read")
+    with open(path, "w") as dst:
+        dst.write(text)
+PY
 cp rtl/mzg_pkg.sv dv/mutants/formal/${ID}_miter.sv "$WORK/stripped/"
 cp "$CONFIG" "$WORK/stripped/$ID.sby"
 
