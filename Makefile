@@ -39,7 +39,7 @@ SVA_TESTS  := model_store sorter regfile
 FORMAL_UNITS := model_store sorter regfile
 
 # Measurements of the stated targets run as tests too
-MEASUREMENTS := met-accuracy agreement coverage
+MEASUREMENTS := met-accuracy agreement agreement-heldout coverage
 
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \

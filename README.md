@@ -60,7 +60,7 @@ properties, and the measurements: missing-ET accuracy, decision agreement and co
 target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
 Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
-in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the two
+in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the three
 equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
 deliberate faults. The tool commands, versions and the tool behind each step are in
 `tools/`.
@@ -75,19 +75,26 @@ Each figure names the make target that measured it. Targets are the requirements
 | Throughput | 36 candidates a crossing, no bubble | 36 candidates in every crossing of two full orbits | `make top-latency` |
 | Decision agreement, model A, working points 0 to 3 | 99.9% or better | 99.983%, 99.986%, 99.972%, 99.950% | `make agreement` |
 | Decision agreement, model B, working points 0 to 3 | 99.9% or better | 99.980%, 99.984%, 99.973%, 99.933% | `make agreement` |
+| Decision agreement, model C on held-out candidates, working points 0 to 3 | 99.9% or better | 99.985%, 99.982%, 99.966%, 99.953% | `make agreement-heldout` |
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,121 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
-| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 3 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
-The agreement run trains both models again from their fixed seeds, rebuilds the bank
-images, runs 100,000 generated candidates through the RTL model store and tree engines, and
-compares each working point's decision with onnxruntime on NumPy float features. Every
-disagreement is printed with its distance to the deciding threshold and its node flips.
+The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
+rebuilds the bank images, runs 100,000 generated candidates through the RTL model store and
+tree engines, and compares each working point's decision with onnxruntime on NumPy float
+features. Every disagreement is printed with its distance to the deciding threshold and its
+node flips, and each flip with the quantization step that moved it. `make agreement-heldout`
+does the same for model C, trained with model A's settings and working-point rule from a
+training seed (303) and classifier seed (3) that no earlier run used, on 100,000 candidates
+of a new seed (30000). Its figures are those of its first run, and the seeds stay fixed. It
+takes about 70 s once the shared environment and harness are built, so it is part of
+`make test`.
 
 ## Known issues
 
@@ -111,7 +118,9 @@ disagreement is printed with its distance to the deciding threshold and its node
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
-  target, at 99.675% for model A and 99.890% for model B at working point 3.
+  target, at 99.675% for model A and 99.890% for model B at working point 3. Model C repeats
+  those choices from unused seeds on its own candidates and meets the target at every working
+  point (`make agreement-heldout`).
 - The missing-ET margin is small: the specified rounding and CORDIC give 0.838% at worst
   near 20 GeV against the 1% target.
 - The clamp at zero of the second moments may be unreachable with a valid seed (about seven
@@ -124,9 +133,9 @@ disagreement is printed with its distance to the deciding threshold and its node
   reset, and after a register write in traffic they check only format, tag and latency for
   about D+30 cycles. No test produces a tag error, because the ports offer no way to mistag
   a crossing.
-- Mutation rows m02 and m17 survive their tests because the faults do not change the ports.
-  Both are proved equivalent (`make mutant-proofs`), m17 only at one tree. Row m35 is
-  waived: it is believed equivalent by reading, but no proof was run.
+- Mutation rows m02, m17 and m35 survive their tests because the faults do not change the
+  ports. All three are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
+  m35 with both aligners read without their concurrent assertions. No row is waived.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush.
