@@ -41,11 +41,82 @@ A resync fast command re-arms timing. The next orbit marker is then compared wit
 running timing. If it agrees and no timing register was written to a new value, nothing
 moves. Otherwise the counters are re-timed to the marker (cycle t+1 becomes phase 0 of
 crossing 0), the held timing registers take effect, and every valid bit in the pipeline is
-cleared. The output lanes are then invalid until the first re-timed crossing reaches them.
+cleared. The output lanes around a re-timing follow the rule below.
 
 ORBIT_LEN and ALIGN_DEPTH are timing registers. A write is held in the register and only
 takes effect when timing is next established, after reset or at a re-timing. TIMING_STATUS
 shows the values in force.
+
+Register writes and the crossings that use them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, every
+CALIB_FACTOR entry and every BIN_EDGE entry. A write completes in cycle t, the access-phase
+cycle in which ``pready_o`` is high and ``pslverr_o`` low. One rule holds for all of them:
+
+- every crossing N with P(N) > t uses the written value,
+- every crossing N with P(N) <= t uses the value from before the write.
+
+A write completing in cycle P(N)-1 is therefore used by crossing N, and a write completing in
+cycle P(N) is used from crossing N+1 on. A crossing uses exactly one value of each datapath
+register for all of its towers, seeds, sums and candidates. P(N) counts in the timing in
+force, so after a re-timing the rule applies to the re-timed crossings with P'(N). A write
+completed before timing is established is used by every crossing of that timing. Crossings
+dropped by a flush produce no output, so the value they would have used is never seen.
+
+The registers of the register file complete in the access phase without wait states. A
+CALIB_FACTOR or BIN_EDGE write goes through the calibration window, which completes a
+write in the second access cycle (one wait state) when its holding entry is free.
+
+Calibration writes and the holding entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration table and the bin edges are changed only between two crossings. A
+CALIB_FACTOR or BIN_EDGE write completing in cycle t is placed in a one-entry holding register
+and applied to the table later:
+
+- While timing runs, let C be the crossing current in cycle t (P(C) <= t < P(C+1)). The entry
+  is applied at the end of cycle T(C)+R, the cycle in which word 8 of crossing C leaves the
+  aligner (T(C) = P(C)+A+8 and R = 3, see the aligner schedule). Crossing C and earlier ones
+  are calibrated entirely with the old table and crossing C+1 and later ones entirely with
+  the new table.
+- While timing is not running, the entry is applied at the end of cycle t.
+- At a re-timing flush in cycle F, an entry that completed before F is applied at the end of
+  cycle F. A write completing in cycle F itself belongs to re-timed crossing 0 and is applied
+  at the end of cycle T'(0)+R.
+- Reset empties the holding register and the entry is lost.
+
+A CALIB_FACTOR or BIN_EDGE write that finds the holding register full waits with
+``pready_o`` low. It is taken in the cycle the waiting entry is applied and completes in the
+following cycle, so while timing runs it completes in cycle T(C)+R+1. Its own crossing follows
+from that completion cycle. A refused access (an unmapped offset inside the window) and a read
+never wait.
+
+Reads of CALIB_FACTOR and BIN_EDGE return the applied table as it stood in the cycle before
+the read completes. A read of an entry whose write still waits in the holding register
+returns the value from before that write.
+
+Output lanes around reset and re-timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_n`` is low, ``out_valid_o`` and ``out_sof_o`` are low. The reset acts at once,
+without a clock edge, so a frame in flight is cut. After the release the lanes stay invalid
+until word 0 of crossing 0 of the first established timing, in cycle P(0)+D.
+
+Let F be the flush cycle of a re-timing, which is phase 0 of re-timed crossing 0 (the cycle
+after the orbit marker that re-times). Then:
+
+- An output frame whose word 0 left the block in a cycle before F is sent whole. All nine
+  words follow at the usual spacing and the CRC, tag error and flags are those of its
+  crossing. Such a frame ends at the latest in cycle F+7.
+- Every other frame of the old timing is dropped, including one whose word 0 would leave in
+  cycle F. No word of a dropped frame is valid.
+- ``out_valid_o`` stays low from the end of the completed frame (or from F, if none
+  completes) until word 0 of re-timed crossing 0 in cycle P'(0)+D', where D' = A'+8+L uses
+  the ALIGN_DEPTH A' now in force.
+
+The tag checker restarts at the re-timing and judges word 0 from cycle P'(0)+D'. A frame that
+completes across F keeps the tag error bit decided for it before F.
 
 Ports
 -----
@@ -270,7 +341,8 @@ P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 3 is the receiver's verd
 plus one register. The schedule depends only on A, never on masks or lock state. The last
 input word of crossing N is word 8 of a lane at skew A, in cycle T(N) = P(N)+A+8.
 
-Lane masks are sampled once per crossing at phase 0 of the crossing the frame belongs to.
+The lane masks used for the frames of crossing N are the values in the register in cycle
+P(N), as given by the rule for register writes.
 
 Processing
 ----------
@@ -286,6 +358,8 @@ or below its raw ET, so a bin is 0 to 15. The factor is the table entry for the 
 ring and bin, a 12-bit unsigned u3.9 value (512 is 1.0). The calibrated ET is
 ``min(rne(ET * factor / 512), 4095)``, and a raw ET of 1023 always gives 4095. The h code,
 fine grain and quality pass unchanged. Edges need not be ascending, the count is still used.
+Every tower of a crossing is calibrated with one version of the table and the edges, chosen
+as described under calibration writes.
 
 Gate
 ~~~~
@@ -417,8 +491,7 @@ engines. If that bank is invalid, none of its candidates passes any working poin
 Sorter
 ~~~~~~
 
-A candidate passes when it has a seed and passes the working point named by WP_SEL. WP_SEL
-is sampled once per crossing, when the crossing's first candidate reaches the sorter. The
+A candidate passes when it has a seed and passes the working point named by WP_SEL. The
 passing candidates are ordered by feature 1 (3x3 ET), larger first, with ties to the lower
 eta*32+phi, and the first 12 become objects 0 to 11. Unused objects are all zero. The pass
 count is the number of passing candidates (0 to 36), and the sorter overflow flag is set
@@ -575,13 +648,25 @@ Outcomes where requests meet
      - the increment counts after the clear, so the counter reads 1
    * - STATUS bit written 1 in the cycle its event occurs
      - the event wins and the bit stays set
-   * - calibration-table or bin-edge write during traffic
-     - the table is not double-buffered. A crossing that overlaps the write may see the old
-       or the new value, per tower word. Crossings calibrated entirely after the write see
-       the new value
-   * - SEED_THR, NOISE_THR, HT_THR, WP_SEL or a lane mask written during traffic
-     - each is sampled once per crossing by its unit, so a crossing sees either the old or
-       the new value, never a mix
+   * - CALIB_FACTOR or BIN_EDGE write completing in cycle t while crossing C is current
+     - held, then applied at the end of cycle T(C)+3. Crossings up to C use the old table,
+       crossings from C+1 on the new one
+   * - second CALIB_FACTOR or BIN_EDGE write while the first waits in the holding register
+     - ``pready_o`` stays low until the first entry is applied. The second write completes in
+       the cycle after, T(C)+4, and its crossing follows from that cycle
+   * - CALIB_FACTOR or BIN_EDGE write completing in the cycle of a resync
+     - the resync does not touch the holding entry, so the usual rule holds. If the next
+       marker re-times, the entry is applied at the flush if it is still waiting
+   * - CALIB_FACTOR or BIN_EDGE write completing in the flush cycle F
+     - belongs to re-timed crossing 0, applied at the end of cycle T'(0)+3, used from
+       re-timed crossing 1 on. An entry that completed before F is applied at the end of F
+       and used from re-timed crossing 0 on
+   * - datapath register write completing in cycle P(N)-1
+     - used by crossing N and every later one
+   * - datapath register write completing in cycle P(N)
+     - not used by crossing N, used from crossing N+1 on
+   * - datapath register written twice before P(N)
+     - crossing N uses the later value
    * - ORBIT_LEN or ALIGN_DEPTH written while timing runs
      - held, read back as written, and used only at the next establishment of timing
    * - resync while a swap is pending
@@ -595,11 +680,26 @@ Outcomes where requests meet
    * - orbit marker after resync that agrees with the running timing, no timing register
        changed
      - nothing moves, no flush
-   * - test enable
-     - decoded and ignored, because the monitoring block with playback is not part of this
-       release
-   * - APB access to a spy or playback slot
-     - not mapped in this release, refused with PSLVERR
+   * - test enable while a playback slot is armed or playing
+     - ignored, STATUS bit 11 set, the running playback goes on unchanged
+   * - test enable in the cycle before P(0)
+     - playback starts at that crossing 0, because its P(0) is later than the command
+   * - MON_ARM naming a slot that is not idle, or an input slot in playback mode
+     - refused with PSLVERR, no slot is armed
+   * - slot window access while its slot is armed, capturing or playing
+     - refused with PSLVERR, nothing changes
+   * - slot window access in progress when a test enable arms its slot
+     - the access ends with PSLVERR and changes nothing, the playback goes on
+   * - re-timing flush during a capture or playback, or while a slot is armed
+     - the slot ends with the count reached (0 for an armed slot), done set, STATUS bit 9
+       or 10 set
+   * - MON_STOP in the cycle a capture or playback ends by itself
+     - the slot ends once, with the full count
+   * - two playback slots on one lane
+     - the lower-numbered slot is played
+   * - spy and playback on the same lane
+     - the spy slot records the live link, the playback slot replaces its frames after the
+       aligner
    * - two fast commands
      - one command per cycle by construction of the port
 
@@ -612,7 +712,7 @@ a write to a read-only register, a refused value, a write with ``pstrb_i`` other
 or a refusal by a unit returns PSLVERR and changes nothing. Refusals of a value look only at
 the register's fields, and bits outside the fields are ignored on write and read as zero. Reads of write-only registers
 return zero. Registers of the register file itself answer without wait states. Accesses to
-the calibration, counter and model windows insert wait states until the unit answers.
+the calibration, counter, model and monitor windows insert wait states until the unit answers.
 
 The C header ``sw/mzg_regs.h`` holds the same map for software.
 
@@ -725,12 +825,13 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RW1C
      - 0
      - sticky: 0 tag error, 1 misplaced marker, 2 bad frame, 3 lane lock lost, 4 cluster
-       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired
+       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired, 9
+       capture ended, 10 playback ended, 11 test enable ignored
    * - 0x084
      - IRQ_ENABLE
      - RW
      - 0
-     - 8:0 enables for the STATUS bits
+     - 11:0 enables for the STATUS bits
    * - 0x088
      - TAG_ERR_COUNT
      - RO
@@ -814,6 +915,51 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - WO
      - 
      - any write cancels the pending swap
+   * - 0x8000
+     - MON_MODE
+     - RW
+     - 0
+     - 7:0 input slot s in playback mode when bit s is set, a change for a slot that is not
+       idle refused
+   * - 0x8004
+     - MON_ARM
+     - RW
+     - 0
+     - 11:0 crossing A, 25:16 slots to arm (bit 16+s for slot s). A write arms, a read
+       returns the last accepted value
+   * - 0x8008
+     - MON_STOP
+     - WO
+     - 
+     - 9:0 slots to stop: each named slot that is armed, capturing or playing ends now
+   * - 0x800C
+     - MON_WINDOW
+     - RW
+     - 0
+     - 3:0 slot in the slot window, above 9 refused
+   * - 0x8020 + 4*s
+     - MON_LANE
+     - RW
+     - s
+     - 5:0 lane of input slot s (0 to 7), above 47 refused, refused while the slot is not
+       idle
+   * - 0x8040 + 4*s
+     - MON_SLOT_STATUS
+     - RO
+     - 0
+     - slot s (0 to 9): 1:0 state (0 idle, 1 armed, 2 capturing, 3 playing), 2 done (the
+       last capture or playback ended, cleared when the slot is armed again), 26:16 count
+       (words written by a capture, crossings played by a playback)
+   * - 0xC000 + 8*a
+     - MON_DATA
+     - RW
+     - undefined
+     - data of word a (0 to 1151) of the slot named in MON_WINDOW
+   * - 0xC004 + 8*a
+     - MON_FLAGS
+     - RW
+     - undefined
+     - word a of that slot: 0 valid, 1 sof
 
 Rate counters count candidates with a seed that pass each working point as they leave the
 engines. At the first candidate of crossing 0 the counts of the previous orbit are latched
@@ -828,32 +974,103 @@ Timing registers and thresholds in use
    :widths: 30 70
 
    * - Register
-     - Sampled
+     - Value used
    * - ORBIT_LEN, ALIGN_DEPTH
-     - when timing is established or re-timed
-   * - LANE_MASK
-     - at phase 0 of each crossing, for that crossing's frames
-   * - SEED_THR
-     - by the cluster finder once per crossing
-   * - NOISE_THR, HT_THR
-     - by the energy sums once per crossing
-   * - WP_SEL
-     - by the sorter at the crossing's first candidate
+     - the value held when timing is established or re-timed, for the whole of that timing
+   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL
+     - for crossing N, the last value written by a write completing in a cycle t < P(N)
+   * - CALIB_FACTOR, BIN_EDGE
+     - for crossing N, the last value written by a write completing in a cycle t < P(N),
+       applied through the holding entry described under calibration writes
 
 Monitoring block
 ----------------
 
-The spy and playback memories are specified here but not part of this release. Their
-addresses are unmapped and return PSLVERR, and a test-enable command has no effect.
+The monitoring block holds ten slots of 1,152 words, enough for 128 crossings of nine
+words. Slots 0 to 7 are input slots. Each is tied to one link lane chosen in MON_LANE, and
+is either a spy slot, which records what the lane sent, or a playback slot, which replaces
+the lane's frames after the aligner (MON_MODE). Slots 8 and 9 spy on output lanes 0 and 1.
+A slot word holds 34 bits: ``valid``, ``sof`` and the 32-bit data word. The per-lane error
+counters and the rate counters are described with their registers and belong to the same
+block.
 
-- Eight input slots, each on a selectable lane, and one slot on the output lanes, each
-  1,152 words deep, hold 128 crossings from an armed crossing A.
-- An input slot starts capture at P(A) plus the lane's last recorded skew (0 if it never
-  locked), without waiting for ``sof``, and always stops after 1,152 cycles. Address 9n+j
-  then holds word j of crossing A+n, and a lost frame is recorded as what the lane sent.
-- The output slot starts at P(A)+D, so input and output slots hold the same crossings.
-- A slot is in spy or playback mode. After a test-enable command, crossings 0 to 127 of the
-  next orbit take their tower words (addresses 9n to 9n+7) from the playback slot at the
-  aligner's release slots, and played frames count as good.
-- APB access to a slot is allowed only while it is idle and is refused with PSLVERR while
-  it captures or plays back.
+Each slot is in one of four states, shown in MON_SLOT_STATUS: idle, armed (a capture waits
+for its crossing, or a playback waits for crossing 0), capturing and playing. Only an idle
+slot can be read or written by the host, so the host, a capture and a playback never use a
+slot in the same cycle. When a capture or playback ends for any reason, the slot returns to
+idle, its done bit is set, and its count shows how far it got.
+
+Spy
+~~~
+
+The host writes MON_ARM with a crossing number A and a set of slots. The request is refused
+with PSLVERR when A is at or above the ORBIT_LEN in force, the set is empty, a named slot is
+not idle, or a named input slot is in playback mode. Otherwise the named slots become armed
+together, and capture begins at the first P(A) after the cycle in which the write completed,
+which can be up to an orbit later. A slot armed before timing is established waits for the
+first crossing A of the established timing.
+
+An input slot records the link port of its lane (``link_valid_i``, ``link_sof_i`` and
+``link_data_i``) exactly as the lane sent it, in 1,152 consecutive cycles S to S+1151, at
+addresses 0 to 1151. The start S is chosen as follows, with A_d the ALIGN_DEPTH in force:
+
+#. the first cycle from P(A) to P(A)+A_d, both included, in which the lane has ``valid`` and
+   ``sof`` high,
+#. if there is none, P(A) plus the lane's LANE_SKEW (the skew recorded when the lane last
+   locked, 0 if it never locked since reset).
+
+So address 9n+j holds word j of crossing A+n for as long as the lane keeps its skew. A lost,
+slipped, repeated or dead frame is recorded as it came, including cycles with ``valid`` low.
+The lane is recorded whether or not it is masked or locked.
+
+An output slot records its output lane (``out_valid_o``, ``out_sof_o`` and ``out_data_o``)
+in the 1,152 cycles from P(A)+D, with D the anchor for the ALIGN_DEPTH in force at P(A).
+Address 9n+j then holds word j of output crossing A+n on that lane, and input and output
+slots armed together hold the same crossings.
+
+A capture ends after 1,152 words with a count of 1152. MON_STOP, a re-timing flush or a
+reset end it early. The count is then the number of words written, and addresses from the
+count up keep their earlier contents. An armed slot whose crossing has not come yet is ended
+by MON_STOP or a flush with a count of 0. The end of a capture sets STATUS bit 9.
+
+Playback
+~~~~~~~~
+
+An input slot in playback mode holds 128 frames, written by the host or left by an earlier
+capture. A test-enable command on the fast-command port in cycle t makes every idle input
+slot in playback mode armed. Playback then covers the 128 consecutive crossings that begin
+with the first crossing 0 whose P(0) is later than t, and runs across orbit ends when
+ORBIT_LEN is below 128. Played crossing k (0 to 127) uses, for the slot's lane:
+
+- addresses 9k to 9k+7 as tower words 0 to 7, in place of the words the aligner holds for
+  the lane, at the aligner's release slots,
+- a verdict that is good exactly when the stored words at addresses 9k to 9k+8 all have
+  ``valid`` set and the word at address 9k has ``sof`` set. The data of address 9k+8 is not
+  used and no CRC is checked.
+
+For a played crossing the played frame replaces the live frame of that lane everywhere after
+the aligner. A played lane counts as locked for the crossing flags, so lane 1 word 6 bit 0
+ignores it, and bit 1 is set when its played verdict is bad. A bad played frame is zeroed at
+the gate like a bad live frame. The lane mask still applies, so a masked lane stays zeroed.
+The live link keeps its own receiver classes, counters, lock and skew as usual, whatever is
+played. When two playback slots name the same lane, the lower-numbered slot is played.
+
+Playback ends after crossing 127 with a count of 128. MON_STOP, a re-timing flush or a reset
+end it early, and the count is the number of played crossings whose word 8 had left the
+aligner. A playback that is armed and not yet started is ended by MON_STOP or a flush with a
+count of 0. The end of a playback sets STATUS bit 10.
+
+A test-enable command while any slot in playback mode is armed or playing is ignored and
+sets STATUS bit 11. A test-enable command with no idle playback slot, or before timing is
+established, does nothing and sets no bit.
+
+Host access to the slots
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+MON_WINDOW selects the slot seen in the slot window. Word a (0 to 1151) of that slot is at
+byte offset 0xC000 + 8a (data) and 0xC004 + 8a (bit 0 ``valid``, bit 1 ``sof``). A write to
+one half keeps the other half of the word. Window accesses insert wait states. An access to
+a slot that is not idle, or that leaves idle before the access completes, returns PSLVERR
+and changes nothing. After a reset the slot contents are undefined, and until the
+synchronized reset is released no access is accepted (PREADY is low).
+
