@@ -130,10 +130,15 @@ takes about 70 s once the shared environment and harness are built, so it is par
   and the hadronic fractions cannot reach 1.0, so those saturation points are left out too.
 - A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
   never a seed, so no test can tell it apart.
-- Top-level tests compare no frame within 9 cycles before to 4 cycles after a re-timing or
-  reset, and after a register write in traffic they check only format, tag and latency for
-  about D+30 cycles. No test produces a tag error, because the ports offer no way to mistag
-  a crossing.
+- `make top-reg_writes`, `make top-retime_depths` and their Verilator forms fail, and so does
+  `make coverage`, which runs reg_writes. At a re-timing from ALIGN_DEPTH 7 an assertion in
+  the feature builder and one in the energy sums fire, although every output cycle matches
+  the model. The targets are listed in `dv/known_failures.txt`, and the case is written up in
+  `dv/top/FAILURES.txt`. The coverage figure above was measured before reg_writes joined the
+  coverage run.
+- No port can mistag a crossing, so the tag checker (the frame's tag-error bit, STATUS bit
+  0, TAG_ERR_COUNT and `irq_o`) is raised only by a deliberate test bug in a copy of the
+  framer, run by `make planted-tag` outside CI.
 - Mutation rows m02, m17 and m35 survive their tests because the faults do not change the
   ports. All three are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
   m35 with both aligners read without their concurrent assertions. No row is waived.
@@ -144,6 +149,5 @@ takes about 70 s once the shared environment and harness are built, so it is par
   only by `make unit-sorter` and the sorter's tag assertion.
 - The rules for register writes in traffic, the calibration holding entry and frames across
   a re-timing are checked by the unit benches (`make unit-calib`, `unit-cluster`,
-  `unit-energy_sums`, `unit-sorter` and `unit-framer`). The top-level reference model does
-  not predict them yet, and `make top-reg_writes`, the cover of review row C1, is not in
-  this tree.
+  `unit-energy_sums`, `unit-sorter` and `unit-framer`) and at the top level, where the
+  reference model predicts every output cycle (`make top-reg_writes`, `top-retime_depths`).
