@@ -105,11 +105,11 @@ module tb_top;
   longint n_quiet;
   int     write_sensitive;     // crossings whose output a write just before them changed
   bit     irq_reported;
+  int     tag_irq_cycles;      // cycles with only the tag-error interrupt enabled
 
   // register writes
   longint last_write_cycle;
   longint write_log[$];
-  int     writes_done;
   bit     phase_hit[8][9];
   bit     log_writes;
   bit     aligned_check;       // device timing equals the sources' timing
@@ -221,8 +221,10 @@ module tb_top;
       if (!apb_bus.pslverr) note_write(c, int'(apb_bus.paddr), apb_bus.pwdata);
     end
 
-    // a tag error is the one STATUS bit the model never sets
-    if (rst_n && predictor.irq_enable == 9'h1 && irq !== 1'b0 && !irq_reported) begin
+    // A tag error is the one STATUS bit the model never sets. The check starts two cycles
+    // after the enable, to allow for the interrupt register.
+    tag_irq_cycles = (rst_n && predictor.irq_enable == 9'h1) ? tag_irq_cycles + 1 : 0;
+    if (tag_irq_cycles > 2 && irq !== 1'b0 && !irq_reported) begin
       fail($sformatf("irq raised at cycle %0d with only the tag-error bit enabled", c), 1);
       irq_reported = 1;
     end
@@ -268,7 +270,6 @@ module tb_top;
     int kind;
     last_write_cycle = c;
     write_log.push_back(c);
-    writes_done++;
     kind = register_kind(addr);
     if (kind >= 0 && predictor.running) phase_hit[kind][predictor.phase] = 1;
     if (kind >= 0 && log_writes)
@@ -718,8 +719,8 @@ module tb_top;
     n_quiet = 0;
     write_sensitive = 0;
     irq_reported = 0;
+    tag_irq_cycles = 0;
     last_write_cycle = -1;
-    writes_done = 0;
     for (int i = 0; i < 2; i++) begin
       model_start[i] = -1;
       word_failed[i] = -1;

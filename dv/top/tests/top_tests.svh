@@ -31,7 +31,7 @@ task automatic common_end_checks();
   apb_expect(A_STATUS, 32'h0, 32'h0000_0001, "STATUS tag-error bit clear");
   enables = predictor.irq_enable;
   apb_write(A_IRQ_ENABLE, 32'h1);
-  wait_cycles(3);
+  wait_cycles(9);
   if (irq !== 1'b0) fail("no interrupt with the tag-error bit enabled", 1);
   else pass("no interrupt with the tag-error bit enabled");
   apb_write(A_IRQ_ENABLE, 32'(enables));
