@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
-# Runs each row of dv/top/planted_faults.tsv: the fault goes into a copy of the tree, the
-# named top-level test runs there, and the row is caught only when the test fails and its log
-# shows every check named in the row.
-# Usage: dv/top/planted.sh [BUILD_DIR [ID ...]]   (from the repository root)
+# Usage: dv/top/planted.sh [BUILD_DIR [ID ...]], from the repository root
 set -euo pipefail
 
 TABLE=dv/top/planted_faults.tsv
@@ -75,6 +72,7 @@ while IFS=$'\t' read -r id file line old new test checks; do
     open=$((open + 1))
     continue
   fi
+  # caught only when the failing test shows every check the row names
   missing=()
   IFS=';' read -r -a names <<<"$checks"
   for name in "${names[@]}"; do
