@@ -4,7 +4,8 @@ module mzg_aligner
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type rel_t = mzg_release_t,
-    parameter type verdict_t = mzg_verdict_t
+    parameter type verdict_t = mzg_verdict_t,
+    parameter type play_t = mzg_play_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,7 @@ module mzg_aligner
     input logic [PHASE_W-1:0] lane_skew_i[NUM_LANES],
     input logic lane_skew_err_i[NUM_LANES],
     input logic lane_lock_lost_i[NUM_LANES],
+    input play_t play_i,  // played frames, aligned with the read slot
     output logic mask_o[NUM_LANES],  // mask of the current crossing
     output rel_t release_o,
     output logic lock_o[NUM_LANES],
@@ -177,6 +179,19 @@ module mzg_aligner
         verdict_i[l].valid && frame_locked_i[l] && !timing_i.flush |-> !held_q[l] || read_last);
   end
 
+  // PLAYED LANES
+  // A played lane takes its words and verdict from the monitor and counts as locked for the
+  // crossing flags. The live verdict hold above still drops at word 8 as usual.
+  logic [NUM_LANES-1:0] played;
+  logic [NUM_LANES-1:0] final_good;
+  logic [NUM_LANES-1:0] final_unlocked;
+  logic [NUM_LANES-1:0] final_bad;
+
+  assign played = play_i.active;
+  assign final_good = (read_good & ~played) | (play_i.good & played & ~read_mask);
+  assign final_unlocked = ~read_mask & ~read_locked & ~played;
+  assign final_bad = (read_locked & ~read_good & ~played) | (played & ~play_i.good & ~read_mask);
+
   // RELEASE REGISTERS
   rel_t release_d;
   rel_t release_q [CFG.align_stages];
@@ -188,12 +203,12 @@ module mzg_aligner
     release_d.tag   = read_slot.crossing;
     if (read_slot.word != LAST_WORD) begin
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        release_d.data[l] = buffer_q[l][read_slot.word[BUF_IDX_W-1:0]];
+        release_d.data[l] = played[l] ? play_i.data[l] : buffer_q[l][read_slot.word[BUF_IDX_W-1:0]];
       end
     end else begin
-      release_d.lane_good = read_good;
-      release_d.unlocked  = |(~read_mask & ~read_locked);
-      release_d.bad_frame = |(read_locked & ~read_good);
+      release_d.lane_good = final_good;
+      release_d.unlocked  = |final_unlocked;
+      release_d.bad_frame = |final_bad;
     end
   end
 
@@ -261,5 +276,38 @@ module mzg_aligner
 
   a_good_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n) read_last |-> (read_good & read_mask) == '0);
+
+  a_play_known :
+  assert property (@(posedge clk) disable iff (!rst_n) read_slot.valid |-> !$isunknown(played));
+
+  // The monitor plays whole crossings, so the played set holds over the nine words
+  a_play_whole_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_slot.valid && read_slot.word != LAST_WORD && !timing_i.flush |=>
+      timing_i.flush || !read_slot.valid || played == $past(
+      played
+  ));
+
+  a_played_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_last |-> ((final_good ^ play_i.good) & played & ~read_mask) == '0);
+
+  a_released_good_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n) read_last |-> (final_good & read_mask) == '0);
+
+  a_played_counts_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_last && ((~read_mask & ~read_locked & ~played) == '0) |-> !release_d.unlocked);
+
+  a_played_bad_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_last && ((played & ~play_i.good & ~read_mask) != '0) |-> release_d.bad_frame);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_play_check
+    a_played_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_slot.valid && read_slot.word != LAST_WORD && played[l] |->
+        release_d.data[l] == play_i.data[l]);
+  end
 
 endmodule

@@ -39,6 +39,7 @@ module tb_aligner;
   logic         [    PHASE_W-1:0] rx_skew         [NUM_LANES];
   logic                           rx_skew_err     [NUM_LANES];
   logic                           rx_lock_lost    [NUM_LANES];
+  mzg_play_t                      play;
   mzg_release_t                   release_word;
   logic                           lock            [NUM_LANES];
   logic         [    PHASE_W-1:0] skew            [NUM_LANES];
@@ -101,6 +102,7 @@ module tb_aligner;
       .lane_skew_i     (rx_skew),
       .lane_skew_err_i (rx_skew_err),
       .lane_lock_lost_i(rx_lock_lost),
+      .play_i          (play),
       .mask_o          (mask_now),
       .release_o       (release_word),
       .lock_o          (lock),
@@ -163,7 +165,11 @@ module tb_aligner;
   // than the crossing being released.
   bit          silence_on;
 
+  // A dead lane never sends
+  int          dead_lane;
+
   function automatic bit silent(int l, int abs_crossing);
+    if (l == dead_lane) return 1'b1;
     return silence_on && (l == 45 || l == 46) && abs_crossing >= 43 && abs_crossing <= 50;
   endfunction
 
@@ -271,18 +277,47 @@ module tb_aligner;
     if (resync_abs >= 0 && n == resync_abs + 1) resync_abs = -1;
   endfunction
 
+  // PLAYED FRAMES
+  // The plan names the lanes played in each crossing of the design timing and their verdicts.
+  // A flush ends every playback, so it clears the plan.
+  bit plan_active[NUM_LANES][MAX_ABS];
+  bit plan_good[NUM_LANES][MAX_ABS];
+  bit play_linger;  // keep the played lanes active on empty read slots
+  int linger_lanes[$];
+  int played_words_checked;
+  int played_verdicts_checked;
+  int played_clean_crossings;
+
+  function automatic logic [31:0] played_towers(int lane_id, int abs_crossing, int j);
+    return ~towers(lane_id + 50, abs_crossing + 7, j);
+  endfunction
+
+  function automatic void clear_plan();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int n = 0; n < MAX_ABS; n++) begin
+        plan_active[l][n] = 1'b0;
+        plan_good[l][n]   = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void plan_play(int l, int first, int last, bit good);
+    for (int n = first; n <= last && n < MAX_ABS; n++) begin
+      plan_active[l][n] = 1'b1;
+      plan_good[l][n]   = good;
+    end
+  endfunction
+
   // RELEASE CHECK
   logic [31:0] rel_data[NUM_LANES][TOWER_WORDS];
   int released_crossings;
   int good_crossings;
 
-  task automatic check_release();
-    int x;
-    int y;
+  // The word released in cycle x left the lane at design cycle y with y + A + R = x
+  function automatic bit release_source(input int x, output int y);
     bit found;
-    x = cycle;
     found = 1'b0;
-    // the word released now left the lane at design cycle y with y + A + R = x
+    y = -1;
     for (int k = R; k <= R + MAX_SKEW; k++) begin
       int c;
       c = (x - k + HIST) % HIST;
@@ -292,6 +327,42 @@ module tb_aligner;
         y = x - k;
       end
     end
+    return found;
+  endfunction
+
+  // The aligner reads the slot one cycle ahead of the release, so play follows cycle + 1
+  task automatic drive_play();
+    int y;
+    play = '0;
+    if (release_source(cycle + 1, y)) begin
+      int n;
+      int word;
+      n = hist_abs[y%HIST];
+      word = hist_phase[y%HIST];
+      if (n >= 0 && n < MAX_ABS) begin
+        for (int l = 0; l < lanes; l++) begin
+          if (plan_active[l][n]) begin
+            play.active[l] = 1'b1;
+            if (word < TOWER_WORDS) play.data[l] = played_towers(l, n, word);
+            else play.good[l] = plan_good[l][n];
+          end
+        end
+      end
+    end else if (play_linger) begin
+      foreach (linger_lanes[i]) begin
+        play.active[linger_lanes[i]] = 1'b1;
+        play.good[linger_lanes[i]]   = 1'b1;
+        play.data[linger_lanes[i]]   = $urandom;
+      end
+    end
+  endtask
+
+  task automatic check_release();
+    int x;
+    int y;
+    bit found;
+    x = cycle;
+    found = release_source(x, y);
     check(release_word.valid === found, $sformatf(
           "cycle %0d: release valid %0b, expected %0b", x, release_word.valid, found));
     if (!found || !release_word.valid) return;
@@ -311,21 +382,48 @@ module tb_aligner;
           n % ORBIT
           ));
       if (release_word.word < WORD_IDX_W'(TOWER_WORDS)) begin
-        for (int l = 0; l < lanes; l++) rel_data[l][release_word.word] = release_word.data[l];
+        for (int l = 0; l < lanes; l++) begin
+          rel_data[l][release_word.word] = release_word.data[l];
+          if (n < MAX_ABS && plan_active[l][n]) begin
+            played_words_checked++;
+            check(release_word.data[l] === played_towers(l, n, int'(release_word.word)),
+                  $sformatf(
+                  "crossing %0d lane %0d word %0d: played data %h, expected %h",
+                  n,
+                  l,
+                  release_word.word,
+                  release_word.data[l],
+                  played_towers(
+                      l, n, int'(release_word.word)
+                  )
+                  ));
+          end
+        end
       end else if (n < MAX_ABS) begin
         bit unlocked;
         bit bad_frame;
-        unlocked  = 1'b0;
-        bad_frame = 1'b0;
+        bit played_any;
+        unlocked   = 1'b0;
+        bad_frame  = 1'b0;
+        played_any = 1'b0;
         released_crossings++;
         for (int l = 0; l < lanes; l++) begin
-          check(release_word.lane_good[l] === exp_good[l][n], $sformatf(
-                "crossing %0d lane %0d: lane_good %0b, expected %0b",
+          bit good;
+          good = plan_active[l][n] ? plan_good[l][n] && !exp_masked[l][n] : exp_good[l][n];
+          check(release_word.lane_good[l] === good, $sformatf(
+                "crossing %0d lane %0d: lane_good %0b, expected %0b (played %0b)",
                 n,
                 l,
                 release_word.lane_good[l],
-                exp_good[l][n]
+                good,
+                plan_active[l][n]
                 ));
+          if (plan_active[l][n]) begin
+            played_any = 1'b1;
+            played_verdicts_checked++;
+            if (!exp_masked[l][n] && !plan_good[l][n]) bad_frame = 1'b1;
+            continue;
+          end
           if (exp_good[l][n]) begin
             for (int j = 0; j < TOWER_WORDS; j++) begin
               check(rel_data[l][j] === towers(l, n, j), $sformatf(
@@ -353,6 +451,7 @@ module tb_aligner;
               bad_frame
               ));
         if (!unlocked) good_crossings++;
+        if (played_any && !unlocked && !bad_frame) played_clean_crossings++;
       end
     end
   endtask
@@ -465,6 +564,7 @@ module tb_aligner;
     if (timing.flush === 1'b1) begin
       flush_cycle = cycle;
       offset = offset_after_flush;
+      clear_plan();
       for (int l = 0; l < lanes; l++) model_lock[l] = 1'b0;
       sof_due.delete();
       sof_tag.delete();
@@ -532,6 +632,7 @@ module tb_aligner;
       line_sof[l][c] = 1'b0;
       lane_mask[l] = (local_abs >= mask_from[l]) && (local_abs <= mask_to[l]);
     end
+    drive_play();
     fc = '0;
     if (cycle == marker_at) begin
       fc.valid = 1'b1;
@@ -596,6 +697,9 @@ module tb_aligner;
     end
     sof_due.delete();
     sof_tag.delete();
+    clear_plan();
+    play_linger = 1'b0;
+    play = '0;
     for (int k = 0; k < HIST; k++) hist_running[k] = 1'b0;
   endtask
 
@@ -605,6 +709,11 @@ module tb_aligner;
     failed = 0;
     bench_active = 1'b0;
     silence_on = 1'b0;
+    dead_lane = -1;
+    play_linger = 1'b0;
+    played_words_checked = 0;
+    played_verdicts_checked = 0;
+    played_clean_crossings = 0;
     lanes = NUM_LANES;
     crc_bits_word = LANE_W;
     crc_bits_half = CRC16_W;
@@ -859,8 +968,72 @@ module tb_aligner;
           "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
     check(rx_lost_at[20] > rx_lost_at[3] && rx_lost_at[3] > 0, "lock-lost pulses in order");
 
+    // PLAYED FRAMES
+    // Lane 0 plays good frames, lanes 9 and 31 some bad ones, lane 18 is masked while played,
+    // lane 44 is dead and lane 30 sends four corrupted live frames under its playback.
+    reset_design();
+    step();
+    lock_lost_seen = 0;
+    for (int l = 0; l < lanes; l++) begin
+      src_skew[l]     = l % FRAME_WORDS;
+      mask_from[l]    = MAX_ABS;
+      mask_to[l]      = -1;
+      rx_lost_seen[l] = 0;
+    end
+    corrupt_lane = -1;
+    corrupt_from = MAX_ABS;
+    dead_lane = 44;
+    rst_n = 1'b1;
+    align_depth_reg = 8;
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+    mask_from[18] = 20;
+    mask_to[18] = 23;
+    plan_play(0, 20, 27, 1'b1);
+    plan_play(9, 20, 21, 1'b0);
+    plan_play(18, 18, 27, 1'b1);
+    plan_play(44, 20, 27, 1'b1);
+    plan_play(30, 20, 27, 1'b1);
+    plan_play(31, 24, 24, 1'b0);
+    corrupt_lane = 30;
+    corrupt_from = 21;
+    run_until_design_abs(30);
+    check(lock[44] === 1'b0 && lock[0] === 1'b1 && lock[9] === 1'b1,
+          "live lock of played lanes");
+    check(rx_lost_seen[30] == 1 && lock[30] === 1'b0, $sformatf(
+          "lane 30: %0d live lock-lost pulses under playback", rx_lost_seen[30]));
+    check(played_clean_crossings >= 4, $sformatf(
+          "%0d played crossings with a dead lane and no flag, expected 4", played_clean_crossings));
+
+    // Re-timing flush in the middle of a played crossing. The played lanes stay active on the
+    // empty slots after it, which must release nothing.
+    while (!(local_abs == 36 && timing.phase == 2)) step();
+    plan_play(5, 37, MAX_ABS - 1, 1'b1);
+    plan_play(6, 37, MAX_ABS - 1, 1'b0);
+    linger_lanes = '{5, 6};
+    resync_at = cycle + 1;
+    resync_abs = 36;
+    align_depth_reg = 6;
+    step();
+    marker_at = true_orbit_end(3);
+    true_start_at = marker_at + 1;
+    while (cycle < marker_at) step();
+    play_linger = 1'b1;
+    step();
+    check(timing.flush === 1'b1 && timing.align_depth == 4'd6, "re-timing during playback");
+    run_cycles(2 * FRAME_WORDS);
+    play_linger = 1'b0;
+    run_until_design_abs(20);
+    check(played_words_checked > 0 && played_verdicts_checked >= 50, $sformatf(
+          "%0d played words and %0d played verdicts checked",
+          played_words_checked,
+          played_verdicts_checked
+          ));
+
     $display("released %0d crossings, %0d with every unmasked lane locked", released_crossings,
              good_crossings);
+    $display("played %0d words and %0d verdicts", played_words_checked, played_verdicts_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "aligner test failed");
     $finish;
@@ -877,5 +1050,11 @@ module tb_aligner;
   end
 
   cp_lock_skew_over_depth: cover property (@(posedge clk) cover_skew_err);
+  cp_play_bad_verdict: cover property (@(posedge clk) u_aligner.read_last &&
+      ((play.active & ~play.good & ~u_aligner.read_mask) != '0));
+  cp_play_masked: cover property (@(posedge clk) u_aligner.read_last &&
+      ((play.active & u_aligner.read_mask) != '0));
+  cp_play_flush: cover property (@(posedge clk) timing.flush && u_aligner.read_slot.valid &&
+      (play.active != '0));
 
 endmodule
