@@ -56,6 +56,9 @@ module mzg_regfile
     input logic skew_err_i,
     input logic seal_fail_i,
     input logic swap_fired_i,
+    input logic capture_done_i,
+    input logic playback_done_i,
+    input logic test_enable_ignored_i,
 
     // Engine outputs for the rate counters
     input score_t score_i[NUM_QUADS],
@@ -66,12 +69,14 @@ module mzg_regfile
     output bus_req_t counters_req_o,
     input  bus_rsp_t counters_rsp_i,
     output bus_req_t model_req_o,
-    input  bus_rsp_t model_rsp_i
+    input  bus_rsp_t model_rsp_i,
+    output bus_req_t monitor_req_o,
+    input  bus_rsp_t monitor_rsp_i
 );
 
   localparam int unsigned OWN_ADDR_W = 12;
   localparam int unsigned BUS_ADDR_W = $bits(calib_req_o.addr);
-  localparam int unsigned STATUS_W = 9;
+  localparam int unsigned STATUS_W = 12;
   localparam int unsigned EVENT_COUNT_W = 16;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned CLEAR_W = 3;
@@ -125,6 +130,7 @@ module mzg_regfile
   localparam int unsigned BYTE_OFFSET_W = 2;
   localparam int unsigned SMALL_WINDOW_W = 10;
   localparam int unsigned MODEL_WINDOW_W = 12;
+  localparam int unsigned MONITOR_WINDOW_W = APB_ADDR_W - 1 - BYTE_OFFSET_W;  // 0x8000 to 0xFFFF
 
   // Field positions
   localparam int unsigned DEPTH_LSB = 4;  // TIMING_STATUS
@@ -149,7 +155,8 @@ module mzg_regfile
   typedef enum logic [1:0] {
     WIN_CALIB,
     WIN_COUNTERS,
-    WIN_MODEL
+    WIN_MODEL,
+    WIN_MONITOR
   } window_e;
 
   // REGISTERS
@@ -288,7 +295,10 @@ module mzg_regfile
     window_hit  = aligned && strobe_ok;
     window_sel  = WIN_CALIB;
     window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:SMALL_WINDOW_W]);
-    if (region == REGION_CALIB) begin
+    if (paddr_i[APB_ADDR_W-1]) begin
+      window_sel  = WIN_MONITOR;
+      window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:MONITOR_WINDOW_W]);
+    end else if (region == REGION_CALIB) begin
       window_sel = WIN_CALIB;
     end else if (region == REGION_COUNTERS) begin
       window_sel = WIN_COUNTERS;
@@ -336,6 +346,11 @@ module mzg_regfile
         rsp_ready = model_rsp_i.ready;
         rsp_err   = model_rsp_i.err;
         rsp_rdata = model_rsp_i.rdata;
+      end
+      WIN_MONITOR: begin
+        rsp_ready = monitor_rsp_i.ready;
+        rsp_err   = monitor_rsp_i.err;
+        rsp_rdata = monitor_rsp_i.rdata;
       end
       default:   ;
     endcase
@@ -411,6 +426,8 @@ module mzg_regfile
     counters_req_o.valid = req_valid_q && (window_q == WIN_COUNTERS);
     model_req_o = calib_req_o;
     model_req_o.valid = req_valid_q && (window_q == WIN_MODEL);
+    monitor_req_o = calib_req_o;
+    monitor_req_o.valid = req_valid_q && (window_q == WIN_MONITOR);
   end
 
   // CONTROL REGISTER WRITES
@@ -453,6 +470,9 @@ module mzg_regfile
   logic [STATUS_W-1:0] status_clear;
 
   assign status_event = {
+    test_enable_ignored_i,
+    playback_done_i,
+    capture_done_i,
     swap_fired_i,
     seal_fail_i,
     skew_err_i,
@@ -574,7 +594,7 @@ module mzg_regfile
 
   a_window_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {calib_req_o.valid, counters_req_o.valid, model_req_o.valid}
+      {calib_req_o.valid, counters_req_o.valid, model_req_o.valid, monitor_req_o.valid}
   ));
 
   a_window_request_held :
@@ -602,6 +622,9 @@ module mzg_regfile
 
   a_model_no_unsolicited :
   assert property (@(posedge clk) disable iff (!rst_n) model_rsp_i.ready |-> model_req_o.valid);
+
+  a_monitor_no_unsolicited :
+  assert property (@(posedge clk) disable iff (!rst_n) monitor_rsp_i.ready |-> monitor_req_o.valid);
 
   a_refused_write_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)

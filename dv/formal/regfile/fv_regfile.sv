@@ -19,11 +19,12 @@ module fv_regfile
     input logic          [  NUM_LANES-1:0]              lane_lock,
     input logic          [  NUM_LANES-1:0][PHASE_W-1:0] lane_skew,
     input logic          [  NUM_LANES-1:0]              lane_skew_err,
-    input logic          [            8:0]              events,
+    input logic          [           11:0]              events,
     input mzg_score_t    [  NUM_QUADS-1:0]              score,
     input mzg_rbus_rsp_t                                calib_rsp,
     input mzg_rbus_rsp_t                                counters_rsp,
-    input mzg_rbus_rsp_t                                model_rsp
+    input mzg_rbus_rsp_t                                model_rsp,
+    input mzg_rbus_rsp_t                                monitor_rsp
 );
 
   logic          [          31:0] prdata;
@@ -41,6 +42,7 @@ module fv_regfile
   mzg_rbus_req_t                  calib_req;
   mzg_rbus_req_t                  counters_req;
   mzg_rbus_req_t                  model_req;
+  mzg_rbus_req_t                  monitor_req;
   mzg_score_t                     score_in           [NUM_QUADS];
 
   always_comb begin
@@ -50,49 +52,54 @@ module fv_regfile
   end
 
   mzg_regfile dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .paddr_i             (paddr),
-      .psel_i              (psel),
-      .penable_i           (penable),
-      .pwrite_i            (pwrite),
-      .pwdata_i            (pwdata),
-      .pstrb_i             (pstrb),
-      .pprot_i             (pprot),
-      .prdata_o            (prdata),
-      .pready_o            (pready),
-      .pslverr_o           (pslverr),
-      .irq_o               (irq),
-      .orbit_len_o         (orbit_len),
-      .align_depth_o       (align_depth),
-      .lane_mask_o         (lane_mask),
-      .seed_thr_o          (seed_thr),
-      .noise_thr_o         (noise_thr),
-      .ht_thr_o            (ht_thr),
-      .wp_sel_o            (wp_sel),
-      .lane_counter_clear_o(lane_counter_clear),
-      .timing_i            (timing),
-      .armed_i             (armed),
-      .orbit_count_i       (orbit_count),
-      .lane_lock_i         (lane_lock),
-      .lane_skew_i         (lane_skew),
-      .lane_skew_err_i     (lane_skew_err),
-      .tag_err_i           (events[0]),
-      .misplaced_marker_i  (events[1]),
-      .bad_frame_i         (events[2]),
-      .lock_lost_i         (events[3]),
-      .cluster_overflow_i  (events[4]),
-      .sorter_overflow_i   (events[5]),
-      .skew_err_i          (events[6]),
-      .seal_fail_i         (events[7]),
-      .swap_fired_i        (events[8]),
-      .score_i             (score_in),
-      .calib_req_o         (calib_req),
-      .calib_rsp_i         (calib_rsp),
-      .counters_req_o      (counters_req),
-      .counters_rsp_i      (counters_rsp),
-      .model_req_o         (model_req),
-      .model_rsp_i         (model_rsp)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .paddr_i              (paddr),
+      .psel_i               (psel),
+      .penable_i            (penable),
+      .pwrite_i             (pwrite),
+      .pwdata_i             (pwdata),
+      .pstrb_i              (pstrb),
+      .pprot_i              (pprot),
+      .prdata_o             (prdata),
+      .pready_o             (pready),
+      .pslverr_o            (pslverr),
+      .irq_o                (irq),
+      .orbit_len_o          (orbit_len),
+      .align_depth_o        (align_depth),
+      .lane_mask_o          (lane_mask),
+      .seed_thr_o           (seed_thr),
+      .noise_thr_o          (noise_thr),
+      .ht_thr_o             (ht_thr),
+      .wp_sel_o             (wp_sel),
+      .lane_counter_clear_o (lane_counter_clear),
+      .timing_i             (timing),
+      .armed_i              (armed),
+      .orbit_count_i        (orbit_count),
+      .lane_lock_i          (lane_lock),
+      .lane_skew_i          (lane_skew),
+      .lane_skew_err_i      (lane_skew_err),
+      .tag_err_i            (events[0]),
+      .misplaced_marker_i   (events[1]),
+      .bad_frame_i          (events[2]),
+      .lock_lost_i          (events[3]),
+      .cluster_overflow_i   (events[4]),
+      .sorter_overflow_i    (events[5]),
+      .skew_err_i           (events[6]),
+      .seal_fail_i          (events[7]),
+      .swap_fired_i         (events[8]),
+      .capture_done_i       (events[9]),
+      .playback_done_i      (events[10]),
+      .test_enable_ignored_i(events[11]),
+      .score_i              (score_in),
+      .calib_req_o          (calib_req),
+      .calib_rsp_i          (calib_rsp),
+      .counters_req_o       (counters_req),
+      .counters_rsp_i       (counters_rsp),
+      .model_req_o          (model_req),
+      .model_rsp_i          (model_rsp),
+      .monitor_req_o        (monitor_req),
+      .monitor_rsp_i        (monitor_rsp)
   );
 
   mzg_regfile_sva u_sva (
@@ -164,6 +171,7 @@ module fv_regfile
     assume (!calib_rsp.ready || calib_req.valid);
     assume (!counters_rsp.ready || counters_req.valid);
     assume (!model_rsp.ready || model_req.valid);
+    assume (!monitor_rsp.ready || monitor_req.valid);
   end
 
   // INDUCTION HELPERS
@@ -203,6 +211,7 @@ module fv_regfile
       cover (pready && pslverr && pwrite);
       cover (pready && !pslverr && pwrite && (paddr == 16'h0010));
       cover (pready && model_rsp.ready);
+      cover (pready && monitor_rsp.ready);
       cover (pready && u_sva.past_ok_q && !$past(rst_n, 2));
     end
   end

@@ -7,7 +7,8 @@ module tb_regfile_sva
 
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = TRANSFERS * 20 + 1000;
-  localparam int unsigned NUM_WINDOWS = 3;
+  localparam int unsigned NUM_WINDOWS = 4;
+  localparam int unsigned NUM_EVENTS = 12;
 
   logic                            clk;
   logic                            rst_n;
@@ -30,55 +31,60 @@ module tb_regfile_sva
   logic          [   WP_SEL_W-1:0] wp_sel;
   logic                            lane_counter_clear;
   mzg_timing_t                     timing;
-  logic          [            8:0] events;
+  logic          [ NUM_EVENTS-1:0] events;
   mzg_score_t                      score              [NUM_QUADS];
   mzg_rbus_req_t [NUM_WINDOWS-1:0] window_req;
   mzg_rbus_rsp_t [NUM_WINDOWS-1:0] window_rsp;
 
   mzg_regfile dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .paddr_i             (paddr),
-      .psel_i              (psel),
-      .penable_i           (penable),
-      .pwrite_i            (pwrite),
-      .pwdata_i            (pwdata),
-      .pstrb_i             (pstrb),
-      .pprot_i             (3'b000),
-      .prdata_o            (prdata),
-      .pready_o            (pready),
-      .pslverr_o           (pslverr),
-      .irq_o               (irq),
-      .orbit_len_o         (orbit_len),
-      .align_depth_o       (align_depth),
-      .lane_mask_o         (lane_mask),
-      .seed_thr_o          (seed_thr),
-      .noise_thr_o         (noise_thr),
-      .ht_thr_o            (ht_thr),
-      .wp_sel_o            (wp_sel),
-      .lane_counter_clear_o(lane_counter_clear),
-      .timing_i            (timing),
-      .armed_i             (1'b0),
-      .orbit_count_i       ('0),
-      .lane_lock_i         ('0),
-      .lane_skew_i         ('0),
-      .lane_skew_err_i     ('0),
-      .tag_err_i           (events[0]),
-      .misplaced_marker_i  (events[1]),
-      .bad_frame_i         (events[2]),
-      .lock_lost_i         (events[3]),
-      .cluster_overflow_i  (events[4]),
-      .sorter_overflow_i   (events[5]),
-      .skew_err_i          (events[6]),
-      .seal_fail_i         (events[7]),
-      .swap_fired_i        (events[8]),
-      .score_i             (score),
-      .calib_req_o         (window_req[0]),
-      .calib_rsp_i         (window_rsp[0]),
-      .counters_req_o      (window_req[1]),
-      .counters_rsp_i      (window_rsp[1]),
-      .model_req_o         (window_req[2]),
-      .model_rsp_i         (window_rsp[2])
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .paddr_i              (paddr),
+      .psel_i               (psel),
+      .penable_i            (penable),
+      .pwrite_i             (pwrite),
+      .pwdata_i             (pwdata),
+      .pstrb_i              (pstrb),
+      .pprot_i              (3'b000),
+      .prdata_o             (prdata),
+      .pready_o             (pready),
+      .pslverr_o            (pslverr),
+      .irq_o                (irq),
+      .orbit_len_o          (orbit_len),
+      .align_depth_o        (align_depth),
+      .lane_mask_o          (lane_mask),
+      .seed_thr_o           (seed_thr),
+      .noise_thr_o          (noise_thr),
+      .ht_thr_o             (ht_thr),
+      .wp_sel_o             (wp_sel),
+      .lane_counter_clear_o (lane_counter_clear),
+      .timing_i             (timing),
+      .armed_i              (1'b0),
+      .orbit_count_i        ('0),
+      .lane_lock_i          ('0),
+      .lane_skew_i          ('0),
+      .lane_skew_err_i      ('0),
+      .tag_err_i            (events[0]),
+      .misplaced_marker_i   (events[1]),
+      .bad_frame_i          (events[2]),
+      .lock_lost_i          (events[3]),
+      .cluster_overflow_i   (events[4]),
+      .sorter_overflow_i    (events[5]),
+      .skew_err_i           (events[6]),
+      .seal_fail_i          (events[7]),
+      .swap_fired_i         (events[8]),
+      .capture_done_i       (events[9]),
+      .playback_done_i      (events[10]),
+      .test_enable_ignored_i(events[11]),
+      .score_i              (score),
+      .calib_req_o          (window_req[0]),
+      .calib_rsp_i          (window_rsp[0]),
+      .counters_req_o       (window_req[1]),
+      .counters_rsp_i       (window_rsp[1]),
+      .model_req_o          (window_req[2]),
+      .model_rsp_i          (window_rsp[2]),
+      .monitor_req_o        (window_req[3]),
+      .monitor_rsp_i        (window_rsp[3])
   );
 
   mzg_regfile_sva u_sva (
@@ -148,7 +154,7 @@ module tb_regfile_sva
 
   // EVENTS
   always @(posedge clk) begin
-    events <= ($urandom_range(3) == 0) ? 9'($urandom) : '0;
+    events <= ($urandom_range(3) == 0) ? NUM_EVENTS'($urandom) : '0;
     for (int q = 0; q < NUM_QUADS; q++) begin
       score[q] <= '0;
     end
@@ -180,7 +186,8 @@ module tb_regfile_sva
     if (pick < 60) return OWN_ADDRESSES[$urandom_range(15)];
     if (pick < 70) return 16'h1000 + 16'(4 * $urandom_range(383));
     if (pick < 75) return 16'h2000 + 16'(4 * $urandom_range(383));
-    if (pick < 85) return 16'h4000 + 16'(4 * $urandom_range(6000));
+    if (pick < 82) return 16'h4000 + 16'(4 * $urandom_range(6000));
+    if (pick < 85) return 16'h8000 + 16'(4 * $urandom_range(16'h1FFF));
     if (pick < 90) return 16'h0010 + 16'($urandom_range(1, 3));
     return 16'($urandom);
   endfunction

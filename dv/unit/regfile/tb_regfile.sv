@@ -36,6 +36,8 @@ module tb_regfile;
   localparam int CALIB_BASE = 'h1000;
   localparam int COUNTER_BASE = 'h2000;
   localparam int MODEL_BASE = 'h4000;
+  localparam int MONITOR_BASE = 'h8000;
+  localparam int NUM_EVENTS = 12;
 
   logic clk;
   logic rst_n;
@@ -70,7 +72,7 @@ module tb_regfile;
   logic [NUM_LANES-1:0] lane_lock;
   logic [NUM_LANES-1:0][PHASE_W-1:0] lane_skew;
   logic [NUM_LANES-1:0] lane_skew_err;
-  logic [8:0] events;
+  logic [NUM_EVENTS-1:0] events;
   mzg_score_t score[NUM_QUADS];
   logic [NUM_LANES-1:0][NUM_CLASSES-1:0] class_pulse;
 
@@ -81,6 +83,8 @@ module tb_regfile;
   mzg_rbus_rsp_t counters_rsp;
   mzg_rbus_req_t model_req;
   mzg_rbus_rsp_t model_rsp;
+  mzg_rbus_req_t monitor_req;
+  mzg_rbus_rsp_t monitor_rsp;
 
   mzg_regfile #(
       .CFG(CFG)
@@ -121,13 +125,18 @@ module tb_regfile;
       .skew_err_i(events[6]),
       .seal_fail_i(events[7]),
       .swap_fired_i(events[8]),
+      .capture_done_i(events[9]),
+      .playback_done_i(events[10]),
+      .test_enable_ignored_i(events[11]),
       .score_i(score),
       .calib_req_o(calib_req),
       .calib_rsp_i(calib_rsp),
       .counters_req_o(counters_req),
       .counters_rsp_i(counters_rsp),
       .model_req_o(model_req),
-      .model_rsp_i(model_rsp)
+      .model_rsp_i(model_rsp),
+      .monitor_req_o(monitor_req),
+      .monitor_rsp_i(monitor_rsp)
   );
 
   mzg_counters #(
@@ -263,11 +272,56 @@ module tb_regfile;
     end
   end
 
+  // Monitor: word addresses below 0x14 and the slot window 0x1000 to 0x18FF read and write,
+  // 0x2 (MON_STOP) is write-only and reads as zero, everything else is refused.
+  int monitor_max_wait;
+  int monitor_requests;
+  int monitor_wait;
+  int monitor_last_addr;
+  bit monitor_busy;
+  bit [31:0] monitor_mem[int];
+
+  function automatic bit monitor_mapped(int addr);
+    return addr < 'h14 || (addr >= 'h1000 && addr < 'h1000 + 2 * 1152);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int addr;
+    if (!rst_n) begin
+      monitor_rsp <= '0;
+      monitor_busy = 1'b0;
+      monitor_mem.delete();
+    end else begin
+      monitor_rsp <= '0;
+      if (monitor_busy) begin
+        if (monitor_wait == 0) begin
+          addr = int'(monitor_req.addr);
+          monitor_busy = 1'b0;
+          monitor_last_addr = addr;
+          monitor_rsp.ready <= 1'b1;
+          if (!monitor_mapped(addr)) begin
+            monitor_rsp.err <= 1'b1;
+          end else if (monitor_req.write) begin
+            monitor_mem[addr] = monitor_req.wdata;
+          end else if (addr != 'h2 && monitor_mem.exists(addr)) begin
+            monitor_rsp.rdata <= monitor_mem[addr];
+          end
+        end else begin
+          monitor_wait--;
+        end
+      end else if (monitor_req.valid && !monitor_rsp.ready) begin
+        monitor_busy = 1'b1;
+        monitor_wait = $urandom_range(monitor_max_wait);
+        monitor_requests++;
+      end
+    end
+  end
+
   // APB MASTER
   bit [31:0] last_rdata;
   bit last_err;
   int last_waits;
-  bit [8:0] access_events;  // pulsed in the first ACCESS cycle of the next transfer
+  bit [NUM_EVENTS-1:0] access_events;  // pulsed in the first ACCESS cycle of the next transfer
 
   task automatic apb_start(int addr, bit write, bit [31:0] data, bit [3:0] strb);
     psel = 1'b1;
@@ -425,14 +479,18 @@ module tb_regfile;
     int count_expect[NUM_LANES][NUM_CLASSES];
     int lane;
     int klass;
+    int monitor_before;
 
     cycle = 0;
     passed = 0;
     failed = 0;
     calib_max_wait = 4;
     model_max_wait = 10;
+    monitor_max_wait = 6;
     calib_requests = 0;
     model_requests = 0;
+    monitor_requests = 0;
+    monitor_last_addr = -1;
     reset_inputs();
     randomize_status();
     rst_n = 1'b0;
@@ -521,16 +579,17 @@ module tb_regfile;
     read_expect(SEED_THR, 32'hABC);
     value = calib_requests;
     expect_value = model_requests;
+    monitor_before = monitor_requests;
     read_refused('h3000, "unmapped region");
     read_refused('h3FFC, "unmapped region");
-    write_refused('h8000, 1, 4'hF, "unmapped region");
-    read_refused('hC004, "unmapped region");
-    read_refused('hFFFC, "unmapped region");
     write_refused(CALIB_BASE + 4, 32'h200, 4'h3, "window write with partial strobe");
     write_refused(MODEL_BASE + 8, 32'h200, 4'hE, "window write with partial strobe");
+    write_refused(MONITOR_BASE + 4, 32'h200, 4'h7, "window write with partial strobe");
     read_refused(CALIB_BASE + 6, "unaligned window address");
-    check(calib_requests == int'(value) && model_requests == int'(expect_value),
-          "refused window access reached a window");
+    read_refused('hC001, "unaligned window address");
+    write_refused('hFFFE, 1, 4'hF, "unaligned window address");
+    check(calib_requests == int'(value) && model_requests == int'(expect_value) &&
+          monitor_requests == monitor_before, "refused window access reached a window");
     check(orbit_len == 12'h123 && align_depth == 5 && seed_thr == 12'hABC, "outputs changed");
 
     // Window errors become PSLVERR
@@ -539,6 +598,11 @@ module tb_regfile;
     write_refused(MODEL_BASE + 4 * 'h800, 1, 4'hF, "model read-only word");
     read_refused(MODEL_BASE + 4 * 'h900, "model unmapped word");
     write_refused(COUNTER_BASE, 1, 4'hF, "counter write");
+    read_refused(MONITOR_BASE + 4 * 'h14, "monitor register hole");
+    write_refused('hE400, 1, 4'hF, "monitor past the slot window");
+    read_refused('hFFFC, "monitor window end");
+    check(monitor_last_addr == 'h1FFF, $sformatf(
+          "monitor word address %h for 0xFFFC, expected 1FFF", monitor_last_addr));
     read_refused(COUNTER_BASE + 4 * 5, "counter class 5");
     read_refused(COUNTER_BASE + 4 * (8 * 48), "counter lane 48");
     read_refused(COUNTER_BASE + 4 * 'h3FF, "counter window end");
@@ -571,6 +635,27 @@ module tb_regfile;
       end
       read_expect(MODEL_BASE + 4 * 'h800, 32'h0ABC);
       check(max_waits >= model_max_wait, "model wait states not exercised");
+      max_waits = 0;
+      for (int k = 0; k < 60; k++) begin
+        int addr;
+        bit [31:0] data;
+        addr = (k % 3 == 0) ? $urandom_range('h13) : 'h1000 + $urandom_range(2 * 1152 - 1);
+        if (addr == 'h2) addr = 'h3;
+        data = $urandom;
+        write_ok(MONITOR_BASE + 4 * addr, data);
+        check(monitor_last_addr == addr, $sformatf(
+              "monitor word address %h, expected %h", monitor_last_addr, addr));
+        read_expect(MONITOR_BASE + 4 * addr, data);
+        if (last_waits > max_waits) max_waits = last_waits;
+      end
+      write_ok('h8008, 32'h3FF);
+      read_expect('h8008, 0);
+      write_ok('hC000, 32'h1234_5678);
+      check(monitor_last_addr == 'h1000, "slot window base word address");
+      write_ok('hE3FC, 32'h3);
+      check(monitor_last_addr == 'h18FF, "slot window last word address");
+      read_expect('hC000, 32'h1234_5678);
+      check(max_waits >= monitor_max_wait, "monitor wait states not exercised");
     end
 
     // Back-to-back transfers with no idle cycle between them
@@ -600,11 +685,11 @@ module tb_regfile;
 
     // Sticky status, write one to clear, interrupt
     write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
-    read_expect(IRQ_ENABLE, 32'h1FF);
+    read_expect(IRQ_ENABLE, 32'hFFF);
     write_ok(IRQ_ENABLE, 0);
-    for (int b = 0; b < 9; b++) begin
+    for (int b = 0; b < NUM_EVENTS; b++) begin
       @(negedge clk);
-      events = 9'(1 << b);
+      events = NUM_EVENTS'(1 << b);
       @(negedge clk);
       events = '0;
       read_expect(STATUS, 32'(1 << b));
@@ -619,18 +704,19 @@ module tb_regfile;
       read_expect(STATUS, 0);
       write_ok(IRQ_ENABLE, 0);
     end
-    write_ok(IRQ_ENABLE, 32'h1FF);
+    write_ok(IRQ_ENABLE, 32'hFFF);
     @(negedge clk);
-    events = 9'h1FF;
+    events = 12'hFFF;
     @(negedge clk);
     events = '0;
     check(irq, "irq with all bits");
-    // Clear all while bits 2 and 7 fire in the ACCESS cycle of the clear
-    access_events = 9'h084;
-    write_ok(STATUS, 32'h1FF);
-    read_expect(STATUS, 32'h084);
+    read_expect(STATUS, 32'hFFF);
+    // Clear all while bits 2, 7 and 10 fire in the ACCESS cycle of the clear
+    access_events = 12'h484;
+    write_ok(STATUS, 32'hFFF);
+    read_expect(STATUS, 32'h484);
     check(irq, "irq after clear with new events");
-    write_ok(STATUS, 32'h084);
+    write_ok(STATUS, 32'h484);
     read_expect(STATUS, 0);
     check(!irq, "irq after full clear");
     write_ok(IRQ_ENABLE, 0);
@@ -641,30 +727,30 @@ module tb_regfile;
     read_expect(MISPLACED_MARKER_COUNT, 0);
     for (int k = 0; k < 7; k++) begin
       @(negedge clk);
-      events = 9'b11;
+      events = 12'b11;
       @(negedge clk);
-      events = 9'b00;
+      events = 12'b00;
       @(negedge clk);
-      events = 9'b10;
+      events = 12'b10;
       @(negedge clk);
       events = '0;
     end
     read_expect(TAG_ERR_COUNT, 7);
     read_expect(MISPLACED_MARKER_COUNT, 14);
-    access_events = 9'b11;
+    access_events = 12'b11;
     write_ok(COUNTER_CLEAR, 32'h2);
     read_expect(TAG_ERR_COUNT, 1);
     read_expect(MISPLACED_MARKER_COUNT, 1);
     write_ok(COUNTER_CLEAR, 32'h2);
     read_expect(TAG_ERR_COUNT, 0);
     @(negedge clk);
-    events = 9'b11;
+    events = 12'b11;
     repeat (65540) @(negedge clk);
     events = '0;
     read_expect(TAG_ERR_COUNT, 16'hFFFF);
     read_expect(MISPLACED_MARKER_COUNT, 16'hFFFF);
     write_ok(COUNTER_CLEAR, 32'h2);
-    write_ok(STATUS, 32'h1FF);
+    write_ok(STATUS, 32'hFFF);
 
     // Lane error counters
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -699,7 +785,7 @@ module tb_regfile;
     read_expect(COUNTER_BASE + 4 * (8 * 13 + 2), 16'hFFFF);
 
     // Increment in the cycle of the clear counts after it
-    access_events = 9'b11;
+    access_events = 12'b11;
     fork
       write_ok(COUNTER_CLEAR, 32'h7);
       begin
@@ -727,7 +813,7 @@ module tb_regfile;
     read_expect(COUNTER_BASE + 4 * (8 * 40 + 1), 0);
     read_expect(TAG_ERR_COUNT, 1);
     read_expect(MISPLACED_MARKER_COUNT, 1);
-    write_ok(STATUS, 32'h1FF);
+    write_ok(STATUS, 32'hFFF);
 
     // Rate counters latch at crossing 0 and restart there
     rate_crossing(0, passes);
@@ -756,7 +842,7 @@ module tb_regfile;
     write_ok(SEED_THR, 32'h77);
     write_ok(IRQ_ENABLE, 32'h1);
     @(negedge clk);
-    events = 9'h1;
+    events = 12'h1;
     @(negedge clk);
     events = '0;
     check(irq, "irq before reset");
@@ -771,7 +857,8 @@ module tb_regfile;
       check(!pready, "pready during reset");
     end
     check(!irq && seed_thr == 1 && orbit_len == 3564, "outputs during reset");
-    check(!calib_req.valid && !counters_req.valid && !model_req.valid, "window request in reset");
+    check(!calib_req.valid && !counters_req.valid && !model_req.valid && !monitor_req.valid,
+          "window request in reset");
     @(negedge clk);
     rst_n = 1'b1;
     last_waits = 0;
@@ -834,6 +921,7 @@ module tb_regfile;
   logic cover_calib;
   logic cover_counters;
   logic cover_model;
+  logic cover_monitor;
   logic cover_waiting;
 
   assign cover_refused = psel && penable && pready && pslverr;
@@ -844,6 +932,7 @@ module tb_regfile;
   assign cover_calib = paddr >= CALIB_BASE && paddr < COUNTER_BASE;
   assign cover_counters = paddr >= COUNTER_BASE && paddr < COUNTER_BASE + 'h1000;
   assign cover_model = paddr >= MODEL_BASE && paddr < 2 * MODEL_BASE;
+  assign cover_monitor = paddr >= MONITOR_BASE;
 
   cp_registers_err_unaligned: cover property (@(posedge clk) cover_refused && !cover_aligned);
   cp_registers_err_own_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
@@ -857,7 +946,7 @@ module tb_regfile;
   cp_registers_err_own_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_own && !pwrite);
   cp_registers_err_region_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
-      !cover_own && !cover_calib && !cover_counters && !cover_model);
+      !cover_own && !cover_calib && !cover_counters && !cover_model && !cover_monitor);
   cp_registers_err_calib_window: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_full_strobe && cover_calib);
   cp_registers_err_counters_window: cover property (@(posedge clk) cover_refused &&
@@ -867,6 +956,9 @@ module tb_regfile;
   cp_registers_wait_calib: cover property (@(posedge clk) cover_waiting && cover_calib);
   cp_registers_wait_counters: cover property (@(posedge clk) cover_waiting && cover_counters);
   cp_registers_wait_model: cover property (@(posedge clk) cover_waiting && cover_model);
+  cp_registers_err_monitor_window: cover property (@(posedge clk) cover_refused &&
+      cover_aligned && cover_full_strobe && cover_monitor);
+  cp_registers_wait_monitor: cover property (@(posedge clk) cover_waiting && cover_monitor);
   cp_registers_clear_lane_increment: cover property (@(posedge clk) lane_counter_clear &&
       class_pulse != '0);
   cp_registers_clear_event_increment: cover property (@(posedge clk) psel && penable && pready &&
