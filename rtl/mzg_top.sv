@@ -61,6 +61,8 @@ module mzg_top
   mzg_rbus_rsp_t counters_bus_rsp;
   mzg_rbus_req_t model_bus_req;
   mzg_rbus_rsp_t model_bus_rsp;
+  mzg_rbus_req_t monitor_bus_req;
+  mzg_rbus_rsp_t monitor_bus_rsp;
 
   // CONTROL
   mzg_fc_t                   fast_command;
@@ -142,6 +144,7 @@ module mzg_top
   logic         [PHASE_W-1:0]  align_skew     [NUM_LANES];
   logic                        align_skew_err [NUM_LANES];
   logic                        align_lock_lost;
+  mzg_play_t                   play_frames;
 
   logic [NUM_LANES-1:0]              lock_vector;
   logic [NUM_LANES-1:0][PHASE_W-1:0] skew_vector;
@@ -173,6 +176,7 @@ module mzg_top
       .lane_skew_i     (rx_skew),
       .lane_skew_err_i (rx_skew_err),
       .lane_lock_lost_i(rx_lock_lost),
+      .play_i          (play_frames),
       .mask_o          (lane_mask_in_use),
       .release_o       (release_stream),
       .lock_o          (align_lock),
@@ -328,6 +332,33 @@ module mzg_top
       .out_tag_o  (out_tag)
   );
 
+  // MONITOR
+  logic capture_done;
+  logic playback_done;
+  logic test_enable_ignored;
+
+  mzg_monitor #(
+      .CFG(CFG)
+  ) u_monitor (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .timing_i             (timing),
+      .test_enable_i        (test_enable),
+      .link_valid_i         (link_valid_i),
+      .link_sof_i           (link_sof_i),
+      .link_data_i          (link_data_i),
+      .lane_skew_i          (skew_vector),
+      .out_valid_i          (out_valid_o),
+      .out_sof_i            (out_sof_o),
+      .out_data_i           (out_data_o),
+      .play_o               (play_frames),
+      .rbus_req_i           (monitor_bus_req),
+      .rbus_rsp_o           (monitor_bus_rsp),
+      .capture_done_o       (capture_done),
+      .playback_done_o      (playback_done),
+      .test_enable_ignored_o(test_enable_ignored)
+  );
+
   // COUNTERS
   mzg_counters #(
       .CFG(CFG)
@@ -401,23 +432,24 @@ module mzg_top
       .skew_err_i          (flag_skew_err),
       .seal_fail_i         (seal_fail),
       .swap_fired_i        (swap_fired),
+      .capture_done_i      (capture_done),
+      .playback_done_i     (playback_done),
+      .test_enable_ignored_i(test_enable_ignored),
       .score_i             (score),
       .calib_req_o         (calib_bus_req),
       .calib_rsp_i         (calib_bus_rsp),
       .counters_req_o      (counters_bus_req),
       .counters_rsp_i      (counters_bus_rsp),
       .model_req_o         (model_bus_req),
-      .model_rsp_i         (model_bus_rsp)
+      .model_rsp_i         (model_bus_rsp),
+      .monitor_req_o       (monitor_bus_req),
+      .monitor_rsp_i       (monitor_bus_rsp)
   );
 
   // ASSERTIONS
   if (LATENCY > LATENCY_MAX) begin : g_latency_check
     $error("fixed latency %0d exceeds the limit of %0d cycles", LATENCY, LATENCY_MAX);
   end
-
-  // The test-enable command has no effect until the monitoring block exists
-  logic unused_test_enable;
-  assign unused_test_enable = test_enable;
 
   a_frames_aligned :
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o[0] == out_valid_o[1] && out_sof_o[0] == out_sof_o[1]);
