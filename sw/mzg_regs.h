@@ -55,6 +55,10 @@
 #define MZG_STATUS_SKEW_ERR         (1u << 6)
 #define MZG_STATUS_SEAL_FAIL        (1u << 7)
 #define MZG_STATUS_SWAP_FIRED       (1u << 8)
+#define MZG_STATUS_CAPTURE_DONE     (1u << 9)
+#define MZG_STATUS_PLAYBACK_DONE    (1u << 10)
+#define MZG_STATUS_TEST_ENABLE_IGNORED (1u << 11)
+#define MZG_STATUS_ALL              0x00000FFFu
 #define MZG_TAG_ERR_COUNT           0x0088u
 #define MZG_MISPLACED_MARKER_COUNT  0x008Cu
 #define MZG_COUNTER_CLEAR           0x0090u
@@ -98,6 +102,35 @@
 #define MZG_MODEL_COMPUTED_CRC      0x600Cu
 #define MZG_MODEL_SWAP              0x6010u
 #define MZG_MODEL_CANCEL            0x6014u
+
+/* MONITOR WINDOW */
+#define MZG_MON_BASE                0x8000u
+#define MZG_MON_IN_SLOTS            8u
+#define MZG_MON_SLOTS               10u
+#define MZG_MON_CROSSINGS           128u
+#define MZG_MON_SLOT_WORDS          1152u
+#define MZG_MON_MODE                0x8000u
+#define MZG_MON_ARM                 0x8004u
+#define MZG_MON_ARM_CROSSING_MASK   0x00000FFFu
+#define MZG_MON_ARM_SLOTS_SHIFT     16u
+#define MZG_MON_ARM_SLOTS_MASK      0x03FF0000u
+#define MZG_MON_STOP                0x8008u
+#define MZG_MON_WINDOW              0x800Cu
+#define MZG_MON_LANE(s)             (0x8020u + 4u * (uint32_t)(s))
+#define MZG_MON_SLOT_STATUS(s)      (0x8040u + 4u * (uint32_t)(s))
+#define MZG_MON_SLOT_STATE_MASK     0x00000003u
+#define MZG_MON_SLOT_IDLE           0u
+#define MZG_MON_SLOT_ARMED          1u
+#define MZG_MON_SLOT_CAPTURING      2u
+#define MZG_MON_SLOT_PLAYING        3u
+#define MZG_MON_SLOT_DONE           (1u << 2)
+#define MZG_MON_SLOT_COUNT_SHIFT    16u
+#define MZG_MON_SLOT_COUNT_MASK     0x07FF0000u
+#define MZG_MON_SLOT_WINDOW         0xC000u
+#define MZG_MON_DATA(a)             (0xC000u + 8u * (uint32_t)(a))
+#define MZG_MON_FLAGS(a)            (0xC004u + 8u * (uint32_t)(a))
+#define MZG_MON_FLAGS_VALID         (1u << 0)
+#define MZG_MON_FLAGS_SOF           (1u << 1)
 
 #define MZG_NODE_WORD(feature, threshold) ((((uint32_t)(feature) & 0xFu) << 16) | ((uint32_t)(threshold) & 0xFFFFu))
 

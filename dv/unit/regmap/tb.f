@@ -1,26 +1,4 @@
-rtl/mzg_pkg.sv
-rtl/mzg_sums_pkg.sv
-rtl/mzg_reset_sync.sv
-rtl/mzg_control.sv
-rtl/mzg_link_rx_lane.sv
-rtl/mzg_link_rx.sv
-rtl/mzg_aligner.sv
-rtl/mzg_calib.sv
-rtl/mzg_cluster.sv
-rtl/mzg_recip_table.sv
-rtl/mzg_recip.sv
-rtl/mzg_feature_quot.sv
-rtl/mzg_feature_window.sv
-rtl/mzg_feature_lane.sv
-rtl/mzg_feature.sv
-rtl/mzg_cordic.sv
-rtl/mzg_energy_sums.sv
-rtl/mzg_model_store.sv
-rtl/mzg_tree_engine.sv
-rtl/mzg_sorter.sv
-rtl/mzg_out_framer.sv
-rtl/mzg_counters.sv
-rtl/mzg_regfile.sv
-rtl/mzg_top.sv
+-f rtl/mzg.f
+dv/models/fakeram7_2048x39.sv
 dv/unit/regmap/regmap_dpi.c
 dv/unit/regmap/tb_regmap.sv

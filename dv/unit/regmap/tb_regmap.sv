@@ -168,6 +168,16 @@ module tb_regmap;
     expect_read("LANE_ERR_COUNT_0_0", '0);
     expect_read("LANE_ERR_COUNT_47_4", '0);
     expect_read("MODEL_STATUS", '0);
+    expect_read("MON_MODE", '0);
+    expect_read("MON_ARM", '0);
+    expect_read("MON_STOP", '0);
+    expect_read("MON_WINDOW", '0);
+    expect_read("MON_LANE0", 32'd0);
+    expect_read("MON_LANE2", 32'd2);
+    expect_read("MON_LANE7", 32'd7);
+    expect_read("MON_SLOT_STATUS0", '0);
+    expect_read("MON_SLOT_STATUS8", '0);
+    expect_read("MON_SLOT_STATUS9", '0);
 
     // distinct values in every writable register, then read back, so no two names alias
     expect_write("ORBIT_LEN", 32'd40, 1'b0);
@@ -188,6 +198,14 @@ module tb_regmap;
     expect_write("MODEL_WP0", 32'h0_0123, 1'b0);
     expect_write("MODEL_WP3", 32'h1_ABCD, 1'b0);
     expect_write("MODEL_EXPECTED_CRC", 32'hDEAD_BEEF, 1'b0);
+    expect_write("MON_MODE", 32'h0000_00C3, 1'b0);
+    expect_write("MON_LANE0", 32'd47, 1'b0);
+    expect_write("MON_LANE7", 32'd13, 1'b0);
+    expect_write("MON_WINDOW", 32'd9, 1'b0);
+    expect_write("MON_DATA1151", 32'hCAFE_F00D, 1'b0);
+    expect_write("MON_FLAGS1151", header("MON_FLAGS_VALID") | header("MON_FLAGS_SOF"), 1'b0);
+    expect_write("MON_DATA0", 32'h1234_5678, 1'b0);
+    expect_write("MON_FLAGS0", header("MON_FLAGS_SOF"), 1'b0);
 
     expect_read("ORBIT_LEN", 32'd40);
     expect_read("ALIGN_DEPTH", 32'd5);
@@ -210,6 +228,18 @@ module tb_regmap;
     expect_read("MODEL_WP0", 32'h0_0123);
     expect_read("MODEL_WP3", 32'h1_ABCD);
     expect_read("MODEL_EXPECTED_CRC", 32'hDEAD_BEEF);
+    expect_read("MON_MODE", 32'h0000_00C3);
+    expect_read("MON_LANE0", 32'd47);
+    expect_read("MON_LANE2", 32'd2);
+    expect_read("MON_LANE7", 32'd13);
+    expect_read("MON_WINDOW", 32'd9);
+    expect_read("MON_DATA1151", 32'hCAFE_F00D);
+    expect_read("MON_FLAGS1151", 32'h3);
+    expect_read("MON_DATA0", 32'h1234_5678);
+    expect_read("MON_FLAGS0", 32'h2);
+    expect_write("IRQ_ENABLE", 32'hFFFF_FFFF, 1'b0);
+    expect_read("IRQ_ENABLE", header("STATUS_ALL"));
+    expect_write("IRQ_ENABLE", 32'h1AB, 1'b0);
 
     // read-only and refused accesses
     expect_write("LANE_ERR_COUNT_0_0", 32'd1, 1'b1);
@@ -217,6 +247,51 @@ module tb_regmap;
     expect_write("MODEL_SWAP", 32'd3, 1'b1);
     expect_write("MODEL_CANCEL", 32'd0, 1'b1);
     expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
+
+    // monitor refusals
+    expect_write("MON_WINDOW", 32'd10, 1'b1);
+    expect_read("MON_WINDOW", 32'd9);
+    expect_write("MON_LANE0", 32'd48, 1'b1);
+    expect_read("MON_LANE0", 32'd47);
+    expect_write("MON_SLOT_STATUS0", 32'd0, 1'b1);
+    expect_write("MON_DATA1152", 32'd1, 1'b1);
+    apb(1'b0, header("MON_DATA1152"), '0, value, error);
+    check(error, "read past the slot window not refused");
+    apb(1'b0, header("MON_BASE") + 16'h0010, '0, value, error);
+    check(error, "read of the monitor hole at 0x8010 not refused");
+    apb(1'b0, header("MON_SLOT_STATUS9") + 16'h0004, '0, value, error);
+    check(error, "read past MON_SLOT_STATUS9 not refused");
+    expect_write("MON_ARM", 32'd5, 1'b1);  // no slot named
+    expect_write("MON_ARM", 32'd5 | (32'd1 << header("MON_ARM_SLOTS_SHIFT")), 1'b1);  // playback slot
+    expect_write("MON_ARM", header("ORBIT_LEN_RESET") | (32'd1 << (header("MON_ARM_SLOTS_SHIFT") + 8)),
+                 1'b1);  // crossing at ORBIT_LEN in force
+    expect_read("MON_ARM", '0);
+
+    // arm slots 2 and 8 before timing runs, so they stay armed, then stop them
+    value = 32'd5 | (32'h104 << header("MON_ARM_SLOTS_SHIFT"));
+    expect_write("MON_ARM", value, 1'b0);
+    expect_read("MON_ARM", value);
+    expect_read("MON_SLOT_STATUS8", header("MON_SLOT_ARMED"));
+    expect_write("MON_LANE2", 32'd3, 1'b1);
+    expect_write("MON_MODE", 32'h0000_00C7, 1'b1);
+    expect_write("MON_WINDOW", 32'd8, 1'b0);
+    apb(1'b0, header("MON_DATA0"), '0, value, error);
+    check(error, "slot window read of an armed slot not refused");
+    expect_write("STATUS", header("STATUS_ALL"), 1'b0);
+    expect_write("IRQ_ENABLE", header("STATUS_CAPTURE_DONE"), 1'b0);
+    check(!irq, "interrupt before the capture ended");
+    expect_write("MON_STOP", 32'h104, 1'b0);
+    expect_read("MON_SLOT_STATUS8", header("MON_SLOT_DONE"));
+    expect_read("MON_SLOT_STATUS2", header("MON_SLOT_DONE"));
+    expect_read("STATUS", header("STATUS_CAPTURE_DONE"));
+    check(irq, "no interrupt for the ended capture");
+    apb(1'b0, header("MON_DATA0"), '0, value, error);
+    check(!error, "slot window read of a stopped slot refused");
+    expect_write("MON_LANE2", 32'd3, 1'b0);
+    expect_read("MON_LANE2", 32'd3);
+    expect_write("STATUS", header("STATUS_CAPTURE_DONE"), 1'b0);
+    expect_read("STATUS", '0);
+    expect_write("IRQ_ENABLE", '0, 1'b0);
 
     // a check of the loaded shadow fails against the wrong expected CRC
     expect_write("MODEL_CHECK", 32'd1, 1'b0);
