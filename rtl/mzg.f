@@ -21,4 +21,6 @@ rtl/mzg_sorter.sv
 rtl/mzg_out_framer.sv
 rtl/mzg_counters.sv
 rtl/mzg_regfile.sv
+rtl/mzg_monitor_slot.sv
+rtl/mzg_monitor.sv
 rtl/mzg_top.sv
