@@ -16,9 +16,10 @@ define sim_run_random_state
 $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 endef
 
-# $(1) file list, $(2) top
+# $(1) file list, $(2) top, $(3) simulation models of memory macros, read as trusted, $(4) the
+# macro names, kept as black boxes
 define synth_lint
-$(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
+$(GATESYN) lint --top $(2) --rules chip --no-latches $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(1)
 endef
 
 # ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage
