@@ -53,14 +53,23 @@ ci: lint elab test formal mutants
 tests-list:
 	@echo $(TEST_TARGETS)
 
+# Memory macros: their simulation models stand in for them in lint, and the elaboration check
+# keeps them as black boxes.
+MACRO_MODELS := dv/models/fakeram7_2048x39.sv
+MACROS       := fakeram7_2048x39
+
 # LINT
 lint:
-	$(VERILATOR) $(VL_LINT_FLAGS) -f $(RTL_F)
-	$(SLANG) --top $(TOP) $(SLANG_FLAGS) -f $(RTL_F)
+	$(VERILATOR) $(VL_LINT_FLAGS) $(MACRO_MODELS) -f $(RTL_F)
+	$(SLANG) --top $(TOP) $(SLANG_FLAGS) $(MACRO_MODELS) -f $(RTL_F)
 
 # ELABORATION FOR SYNTHESIS
 elab:
-	$(call synth_lint,$(RTL_F),$(TOP))
+	$(call synth_lint,$(RTL_F),$(TOP),$(MACRO_MODELS),$(MACROS))
+
+# One unit alone, for example elab-mzg_monitor
+elab-%:
+	$(call synth_lint,$(RTL_F),$*,$(MACRO_MODELS),$(MACROS))
 
 # TESTS
 # The top-level Verilator build is shared by its tests, so it is made once before they run

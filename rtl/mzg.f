@@ -21,6 +21,7 @@ rtl/mzg_sorter.sv
 rtl/mzg_out_framer.sv
 rtl/mzg_counters.sv
 rtl/mzg_regfile.sv
+rtl/mzg_ram_sp.sv
 rtl/mzg_monitor_slot.sv
 rtl/mzg_monitor.sv
 rtl/mzg_top.sv
