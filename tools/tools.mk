@@ -22,13 +22,15 @@ define synth_lint
 $(GATESYN) lint --top $(2) --rules chip --no-latches $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(1)
 endef
 
-# ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage
+# ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage. The slot
+# memory macro comes last, because gatesyn takes the time unit from the first --lib.
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
 
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
 define synth_run
