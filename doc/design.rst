@@ -24,7 +24,8 @@ Units
      - per-lane framing, crossing-seeded CRC-16 one word a cycle, verdict, class, and the
        lock and skew state of each lane
    * - ``mzg_aligner``
-     - small per-lane delay lines, lockstep release at phase A+j+R, lane masks
+     - small per-lane delay lines, lockstep release at phase A+j+R, lane masks, played
+       words and verdicts in place of the live ones
    * - ``mzg_calib``
      - ET bin, factor table in flops, rounded and saturated product, table window
    * - ``mzg_cluster``
@@ -44,8 +45,14 @@ Units
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_out_framer``
      - two output lanes with crossing-seeded CRC-16
+   * - ``mzg_monitor``, ``mzg_monitor_slot``
+     - ten spy and playback slots, capture start at the lane's first ``sof``, playback read
+       ahead of the aligner's read slot, MON register window
+   * - ``mzg_ram_sp``
+     - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
    * - ``mzg_regfile``, ``mzg_counters``
-     - APB4 register file, windows to the units, per-lane error counters
+     - APB4 register file, windows to the calibration, counter, model and monitor units,
+       per-lane error counters
 
 Latency
 -------
@@ -90,6 +97,13 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
 The energy sums start at the cluster event and are delayed to meet the sorted list, so
 they add nothing to L.
 
+Playback adds nothing to L either. The monitor presents word j of a played crossing N in
+cycle P(N)+A+j+2, in which the aligner's read slot holds that word, and the aligner selects
+it in place of the buffer word before its one release register. The slot memory is
+therefore read two cycles earlier, one cycle for the macro and one for the register in
+front of ``play_o``. Every stage after the release register sees the same schedule whether
+a lane is played or live.
+
 Model banks
 -----------
 
@@ -98,6 +112,30 @@ select is latched when its first candidate enters the engines and travels with i
 stage that reads the model uses the select of the crossing it holds. After a swap the old
 bank stays write-locked for the drain time, which covers every crossing still in the
 engines.
+
+Monitoring block
+----------------
+
+Each of the ten slots owns one 1,152 by 34-bit memory behind ``mzg_ram_sp``, which maps it
+onto one ``fakeram7_2048x39`` macro. A capture or playback uses the memory port every cycle,
+so the host reaches a slot only while it is idle.
+
+In the aligner, a lane whose ``play_i.active`` bit is set takes ``play_i.data`` for words 0
+to 7 and ``play_i.good`` as its verdict at word 8. For the crossing flags such a lane counts
+as locked:
+
+- the unlocked flag ignores it,
+- the bad-frame flag is set when its played verdict is bad and the lane is unmasked,
+- ``lane_good`` is the played verdict gated by the lane mask of the crossing.
+
+The live receiver keeps its own lock, classes and counters, and the aligner's verdict hold
+drops the live verdict at word 8 as usual. A flush kills the aligner's slots whether or not
+a lane is played. The monitor plays whole crossings, and the aligner asserts that the set of
+played lanes does not change within one.
+
+The register file sends every access from 0x8000 to 0xFFFF to the monitor as word address
+``paddr[14:2]``, with wait states until the monitor answers. The monitor's three event
+pulses set STATUS bits 9 to 11.
 
 Design rules
 ------------
