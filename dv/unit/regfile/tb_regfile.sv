@@ -272,8 +272,8 @@ module tb_regfile;
     end
   end
 
-  // Monitor: word addresses below 0x14 and the slot window 0x1000 to 0x18FF read and write,
-  // 0x2 (MON_STOP) is write-only and reads as zero, everything else is refused.
+  // Monitor: word addresses 0x0 to 0x3, 0x8 to 0x19 and the slot window 0x1000 to 0x18FF read
+  // and write, 0x2 (MON_STOP) is write-only and reads as zero, everything else is refused.
   int monitor_max_wait;
   int monitor_requests;
   int monitor_wait;
@@ -282,7 +282,8 @@ module tb_regfile;
   bit [31:0] monitor_mem[int];
 
   function automatic bit monitor_mapped(int addr);
-    return addr < 'h14 || (addr >= 'h1000 && addr < 'h1000 + 2 * 1152);
+    return addr < 'h4 || (addr >= 'h8 && addr < 'h1A) ||
+        (addr >= 'h1000 && addr < 'h1000 + 2 * 1152);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -598,7 +599,8 @@ module tb_regfile;
     write_refused(MODEL_BASE + 4 * 'h800, 1, 4'hF, "model read-only word");
     read_refused(MODEL_BASE + 4 * 'h900, "model unmapped word");
     write_refused(COUNTER_BASE, 1, 4'hF, "counter write");
-    read_refused(MONITOR_BASE + 4 * 'h14, "monitor register hole");
+    read_refused(MONITOR_BASE + 4 * 'h4, "monitor register hole");
+    read_refused(MONITOR_BASE + 4 * 'h1A, "monitor register hole");
     write_refused('hE400, 1, 4'hF, "monitor past the slot window");
     read_refused('hFFFC, "monitor window end");
     check(monitor_last_addr == 'h1FFF, $sformatf(
@@ -639,8 +641,8 @@ module tb_regfile;
       for (int k = 0; k < 60; k++) begin
         int addr;
         bit [31:0] data;
-        addr = (k % 3 == 0) ? $urandom_range('h13) : 'h1000 + $urandom_range(2 * 1152 - 1);
-        if (addr == 'h2) addr = 'h3;
+        addr = (k % 3 == 0) ? $urandom_range('h8, 'h19) : 'h1000 + $urandom_range(2 * 1152 - 1);
+        if (k % 6 == 0) addr = 'h3;
         data = $urandom;
         write_ok(MONITOR_BASE + 4 * addr, data);
         check(monitor_last_addr == addr, $sformatf(
