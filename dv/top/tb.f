@@ -1,4 +1,5 @@
 -f rtl/mzg.f
+dv/models/fakeram7_2048x39.sv
 +incdir+dv/top
 dv/top/mzg_ref_pkg.sv
 dv/top/mzg_ref_chip_pkg.sv

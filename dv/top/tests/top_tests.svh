@@ -727,7 +727,7 @@ task automatic test_registers();
   apb_write(32'h00C, 32'h0, 1);
   apb_read(32'h00C, data, 1);
   apb_read(32'h3000, data, 1);
-  apb_read(32'h8000, data, 1);
+  apb_read(32'h8010, data, 1);
   apb_read(32'hF000, data, 1);
   apb_write(A_LANE_LOCK0, 32'h0, 1);
   apb_write(A_LANE_ERR, 32'h5, 1);
