@@ -293,7 +293,8 @@ module mzg_aligner
       read_last |-> ((final_good ^ play_i.good) & played & ~read_mask) == '0);
 
   a_released_good_unmasked :
-  assert property (@(posedge clk) disable iff (!rst_n) read_last |-> (final_good & read_mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_last |-> (final_good & read_mask) == '0);
 
   a_played_counts_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
