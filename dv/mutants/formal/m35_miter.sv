@@ -15,7 +15,8 @@ module m35_miter
     input logic         [NUM_LANES-1:0]                lane_lock,
     input logic         [NUM_LANES-1:0][   PHASE_W-1:0] lane_skew,
     input logic         [NUM_LANES-1:0]                lane_skew_err,
-    input logic         [NUM_LANES-1:0]                lane_lock_lost
+    input logic         [NUM_LANES-1:0]                lane_lock_lost,
+    input mzg_play_t                                   play
 );
 
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
@@ -85,6 +86,7 @@ module m35_miter
       .lane_skew_i     (lane_skew_in),
       .lane_skew_err_i (lane_skew_err_in),
       .lane_lock_lost_i(lane_lock_lost_in),
+      .play_i          (play),
       .mask_o          (mask_gold),
       .release_o       (release_gold),
       .lock_o          (lock_gold),
@@ -110,6 +112,7 @@ module m35_miter
       .lane_skew_i     (lane_skew_in),
       .lane_skew_err_i (lane_skew_err_in),
       .lane_lock_lost_i(lane_lock_lost_in),
+      .play_i          (play),
       .mask_o          (mask_mutant),
       .release_o       (release_mutant),
       .lock_o          (lock_mutant),
