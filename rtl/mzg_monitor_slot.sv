@@ -184,6 +184,8 @@ module mzg_monitor_slot
       WAIT_W'(skew_i) + WAIT_W'(depth) + WAIT_W'(2);
 
   // PLAYBACK SEQUENCE
+  // A stop lets the crossing being read finish, so that no crossing mixes played and live
+  // words. A slot whose first read has not come yet ends at once.
   logic starting;
   logic begin_read;
   logic play_use;
@@ -191,7 +193,7 @@ module mzg_monitor_slot
 
   assign starting = play_start_i && play_mode_i &&
       ((state_q == SLOT_ARMED) || ((state_q == SLOT_IDLE) && play_arm_i));
-  assign begin_read = sched_valid_i && sched_start_i && !timing_i.flush && !stop &&
+  assign begin_read = sched_valid_i && sched_start_i && !timing_i.flush &&
       (((state_q == SLOT_PLAYING) && (step_q == STEP_PENDING)) || starting);
   assign play_use = sched_valid_i && !timing_i.flush &&
       (((state_q == SLOT_PLAYING) && (step_q == STEP_READ)) || begin_read);
@@ -262,14 +264,14 @@ module mzg_monitor_slot
     case (state_q)
       SLOT_ARMED: begin
         capture_end = !play_mode_i && (timing_i.flush || stop);
-        play_end    = play_mode_i && (timing_i.flush || stop);
+        play_end    = play_mode_i && (timing_i.flush || (stop && !begin_read));
       end
       SLOT_CAPTURING: begin
         capture_end = timing_i.flush || stop || write_last;
       end
       SLOT_PLAYING: begin
         case (step_q)
-          STEP_PENDING: play_end = timing_i.flush || stop;
+          STEP_PENDING: play_end = timing_i.flush || (stop && !begin_read);
           STEP_READ: play_end = timing_i.flush;
           STEP_DRAIN: play_end = timing_i.flush || (release_out.valid && release_out.final_word);
           STEP_SEARCH, STEP_DELAY, STEP_WRITE: play_end = 1'b1;
@@ -327,7 +329,7 @@ module mzg_monitor_slot
           end else if (starting) begin
             state_q    <= SLOT_PLAYING;
             step_q     <= begin_read ? STEP_READ : STEP_PENDING;
-            stop_req_q <= 1'b0;
+            stop_req_q <= stop;
           end
         end
 
@@ -461,7 +463,8 @@ module mzg_monitor_slot
 
   a_capture_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_use |-> (state_q == SLOT_CAPTURING) && !play_mode_i && (count_q < COUNT_W'(MON_DEPTH)));
+      capture_use |-> (state_q == SLOT_CAPTURING) && !play_mode_i &&
+      (count_q < COUNT_W'(MON_DEPTH)));
 
   a_play_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
