@@ -935,7 +935,8 @@ addresses 0 to 1151. The start S is chosen as follows, with A_d the ALIGN_DEPTH 
 #. the first cycle from P(A) to P(A)+A_d, both included, in which the lane has ``valid`` and
    ``sof`` high,
 #. if there is none, P(A) plus the lane's LANE_SKEW (the skew recorded when the lane last
-   locked, 0 if it never locked since reset).
+   locked, 0 if it never locked since reset) as it stands in cycle P(A)+A_d. This start can
+   lie beyond P(A)+A_d when LANE_SKEW is above the ALIGN_DEPTH now in force.
 
 So address 9n+j holds word j of crossing A+n for as long as the lane keeps its skew. A lost,
 slipped, repeated or dead frame is recorded as it came, including cycles with ``valid`` low.
@@ -950,6 +951,11 @@ A capture ends after 1,152 words with a count of 1152. MON_STOP, a re-timing flu
 reset end it early. The count is then the number of words written, and addresses from the
 count up keep their earlier contents. An armed slot whose crossing has not come yet is ended
 by MON_STOP or a flush with a count of 0. The end of a capture sets STATUS bit 9.
+
+The word that a lane sent in cycle x is written in cycle x+2+A_d by an input slot and in
+cycle x+2 by an output slot. MON_STOP acts on the slot states of the cycle before its write
+completes, and a re-timing acts in the first cycle of the new timing (the cycle after its
+orbit marker). A word written in the cycle that a capture is ended counts.
 
 Playback
 ~~~~~~~~
@@ -977,6 +983,14 @@ Playback ends after crossing 127 with a count of 128. MON_STOP, a re-timing flus
 end it early, and the count is the number of played crossings whose word 8 had left the
 aligner. A playback that is armed and not yet started is ended by MON_STOP or a flush with a
 count of 0. The end of a playback sets STATUS bit 10.
+
+A played crossing is never cut, so that no crossing mixes played and live words. MON_STOP
+lets the crossing finish that has a word leaving the aligner two cycles after the write
+completes, and no later crossing is played. The slot ends in the cycle that word 8 of that
+crossing leaves the aligner, and the count includes it. A slot whose first played word would
+leave the aligner later than that ends at once with a count of 0. A re-timing flush ends a
+playback at once, because the aligner drops the crossings in flight. When two playback slots
+name the same lane, the higher-numbered one runs and counts as usual but is not seen.
 
 A test-enable command while any slot in playback mode is armed or playing is ignored and
 sets STATUS bit 11. A test-enable command with no idle playback slot, or before timing is
