@@ -99,28 +99,6 @@ stage that reads the model uses the select of the crossing it holds. After a swa
 bank stays write-locked for the drain time, which covers every crossing still in the
 engines.
 
-Monitoring slots
-----------------
-
-Each of the ten slots is one ``mzg_monitor_slot`` around one 1,152 by 34 ``mzg_ram_sp``,
-which maps onto one 2048x39 macro. The port has one user a cycle, picked by the slot's own
-state: the host while the slot is idle, the capture while it writes and the playback while
-it reads. The assertions at the end of ``mzg_monitor_slot`` state this.
-
-- ``mzg_monitor`` registers the 48-to-1 lane selects of the input slots, their LANE_SKEW
-  selects and the two output lanes. Each input slot has an eight-word delay line with a
-  registered tap at A_d, so it writes the word of cycle x in cycle x+2+A_d, after its start
-  has been found.
-- Playback reads run two cycles ahead of the aligner's read slot, one cycle for the memory
-  and one for the ``play_o`` register. A copy of the timing delayed by A_d + rx_stages - 2
-  cycles drives them. All slots of a playback start at the same crossing 0, so they share
-  one read address.
-- The verdict of a played frame is gathered as its words leave the memory. A playback counts
-  a crossing when its word 8 passes a copy of the aligner's release registers, which a flush
-  clears like the aligner's own.
-- A window write reads the word, writes it back with one half replaced in the next cycle,
-  and answers in the cycle after.
-
 Design rules
 ------------
 
