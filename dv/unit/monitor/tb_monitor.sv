@@ -999,12 +999,12 @@ module tb_monitor;
           cov_fallback_over_depth && cov_never_locked && cov_flush_capture && cov_flush_playback &&
           cov_stop_playback && cov_shared_lane && cov_start_same_cycle && cov_ignored,
           "every cover event of the bench was reached");
-    $display({"covers: sof %b%b%b fallback %b over depth %b never locked %b flush %b%b stop %b",
-              " shared %b same cycle %b ignored %b"},
-             cov_sof_skew[0], cov_sof_skew[5], cov_sof_skew[8], cov_fallback,
-             cov_fallback_over_depth,
-             cov_never_locked, cov_flush_capture, cov_flush_playback, cov_stop_playback,
-             cov_shared_lane, cov_start_same_cycle, cov_ignored);
+    $write("covers: sof %b%b%b fallback %b over depth %b never locked %b", cov_sof_skew[0],
+           cov_sof_skew[5], cov_sof_skew[8], cov_fallback, cov_fallback_over_depth,
+           cov_never_locked);
+    $display(" flush %b%b stop %b shared %b same cycle %b ignored %b", cov_flush_capture,
+             cov_flush_playback, cov_stop_playback, cov_shared_lane, cov_start_same_cycle,
+             cov_ignored);
     $display("%0d passed, %0d failed, %0d cycles", passed, failed, cyc);
     if (failed != 0) $fatal(1, "monitor bench failed");
     $finish;
