@@ -857,6 +857,7 @@ module tb_monitor;
     logic [31:0] data;
     wait_cycles(5);
     reg_write(MON_LANE + 4 * 3, 32'd3);  // slot 3 shares lane 3 with slot 0
+    reg_write(MON_LANE + 4 * 5, 32'd3);  // slot 5 spies on the played lane
     reg_write(MON_MODE, 32'h0F);
     select_window(1);
     reg_write(MON_FLAGS + 8 * (9 * 5 + 3), 32'h0);
@@ -880,10 +881,12 @@ module tb_monitor;
     reg_write(MON_LANE + 4 * 1, 32'd11, 1'b1);
     reg_write(MON_ARM, {6'b0, 10'b0000000001, 4'b0, 12'd1}, 1'b1);
     check_status(1);
-    wait_idle(10'b0000001111);
-    for (int s = 0; s < 4; s++) check_status(s);
+    reg_write(MON_ARM, {6'b0, 10'b0000100000, 4'b0, 12'((int'(t_crossing) + 3) % ORBIT)});
+    wait_idle(10'b0000101111);
+    for (int s = 0; s < 6; s++) check_status(s);
     check(m_count[0] == CROSSINGS && m_count[3] == CROSSINGS, "playback of 128 crossings");
     check_slot(1, 0, 9);
+    check_slot(5, 0, DEPTH, 29);
   endtask
 
   // Flush in mid-playback, MON_STOP in mid-playback and before the first crossing
