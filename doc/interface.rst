@@ -984,7 +984,7 @@ end it early, and the count is the number of played crossings whose word 8 had l
 aligner. A playback that is armed and not yet started is ended by MON_STOP or a flush with a
 count of 0. The end of a playback sets STATUS bit 10.
 
-A played crossing is never cut, so that no crossing mixes played and live words. MON_STOP
+MON_STOP never cuts a played crossing, so that no crossing mixes played and live words. It
 lets the crossing finish that has a word leaving the aligner two cycles after the write
 completes, and no later crossing is played. The slot ends in the cycle that word 8 of that
 crossing leaves the aligner, and the count includes it. A slot whose first played word would
