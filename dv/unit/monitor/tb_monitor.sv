@@ -1008,7 +1008,8 @@ module tb_monitor;
     $display(" flush %b%b stop %b shared %b same cycle %b ignored %b", cov_flush_capture,
              cov_flush_playback, cov_stop_playback, cov_shared_lane, cov_start_same_cycle,
              cov_ignored);
-    $display("%0d passed, %0d failed, %0d cycles", passed, failed, cyc);
+    $display("%0d cycles", cyc);
+    $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "monitor bench failed");
     $finish;
   end
