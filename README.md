@@ -35,6 +35,9 @@ at one fixed latency.
 - Top 12 objects by 3x3 ET among those passing a selected working point.
 - Total ET, HT and missing ET with a 16-iteration CORDIC.
 - One fixed latency L from the configuration struct, checked at elaboration against 54.
+- Monitoring block with ten slots of 128 crossings: spy on eight selectable input lanes and
+  both output lanes, and playback of stored frames in place of a lane's frames after the
+  aligner.
 - APB4 register file with an interrupt, C register header in `sw/mzg_regs.h`.
 
 The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
@@ -79,7 +82,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,121 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
-| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
+| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,974,851 cells (ten of them 2048x39 memory macros), 200,519 registers, area 259,975 um^2 with the macros, clock met with 7 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 3 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
@@ -98,18 +101,21 @@ takes about 70 s once the shared environment and harness are built, so it is par
 
 ## Known issues
 
-- The monitoring block (spy and playback memories) is not built. A test-enable command has
-  no effect, the spy addresses answer PSLVERR, and the review cases on spy anchoring and on
-  capture of a lost frame are covered only by rules in the specification and the
-  verification plan.
+- The monitoring block has no top-level test of capture or playback yet. The slots are
+  checked by their unit bench (`make unit-monitor`), the played path in the aligner by the
+  aligner's bench (good, bad, masked and flushed crossings), and the monitor registers
+  through the header by `make unit-regmap` (reset values, refusals, arming and stopping
+  before timing runs). The review cases on spy anchoring, capture of a lost frame and
+  playback on dead or unlocking lanes are not covered by a top-level test.
 - Layout runs unit by unit, because the block is far past 40,000 cells. Five units are laid
   out (`PNR_UNITS` in the Makefile). The aligner, calibration, cluster finder, feature
   builder, model store, tree engines, counters, register file and the whole block are not,
   the synthesized netlist has not run a top-level test, and no start-from-X reset check of a
   netlist was run. Unit layouts time their ports against fixed budgets of the SDC, so paths
   between units are not covered, and the reset is not timed.
-- Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
-  slack after layout is unknown.
+- Full-block synthesis meets the clock by 7 ps on the tool's estimate before layout, so the
+  slack after layout is unknown. The ten slot memory macros are not placed in any layout
+  yet.
 - CI takes longer than its aim of ten minutes on a 2-core machine (half an hour once
   coverage, proofs and mutants run). A full `.ci/run` from a clean clone with an empty HOME
   took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
