@@ -16,18 +16,21 @@ define sim_run_random_state
 $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 endef
 
-# $(1) file list, $(2) top
+# $(1) file list, $(2) top, $(3) simulation models of memory macros, read as trusted, $(4) the
+# macro names, kept as black boxes
 define synth_lint
-$(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
+$(GATESYN) lint --top $(2) --rules chip --no-latches $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(1)
 endef
 
-# ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage
+# ASAP7 slow-corner libraries of the flow's platform, regular threshold voltage. The slot
+# memory macro comes last, because gatesyn takes the time unit from the first --lib.
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
 
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
 define synth_run
