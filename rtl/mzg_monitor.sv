@@ -139,8 +139,7 @@ module mzg_monitor
   sched_t                  sched_q  [SCHED_DEPTH];
   sched_t                  sched;
 
-  assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
-      timing_i.align_depth;
+  assign depth = timing_i.align_depth;
 
   assign sched_in.valid = timing_i.running;
   assign sched_in.word = timing_i.phase;

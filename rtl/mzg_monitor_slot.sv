@@ -104,9 +104,8 @@ module mzg_monitor_slot
   logic        [WORD_IDX_W-1:0] depth;
   logic                         stop;
 
-  assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
-      timing_i.align_depth;
-  assign stop = stop_i && (state_q != SLOT_IDLE);
+  assign depth = timing_i.align_depth;
+  assign stop  = stop_i && (state_q != SLOT_IDLE);
 
   // CAPTURE DATA
   // The word written in cycle y is the lane's word of cycle y-2-A_d, so a start found in the
@@ -261,7 +260,7 @@ module mzg_monitor_slot
   always_comb begin
     capture_end = 1'b0;
     play_end    = 1'b0;
-    case (state_q)
+    unique case (state_q)
       SLOT_ARMED: begin
         capture_end = !play_mode_i && (timing_i.flush || stop);
         play_end    = play_mode_i && (timing_i.flush || (stop && !begin_read));
@@ -270,16 +269,11 @@ module mzg_monitor_slot
         capture_end = timing_i.flush || stop || write_last;
       end
       SLOT_PLAYING: begin
-        case (step_q)
-          STEP_PENDING: play_end = timing_i.flush || (stop && !begin_read);
-          STEP_READ: play_end = timing_i.flush;
-          STEP_DRAIN: play_end = timing_i.flush || (release_out.valid && release_out.final_word);
-          STEP_SEARCH, STEP_DELAY, STEP_WRITE: play_end = 1'b1;
-          default: play_end = 1'b1;
-        endcase
+        play_end = timing_i.flush ||
+            ((step_q == STEP_PENDING) && stop && !begin_read) ||
+            ((step_q == STEP_DRAIN) && release_out.valid && release_out.final_word);
       end
       SLOT_IDLE: ;
-      default:   ;
     endcase
   end
 
@@ -296,7 +290,7 @@ module mzg_monitor_slot
       stop_req_q     <= 1'b0;
     end else begin
       fresh_q <= 1'b0;
-      case (state_q)
+      unique case (state_q)
         SLOT_IDLE: begin
           if (arm_i) begin
             state_q        <= SLOT_ARMED;
@@ -340,24 +334,17 @@ module mzg_monitor_slot
           if (capture_end) begin
             state_q <= SLOT_IDLE;
             done_q  <= 1'b1;
-          end else begin
-            case (step_q)
-              STEP_SEARCH: begin
-                wait_q <= wait_next;
-                if (search_done) begin
-                  begin_at_q <= begin_at;
-                  step_q     <= (begin_at == wait_next) ? STEP_WRITE : STEP_DELAY;
-                end
-              end
-              STEP_DELAY: begin
-                wait_q <= wait_next;
-                if (begin_at_q == wait_next) begin
-                  step_q <= STEP_WRITE;
-                end
-              end
-              STEP_WRITE, STEP_PENDING, STEP_READ, STEP_DRAIN: ;
-              default: ;
-            endcase
+          end else if (step_q == STEP_SEARCH) begin
+            wait_q <= wait_next;
+            if (search_done) begin
+              begin_at_q <= begin_at;
+              step_q     <= (begin_at == wait_next) ? STEP_WRITE : STEP_DELAY;
+            end
+          end else if (step_q == STEP_DELAY) begin
+            wait_q <= wait_next;
+            if (begin_at_q == wait_next) begin
+              step_q <= STEP_WRITE;
+            end
           end
         end
 
@@ -375,8 +362,6 @@ module mzg_monitor_slot
             step_q <= STEP_DRAIN;
           end
         end
-
-        default: state_q <= SLOT_IDLE;
       endcase
     end
   end
@@ -416,7 +401,7 @@ module mzg_monitor_slot
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = write_word_q;
-    case (port_user)
+    unique case (port_user)
       USER_HOST: begin
         ram_we    = host_write_i;
         ram_addr  = host_addr_i;
@@ -430,7 +415,6 @@ module mzg_monitor_slot
         ram_addr = play_addr_i;
       end
       USER_NONE: ;
-      default:   ;
     endcase
   end
 
@@ -453,6 +437,9 @@ module mzg_monitor_slot
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.orbit_len, timing_i.resync};
 
   // ASSERTIONS
+  a_depth_range :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_i.align_depth <= WORD_IDX_W'(MAX_SKEW));
+
   a_one_port_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({host_use, capture_use, play_use}))
   else $error("slot memory port wanted by more than one user");

@@ -903,8 +903,8 @@ module tb_monitor;
     check(m_count[0] > 20 && m_count[0] < CROSSINGS, "flush count in mid-playback");
 
     reg_write(MON_MODE, 32'h03);
-    wait_crossing(10, 5);
-    pulse_test_enable();
+    wait_crossing(0, 0);
+    pulse_test_enable();  // in P(0), so playback starts at this crossing
     wait_cycles(9 * 22 + 3);
     reg_write(MON_STOP, 32'h02);
     wait_idle(10'b0000000011);
