@@ -953,9 +953,9 @@ count up keep their earlier contents. An armed slot whose crossing has not come 
 by MON_STOP or a flush with a count of 0. The end of a capture sets STATUS bit 9.
 
 The word that a lane sent in cycle x is written in cycle x+2+A_d by an input slot and in
-cycle x+2 by an output slot. MON_STOP acts on the slot states of the cycle before its write
-completes, and a re-timing acts in the first cycle of the new timing (the cycle after its
-orbit marker). A word written in the cycle that a capture is ended counts.
+cycle x+2 by an output slot. MON_STOP acts in the cycle in which its write completes (the
+cycle with PREADY high), and a re-timing acts in the first cycle of the new timing (the cycle
+after its orbit marker). A word written in the cycle that a capture is ended counts.
 
 Playback
 ~~~~~~~~
@@ -985,7 +985,7 @@ aligner. A playback that is armed and not yet started is ended by MON_STOP or a 
 count of 0. The end of a playback sets STATUS bit 10.
 
 MON_STOP never cuts a played crossing, so that no crossing mixes played and live words. It
-lets the crossing finish that has a word leaving the aligner two cycles after the write
+lets the crossing finish that has a word leaving the aligner three cycles after the write
 completes, and no later crossing is played. The slot ends in the cycle that word 8 of that
 crossing leaves the aligner, and the count includes it. A slot whose first played word would
 leave the aligner later than that ends at once with a count of 0. A re-timing flush ends a

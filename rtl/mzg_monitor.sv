@@ -354,14 +354,23 @@ module mzg_monitor
     end
   end
 
-  // Register effects land at the end of the accept cycle, one cycle before the ready pulse
+  // Register effects land at the end of the accept cycle, one cycle before the ready pulse.
+  // MON_STOP instead acts in the cycle of the ready pulse, so a stop whose write completes in
+  // the cycle of a capture's last word ends it once with the full count.
   logic                 reg_access;
   logic [MON_SLOTS-1:0] slot_arm;
-  logic [MON_SLOTS-1:0] slot_stop;
+  logic [MON_SLOTS-1:0] slot_stop_q;
 
   assign reg_access = accept && !slot_hit;
   assign slot_arm   = (reg_access && arm_write) ? arm_set : '0;
-  assign slot_stop  = reg_access ? stop_set : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_stop_q <= '0;
+    end else begin
+      slot_stop_q <= reg_access ? stop_set : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,7 +466,7 @@ module mzg_monitor
         .skew_i        (skew_q[s]),
         .arm_i         (slot_arm[s]),
         .arm_crossing_i(arm_crossing),
-        .stop_i        (slot_stop[s]),
+        .stop_i        (slot_stop_q[s]),
         .play_arm_i    (slot_play_arm),
         .play_start_i  (play_start),
         .sched_valid_i (sched.valid),
@@ -543,6 +552,9 @@ module mzg_monitor
   ) && $stable(
       rbus_req_i.wdata
   ));
+
+  a_stop_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_stop_q != '0) |-> rsp_ready_q);
 
   a_window_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) window_q < SLOT_SEL_W'(MON_SLOTS));

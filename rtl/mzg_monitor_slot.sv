@@ -255,27 +255,16 @@ module mzg_monitor_slot
   logic write_last;
 
   assign capture_use = (state_q == SLOT_CAPTURING) && (step_q == STEP_WRITE);
-  assign write_last  = capture_use && (count_q == COUNT_W'(MON_DEPTH - 1));
+  assign write_last = capture_use && (count_q == COUNT_W'(MON_DEPTH - 1));
 
-  always_comb begin
-    capture_end = 1'b0;
-    play_end    = 1'b0;
-    unique case (state_q)
-      SLOT_ARMED: begin
-        capture_end = !play_mode_i && (timing_i.flush || stop);
-        play_end    = play_mode_i && (timing_i.flush || (stop && !begin_read));
-      end
-      SLOT_CAPTURING: begin
-        capture_end = timing_i.flush || stop || write_last;
-      end
-      SLOT_PLAYING: begin
-        play_end = timing_i.flush ||
-            ((step_q == STEP_PENDING) && stop && !begin_read) ||
-            ((step_q == STEP_DRAIN) && release_out.valid && release_out.final_word);
-      end
-      SLOT_IDLE: ;
-    endcase
-  end
+  assign capture_end = ((state_q == SLOT_ARMED) && !play_mode_i && (timing_i.flush || stop)) ||
+      ((state_q == SLOT_CAPTURING) && (timing_i.flush || stop || write_last));
+
+  assign play_end = ((state_q == SLOT_ARMED) && play_mode_i &&
+      (timing_i.flush || (stop && !begin_read))) ||
+      ((state_q == SLOT_PLAYING) && (timing_i.flush ||
+      ((step_q == STEP_PENDING) && stop && !begin_read) ||
+      ((step_q == STEP_DRAIN) && release_out.valid && release_out.final_word)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,26 +385,19 @@ module mzg_monitor_slot
     end
   end
 
+  assign ram_en    = port_user != USER_NONE;
+  assign ram_we    = (port_user == USER_CAPTURE) || ((port_user == USER_HOST) && host_write_i);
+  assign ram_wdata = (port_user == USER_HOST) ? host_wdata_i : write_word_q;
+
   always_comb begin
-    ram_en    = port_user != USER_NONE;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = write_word_q;
-    unique case (port_user)
-      USER_HOST: begin
-        ram_we    = host_write_i;
-        ram_addr  = host_addr_i;
-        ram_wdata = host_wdata_i;
-      end
-      USER_CAPTURE: begin
-        ram_we   = 1'b1;
-        ram_addr = count_q[ADDR_W-1:0];
-      end
-      USER_PLAY: begin
-        ram_addr = play_addr_i;
-      end
-      USER_NONE: ;
-    endcase
+    ram_addr = '0;
+    if (port_user == USER_HOST) begin
+      ram_addr = host_addr_i;
+    end else if (port_user == USER_CAPTURE) begin
+      ram_addr = count_q[ADDR_W-1:0];
+    end else if (port_user == USER_PLAY) begin
+      ram_addr = play_addr_i;
+    end
   end
 
   mzg_ram_sp #(

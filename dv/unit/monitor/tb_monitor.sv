@@ -215,6 +215,9 @@ module tb_monitor;
   int          pm_last    [IN_SLOTS];  // last cycle with a played word on play_o
   bit          pm_window  [IN_SLOTS];
 
+  // MON_STOP slots, applied in the cycle its write completes after the starts of that cycle
+  logic [SLOTS-1:0] stop_set;
+
   // Event pulses expected in a cycle
   bit          cap_pulse  [int];
   bit          play_pulse [int];
@@ -301,6 +304,7 @@ module tb_monitor;
       pm_window[s] = 1'b0;
     end
     m_window = 0;
+    stop_set = '0;
     cap_pulse.delete();
     play_pulse.delete();
     ign_pulse.delete();
@@ -321,7 +325,7 @@ module tb_monitor;
     end
   endfunction
 
-  // A stop acts in the cycle before its write completes
+  // A stop acts in the cycle in which its write completes
   function automatic void model_stop(logic [SLOTS-1:0] set, int a);
     for (int s = 0; s < SLOTS; s++) begin
       if (!set[s]) continue;
@@ -433,6 +437,11 @@ module tb_monitor;
         pm_window[s] = 1'b1;
         if (c == pm_e) cov_start_same_cycle = 1'b1;
       end
+    end
+
+    if (stop_set != '0) begin
+      model_stop(stop_set, c);
+      stop_set = '0;
     end
 
     // Capture start and samples
@@ -559,7 +568,7 @@ module tb_monitor;
     end else if (byte_addr == MON_ARM) begin
       model_arm(int'(data[11:0]), data[16+:SLOTS], w);
     end else if (byte_addr == MON_STOP) begin
-      model_stop(data[SLOTS-1:0], w - 1);
+      stop_set = data[SLOTS-1:0];
     end else if (byte_addr == MON_WINDOW) begin
       m_window = int'(data[3:0]);
     end else if (byte_addr >= MON_LANE && byte_addr < MON_LANE + 4 * IN_SLOTS) begin
@@ -948,11 +957,12 @@ module tb_monitor;
     check(m_count[0] == CROSSINGS, "playback at ALIGN_DEPTH 0");
     check_slot(0, 20, 21);
 
-    // A stop accepted in the cycle of the first read still plays that crossing
+    // A stop completing in the cycle of the first read still plays that crossing
     wait_crossing(5, 0);
     pulse_test_enable();
-    wait_crossing(0, 0);
+    wait_crossing(ORBIT - 1, 8);
     reg_write(MON_STOP, 32'h01);
+    check(bus_done == pm_P0[0], "stop completes in the cycle of the first read");
     wait_idle(10'b0000000011);
     check_status(0);
     check_status(1);
