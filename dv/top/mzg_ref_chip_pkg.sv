@@ -193,6 +193,20 @@ package mzg_ref_chip_pkg;
     mzg_ref_crossing detail;
   endclass
 
+  // Frame of one lane that replaces the live one after the aligner
+  class mzg_ref_played;
+    bit [31:0] words[8];
+    bit        good;
+  endclass
+
+  // Monitoring block, modelled in its own package
+  virtual class mzg_ref_chip_monitor;
+    pure virtual function void reset();
+    pure virtual function bit access(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+    pure virtual function void cycle(bit [47:0] link_valid, bit [47:0] link_sof, bit [31:0] link_data[REF_LANES],
+                                     bit fc_valid, bit [1:0] fc_code);
+  endclass
+
   // THE BLOCK AS A CYCLE MODEL
   class mzg_ref_chip;
     bit        snoop;          // registers follow the device's PSLVERR instead of own rules
@@ -221,13 +235,15 @@ package mzg_ref_chip_pkg;
     mzg_ref_out  outputs[$];
     mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
     mzg_ref_regs used_regs[longint];
+    mzg_ref_played played[longint][int];
     int          class_count[REF_LANES][5];
+    mzg_ref_chip_monitor mon;
 
     // registers
     mzg_ref_regs regs;
     bit [47:0]   lane_mask;
-    bit [8:0]    status;
-    bit [8:0]    irq_enable;
+    bit [11:0]   status;
+    bit [11:0]   irq_enable;
     int          tag_err_count;
     int          misplaced_count;
     int          rate_live[4];
@@ -295,6 +311,8 @@ package mzg_ref_chip_pkg;
       outputs.delete();
       issued.delete();
       used_regs.delete();
+      played.delete();
+      if (mon != null) mon.reset();
       regs.reset();
       lane_mask = '0;
       status = '0;
@@ -385,6 +403,7 @@ package mzg_ref_chip_pkg;
       // fast commands and counters
       fast_command(fc_valid, fc_code);
       drive_outputs();
+      if (mon != null) mon.cycle(link_valid_in, link_sof_in, link_data_in, fc_valid, fc_code);
       cycle++;
     endfunction
 
@@ -427,8 +446,21 @@ package mzg_ref_chip_pkg;
       if (running) advance_counters();
     endfunction
 
+    // PLAYBACK
+    // Replaces the towers and verdict of one lane in crossing abs_crossing everywhere after the
+    // aligner. The live frame still sets the lane's class, counters and lock. Call it before the
+    // crossing completes at P(N)+A+8.
+    function void replace_frame(longint abs_crossing, int lane, bit [31:0] words[8], bit good);
+      mzg_ref_played frame;
+      frame = new();
+      frame.words = words;
+      frame.good = good;
+      played[abs_crossing][lane] = frame;
+    endfunction
+
     // Marker in this cycle makes the next cycle phase 0 of crossing 0.
     function void establish(bit flush);
+      longint stale[$];
       running = 1;
       armed = 0;
       phase = 0;
@@ -453,6 +485,8 @@ package mzg_ref_chip_pkg;
         for (int i = outputs.size() - 1; i >= 0; i--) begin
           if (outputs[i].start + 8 > cycle) outputs.delete(i);
         end
+        foreach (played[key]) if (key < abs_crossing) stale.push_back(key);
+        foreach (stale[i]) played.delete(stale[i]);
       end
     endfunction
 
@@ -561,6 +595,17 @@ package mzg_ref_chip_pkg;
       x = new();
       x.clear_input();
       x.tag = slot.tag;
+      if (played.exists(slot.abs_crossing)) begin
+        foreach (played[slot.abs_crossing][l]) begin
+          mzg_ref_played frame;
+          frame = played[slot.abs_crossing][l];
+          slot.locked[l] = !slot.mask[l];
+          slot.good[l] = !slot.mask[l] && frame.good;
+          slot.bad[l] = !slot.mask[l] && !frame.good;
+          for (int j = 0; j < 8; j++) slot.words[l][j] = frame.words[j];
+        end
+        played.delete(slot.abs_crossing);
+      end
       for (int l = 0; l < REF_LANES; l++) begin
         x.lane_good[l] = slot.good[l];
         x.lane_bad[l]  = slot.bad[l];
@@ -652,6 +697,7 @@ package mzg_ref_chip_pkg;
       else if (addr < 32'h2000) err = access_calib(write, addr, wdata, rdata);
       else if (addr < 32'h3000) err = access_counters(write, addr, rdata);
       else if (addr >= 32'h4000 && addr < 32'h8000) err = access_model(write, addr, wdata, rdata);
+      else if (addr >= 32'h8000 && mon != null) err = mon.access(write, addr, wdata, rdata);
       else err = 1;
       return err;
     endfunction
@@ -734,12 +780,12 @@ package mzg_ref_chip_pkg;
           rdata = {30'h0, regs.wp_sel};
         end
         A_STATUS: begin
-          if (write) status &= ~wdata[8:0];
-          rdata = {23'h0, status};
+          if (write) status &= ~wdata[11:0];
+          rdata = {20'h0, status};
         end
         A_IRQ_ENABLE: begin
-          if (write) irq_enable = wdata[8:0];
-          rdata = {23'h0, irq_enable};
+          if (write) irq_enable = wdata[11:0];
+          rdata = {20'h0, irq_enable};
         end
         A_TAG_ERR_COUNT: begin
           if (write) return 1;

@@ -2,6 +2,7 @@ module mzg_top_ref
   import mzg_pkg::*;
   import mzg_ref_pkg::*;
   import mzg_ref_chip_pkg::*;
+  import mzg_ref_monitor_pkg::*;
 #(
   parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT
 ) (
@@ -30,10 +31,15 @@ module mzg_top_ref
 
   localparam int WINDOW_WAIT = 2;
 
-  mzg_ref_chip chip;
-  int          wait_count;
+  mzg_ref_chip    chip;
+  mzg_ref_monitor monitor;
+  int             wait_count;
 
-  initial chip = new(1'b0);
+  initial begin
+    chip = new(1'b0);
+    monitor = new(chip);
+    chip.mon = monitor;
+  end
 
   // CYCLE MODEL
   always @(posedge clk or negedge rst_n) begin

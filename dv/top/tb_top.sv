@@ -2,6 +2,7 @@ module tb_top;
   import mzg_pkg::*;
   import mzg_ref_pkg::*;
   import mzg_ref_chip_pkg::*;
+  import mzg_ref_monitor_pkg::*;
   import mzg_tb_pkg::*;
   import mzg_apb_pkg::*;
 
@@ -564,6 +565,7 @@ module tb_top;
   endtask
 
   `include "tests/top_tests.svh"
+  `include "tests/monitor_tests.svh"
 
   // WATCHDOG
   initial begin
@@ -581,6 +583,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean_a8";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     predictor = new(1'b1);
+    attach_monitor();
     sources = new(seed);
     test_rng = new(seed * 7 + 3);
     pass_count_total = 0;

@@ -727,7 +727,7 @@ task automatic test_registers();
   apb_write(32'h00C, 32'h0, 1);
   apb_read(32'h00C, data, 1);
   apb_read(32'h3000, data, 1);
-  apb_read(32'h8000, data, 1);
+  apb_read(32'h8010, data, 1);
   apb_read(32'hF000, data, 1);
   apb_write(A_LANE_LOCK0, 32'h0, 1);
   apb_write(A_LANE_ERR, 32'h5, 1);
@@ -848,6 +848,10 @@ task automatic run_test(string name);
     "registers": test_registers();
     "mask_unmask": test_mask_unmask();
     "early_slip": test_early_slip();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit known;
+      run_monitor_test(name, known);
+      if (!known) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
