@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. A second set of cases came later from a reading of the plan and the requirements,
-with nothing run. Each row gives the failing case in the project's terms, its severity, the
+with nothing run. The monitoring block had a review of its own before it was built, from a
+reading of the requirements, the plan and the specification's monitoring, timing and
+register sections. Each row gives the failing case in the project's terms, its severity, the
 fix that is now in the specification, and the test or run that covers it. A cover entry
 names a make target only where that target exists and runs the case.
 
@@ -56,7 +58,7 @@ First review
      - medium
      - Each input slot starts at its lane's sof. Playback reads words 0 to 7 at the release
        slots. A slot is in spy or playback mode.
-     - not built: the monitoring block with spy and playback is not part of this release
+     - ``make top-mon_spy`` (captures at skews 0, 5 and 8, each played back) and finding M3
    * - R6
      - A swap requested for crossing 3600 with ORBIT_LEN 3564 never fires and locks the
        shadow bank until reset.
@@ -119,5 +121,75 @@ Second review
      - medium
      - Start each input capture at phase 0 of A plus the lane's last recorded skew, without
        waiting for sof, and always stop after 1,152 cycles.
-     - not built: the monitoring block is not part of this release, the rule is in the
-       verification plan for when it is
+     - ``make top-mon_spy_faults`` (a frame lost in crossing A and a dead lane, each starting
+       at P(A) plus the recorded skew and ending after 1,152 words). The start rule was
+       refined by finding M3.
+
+Monitoring block
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - M1
+     - 128 crossings of nine words on two output lanes are 2,304 lane words, 68 bits a cycle,
+       and one slot of 1,152 by 34 bits holds half of them. Objects 6 to 11 and the crossing
+       flags are lost, or only 64 crossings fit.
+     - high
+     - One slot of 1,152 by 34 bits for each output lane (slots 8 and 9), each read through
+       the slot window on its own.
+     - ``make top-mon_out`` (both output slots over 128 crossings across three orbit ends,
+       every word against the frames the global-trigger receiver saw, each frame's CRC
+       against its crossing, an input slot armed with them holding the same crossings)
+   * - M2
+     - Lane 0 is dead and never locked, and slot 0 plays a tower of ET 200 on it. The gate
+       zeroes the unlocked lane, so no object appears. A played lane whose live link sends
+       four corrupted frames loses lock, and the rest of its playback is zeroed. The
+       crossing flags follow live events.
+     - high
+     - For a played crossing the played verdict replaces the live one everywhere after the
+       aligner, and a played lane counts as locked for the flags. The live receiver keeps
+       its classes, counters and lock.
+     - ``make top-mon_play`` (host frames on a lane dead from reset, a replayed lane whose
+       live link sends four corrupted frames in mid-playback, every output frame against
+       the model, that lane's counters and lock against the model)
+   * - M3
+     - Lane 7 at skew 5, never locked, is armed at A = 0. A capture started at phase 0
+       holds words 4 to 8 of the previous crossing at addresses 9n to 9n+4, and playback
+       sends word 8 (CRC and status) as towers of up to 511.5 GeV. The same happens after a
+       resync at a new skew, on a masked lane and after a slip.
+     - high
+     - The capture starts at the first sof from P(A) to P(A)+ALIGN_DEPTH and falls back to
+       the recorded skew only when there is none. A played frame whose first word has no
+       sof, or with a word not valid, is bad.
+     - ``make top-mon_spy`` (skews 0, 5 and 8, and a masked lane at skew 7 that never
+       locked, each played back), ``make top-mon_spy_faults`` (a lane at a new skew after a
+       resync and a lane that slips in mid-capture, each played back) and
+       ``make top-mon_play`` (played frames without sof or with a word not valid)
+   * - M4
+     - With ORBIT_LEN 16, or a re-timing at played crossing 60, playback waits for crossing
+       127 for ever, and the slot refuses host access until reset or plays an undefined
+       set.
+     - medium
+     - Playback covers 128 consecutive crossings from the first crossing 0 after the test
+       enable, across orbit ends. A re-timing flush ends it with the count of played
+       crossings in the slot status.
+     - ``make top-mon_play_faults`` (ORBIT_LEN 16, eight orbits of playback) and
+       ``make top-mon_retime`` (re-timing at played crossing 40, then a slot read set up in
+       the first idle cycle)
+   * - M5
+     - Armed at A = 100 with ALIGN_DEPTH 8 in force and 4 held, a resync in crossing 140
+       and a re-timing marker at the end of crossing 150. Later crossings land one row off
+       in the input slot and four words off in the output slot.
+     - medium
+     - A re-timing flush ends every capture, and the slot status gives the number of words
+       written.
+     - ``make top-mon_retime`` (the same case on a 40-crossing orbit, the counts of an input,
+       an output and an armed slot, the words before the flush against the port record and
+       those after it unchanged)

@@ -134,11 +134,31 @@ table with old text, new text and the unit test that should catch each. They are
 test bugs, applied to a copy of the tree and never to the product. A build error is no
 kill, the testbench's cycle watchdog is.
 
-Monitoring block, for when it is built
---------------------------------------
+Monitoring block
+----------------
 
-- Capture on lanes at skews 0, 5 and 8, then play the capture back and check the output
-  equals that of the captured crossings.
-- Input and output slots armed at A hold the same 128 crossings.
-- A lane that loses its frame in crossing A, and a dead lane, still give a capture that
-  starts at P(A) plus the lane's last skew and ends after 1,152 cycles.
+The top-level testbench models the monitoring block in its own package beside the cycle
+wrapper: slot contents, states, done bits and counts, the arm and start rules, the playback
+schedule and verdict, STATUS bits 9 to 11 and the slot window. The predictor's copy follows
+the block's PSLVERR like the rest of the register map and replaces played frames after the
+aligner, so every output frame during playback is compared with the model. A capture is
+checked against a record of the ports kept by the testbench (what the link sources drove and
+what the global-trigger receiver saw), from the start cycle the rules give, and the tests
+also check that start cycle against the one the sources' skews and faults imply.
+
+- Spy on lanes at skews 0, 5 and 8, on a masked lane that never locked, on a lane that loses
+  its frame in crossing A, on a dead lane, on a lane at a new skew after a resync and on a
+  lane that slips in mid-capture, every word of every slot read back, then each capture
+  played back.
+- Both output slots over 128 crossings against the receiver's frames, with an input slot
+  armed at the same crossing holding the same crossings.
+- Playback of captures and host frames on a dead lane, on a lane whose live link loses lock
+  in mid-playback, with frames lacking sof or valid, at ORBIT_LEN 16, with two slots on one
+  lane, on a masked lane, with a spy on the played lane and with MON_STOP.
+- Re-timing during a capture and during a playback, reset during both, and the register
+  rules (refusals, MON_STOP, done bits, STATUS bits 9 to 11, irq, an ignored test enable).
+
+The specification does not fix the cycle in which a MON_STOP or a flush takes effect
+relative to the write or marker, so counts cut by either are accepted within one of the
+model's, and the words are then checked against the count the block reports. The
+individual tests and further limits are listed with the testbench.

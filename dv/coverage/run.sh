@@ -4,7 +4,8 @@ set -euo pipefail
 OUT=${1:?usage: dv/coverage/run.sh BUILD_DIR}
 TARGET=90
 TOP_TESTS=(clean_a0 clean_a4 clean_a8 latency swap bad_frames reset resync misplaced_marker
-  resync_edges registers faults_mix slip_before_marker orbit_change)
+  resync_edges registers faults_mix slip_before_marker orbit_change mon_spy mon_spy_faults mon_out mon_play
+  mon_play_faults mon_retime mon_reset mon_regs)
 UNITS=$(ls dv/unit/*/tb.f | cut -d/ -f3)
 VL_FLAGS="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique
   --x-initial unique --coverage-line --coverage-user --skip-identical"
