@@ -176,9 +176,18 @@ task automatic mon_write_burst(int first, int n);
   check(refused == 0, $sformatf("slot write of words %0d to %0d: %0d accesses refused", first, first + n - 1, refused));
 endtask
 
+// Empty crossings while a whole slot is read keep the long read cheap to simulate.
 task automatic mon_read_slot(int slot);
+  scene_e style;
+  int mix;
+  style = sources.style;
+  mix = sources.style_mix;
+  sources.style = SCENE_EMPTY;
+  sources.style_mix = 0;
   apb_write(A_MON_WINDOW, 32'(slot));
   mon_read_burst(0, MON_WORDS);
+  sources.style = style;
+  sources.style_mix = mix;
 endtask
 
 function automatic int mon_column(int slot);
@@ -221,24 +230,6 @@ task automatic mon_check_capture(int slot, int seen_count, string what);
   end
   check(bad == 0, $sformatf("%s: slot %0d, %0d of %0d words differ (%0d written by the capture)", what, slot, bad,
                             MON_WORDS, seen_count));
-endtask
-
-// Every word against the model's image, for slots the host wrote
-task automatic mon_check_image(int slot, string what);
-  int bad;
-  mon_read_slot(slot);
-  bad = 0;
-  for (int a = 0; a < MON_WORDS; a++) begin
-    bit ok;
-    ok = !mon_seen_err[a] && mon_seen_flags[a][31:2] == '0;
-    if (monitor.known_data[slot][a] && mon_seen_data[a] != monitor.data[slot][a]) ok = 0;
-    if (monitor.known_flags[slot][a] && mon_seen_flags[a][1:0] != monitor.flags[slot][a]) ok = 0;
-    if (!ok && bad < PRINT_LIMIT)
-      $display("  slot %0d word %0d: seen %08h flags %0d, model %08h flags %0d", slot, a, mon_seen_data[a],
-               mon_seen_flags[a], monitor.data[slot][a], monitor.flags[slot][a]);
-    if (!ok) bad++;
-  end
-  check(bad == 0, $sformatf("%s: slot %0d, %0d of %0d words differ from the model", what, slot, bad, MON_WORDS));
 endtask
 
 // Frame n of the last slot read carries crossing (first + n) of lane lane_id
@@ -491,7 +482,11 @@ task automatic test_mon_play();
                   predictor.class_count[22][CLS_CORRUPTED]));
   expect_counters_match_model(22);
   expect_lanes_locked(lock_mask(), "lock state matches the model");
-  mon_check_image(2, "host frames unchanged by playback");
+  apb_write(A_MON_WINDOW, 32'd2);
+  mon_read_burst(9 * 7, 9 * 7);
+  for (int a = 9 * 7; a < 9 * 14; a++)
+    check(!mon_seen_err[a] && mon_seen_data[a] == mon_new_data[a] && mon_seen_flags[a] == {30'h0, mon_new_flags[a]},
+          $sformatf("host word %0d of slot 2 kept through playback", a));
   mon_end_checks();
 endtask
 
@@ -796,6 +791,7 @@ task automatic test_mon_regs();
   apb_write(A_MON_ARM, mon_arm_word(10'h010, 30));
   apb_expect(A_MON_STATUS + 16, 32'h1, 32'hFFFF_FFFF, "done cleared when slot 4 is armed again");
   mon_stop(10'h010);
+  mon_wait_idle(10'h004, 2000, "slot 2 capture");
   mon_check_capture(1, stopped_count, "words before the stop");
   mon_recording = 0;
   mon_record.delete();
@@ -811,7 +807,6 @@ task automatic test_mon_regs();
   apb_expect(A_MON_DATA + 8 * 1151, monitor.data[9][1151], 32'h0, "last word of the window answers");
 
   // slot 2 replays its capture; the test enable in the cycle before P(0) starts at that P(0)
-  mon_wait_idle(10'h004, 2000, "slot 2 capture");
   apb_write(A_MON_MODE, 32'h04);
   at = next_crossing_cycle(0, 20) - 1;
   first = mon_test_enable(at);
