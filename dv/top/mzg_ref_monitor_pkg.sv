@@ -430,7 +430,12 @@ package mzg_ref_monitor_pkg;
           p0 = played_p0[s][i];
           k = played_abs[s][i];
           if (p0 + now_depth + MON_R > c + 1) begin
-            if (chip.played.exists(k) && chip.played[k].exists(lane[s])) chip.played[k].delete(lane[s]);
+            if (chip.played.exists(k) && chip.played[k].exists(lane[s])) begin
+              mzg_ref_played frames[int];
+              frames = chip.played[k];
+              frames.delete(lane[s]);
+              chip.played[k] = frames;
+            end
           end else begin
             ambiguous_p0.push_back(p0);
           end

@@ -92,9 +92,11 @@ disagreement is printed with its distance to the deciding threshold and its node
 ## Known issues
 
 - The monitoring block (spy and playback memories) is not built. A test-enable command has
-  no effect, the spy addresses answer PSLVERR, and the review cases on spy anchoring and on
-  capture of a lost frame are covered only by rules in the specification and the
-  verification plan.
+  no effect and the spy addresses answer PSLVERR. Its top-level tests (`make top-mon_spy`
+  and the other `mon_` targets) therefore fail against the RTL and are listed in
+  `dv/known_failures.txt`. They pass against the behavioural stand-in
+  (`make top-ref-mon_spy` and so on), which shares its monitor model with the predictor, so
+  those runs check the tests and not the design.
 - Layout runs unit by unit, because the block is far past 40,000 cells. Five units are laid
   out (`PNR_UNITS` in the Makefile). The aligner, calibration, cluster finder, feature
   builder, model store, tree engines, counters, register file and the whole block are not,
