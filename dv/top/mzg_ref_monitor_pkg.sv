@@ -92,7 +92,6 @@ package mzg_ref_monitor_pkg;
     bit [REF_MON_SLOTS-1:0] stop_request;
 
     // results for the testbench
-    longint    ambiguous_p0[$];    // crossings cut by a stop, played or not
     int        unknown_played;     // played words whose contents were never defined
     int        captures_ended;
     int        playbacks_ended;
@@ -138,7 +137,6 @@ package mzg_ref_monitor_pkg;
         port_data[i] = '0;
       end
       stop_request = '0;
-      ambiguous_p0.delete();
     endfunction
 
     function bit active(int s);
@@ -420,8 +418,9 @@ package mzg_ref_monitor_pkg;
       end
     endfunction
 
-    // A stop cuts the played crossings whose words are still leaving the aligner. Those not
-    // started are taken back, and the one in flight is left to the testbench as ambiguous.
+    // A stop takes back the played crossings whose first word has not left the aligner. The
+    // specification does not say which words of the crossing in flight are played, so the
+    // model keeps it played and the tests stop playback only on masked lanes.
     function void stop(int s, longint c);
       if (state[s] == MON_PLAYING) begin
         for (int i = 0; i < played_p0[s].size(); i++) begin
@@ -436,8 +435,6 @@ package mzg_ref_monitor_pkg;
               frames.delete(lane[s]);
               chip.played[k] = frames;
             end
-          end else begin
-            ambiguous_p0.push_back(p0);
           end
         end
       end

@@ -254,18 +254,14 @@ function automatic void mon_expect_start(int slot, longint expected, string what
                                                    what, slot, monitor.start[slot], expected));
 endfunction
 
-// Frames cut by a stop in mid-playback may carry the played or the live lane.
-function automatic void mon_relax_stops();
-  while (monitor.ambiguous_p0.size() > 0) begin
-    longint last;
-    last = monitor.ambiguous_p0.pop_front() + longint'(predictor.anchor());
-    if (last > relax_until) relax_until = last;
-  end
-endfunction
-
 task automatic mon_stop(bit [9:0] slots);
   apb_write(A_MON_STOP, {22'h0, slots});
-  mon_relax_stops();
+endtask
+
+// A write that completes well inside a crossing, away from the phase 0 that samples it
+task automatic mon_write_mid_crossing(int unsigned addr, bit [31:0] value);
+  do @(negedge clk); while (sources.phase_of(predictor.cycle) != 1);
+  apb_write(addr, value);
 endtask
 
 // Test enable at a cycle; returns the absolute crossing playback starts with
@@ -492,6 +488,8 @@ endtask
 
 // PLAYBACK OVER ORBIT_LEN 16, TWO SLOTS ON ONE LANE, A MASKED PLAYED LANE, SPY ON A PLAYED LANE
 // AND MON_STOP IN MID-PLAYBACK
+// The stop is on the masked lane, whose output does not depend on which words of the crossing
+// in flight are still played.
 task automatic test_mon_play_faults();
   localparam int SHORT = 16;
   longint first;
@@ -511,8 +509,7 @@ task automatic test_mon_play_faults();
   // slot 1 moves to lane 7 below slot 0, lane 9 is masked while slot 2 plays it
   apb_write(A_MON_LANE + 4, 32'd7);
   apb_write(A_MON_MODE, 32'h07);
-  relax_for(predictor.anchor() + 30);
-  apb_write(A_LANE_MASK0, 32'h0000_0200);
+  mon_write_mid_crossing(A_LANE_MASK0, 32'h0000_0200);
   first = mon_test_enable(next_crossing_cycle(8, 20));
   mon_wait_until(mon_p(first) + 2);
   a_abs = first + 3;
@@ -526,23 +523,23 @@ task automatic test_mon_play_faults();
   mon_check_crossings(int'(a_abs % SHORT), 7, "spy on the played lane");
   mon_recording = 0;
   mon_record.delete();
-  relax_for(predictor.anchor() + 30);
-  apb_write(A_LANE_MASK0, 32'h0);
 
-  // MON_STOP ends slots 0 and 2 after about 30 crossings, and slot 1 takes over lane 7
+  // MON_STOP ends slot 2 after about 30 crossings, slots 0 and 1 go on
   apb_write(A_STATUS, 32'h400);
   first = mon_test_enable(next_crossing_cycle(8, 20));
   mon_wait_until(mon_p(first + 30) + 4);
-  mon_stop(10'h005);
+  mon_stop(10'h004);
   wait_cycles(20);
-  mon_expect_status(0, "slot 0 stopped", 1, seen_count);
-  check(seen_count >= 29 && seen_count <= 32, $sformatf("slot 0 stopped after %0d played crossings", seen_count));
   mon_expect_status(2, "slot 2 stopped", 1, seen_count);
+  check(seen_count >= 29 && seen_count <= 32, $sformatf("slot 2 stopped after %0d played crossings", seen_count));
   apb_expect(A_STATUS, 32'h400, 32'h0000_0400, "stopped playback flagged");
+  mon_expect_status(0, "slot 0 still playing", 1, seen_count);
   mon_expect_status(1, "slot 1 still playing", 1, seen_count);
   mon_wait_until(mon_p(first) + 9 * MON_FRAMES);
-  mon_wait_idle(10'h007, 100, "slot 1 to the end");
-  mon_expect_done(10'h002, "slot 1 played all 128 crossings");
+  mon_wait_idle(10'h003, 100, "slots 0 and 1 to the end");
+  mon_expect_done(10'h003, "slots 0 and 1 played all 128 crossings");
+  mon_write_mid_crossing(A_LANE_MASK0, 32'h0);
+  wait_cycles(ORBIT_CYCLES);
   mon_end_checks();
 endtask
 
