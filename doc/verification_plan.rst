@@ -158,7 +158,6 @@ also check that start cycle against the one the sources' skews and faults imply.
 - Re-timing during a capture and during a playback, reset during both, and the register
   rules (refusals, MON_STOP, done bits, STATUS bits 9 to 11, irq, an ignored test enable).
 
-The specification does not fix the cycle in which a MON_STOP or a flush takes effect
-relative to the write or marker, so counts cut by either are accepted within one of the
-model's, and the words are then checked against the count the block reports. The
+Counts cut by a MON_STOP or a re-timing are compared exactly with the model, which follows
+the specification's write delays and its rule for the crossing in flight at a stop. The
 individual tests and further limits are listed with the testbench.

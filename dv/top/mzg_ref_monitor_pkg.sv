@@ -70,10 +70,17 @@ package mzg_ref_monitor_pkg;
     int        depth_at_a[REF_MON_SLOTS];  // ALIGN_DEPTH in force at P(A)
     bit        deciding[REF_MON_SLOTS];    // input capture still looking for its sof
     longint    start[REF_MON_SLOTS];       // cycle of address 0, -1 until known
+    int        sent[REF_MON_SLOTS];        // words taken from the port
+    int        delay[REF_MON_SLOTS];       // cycles from the port to the memory
+    bit [33:0] pending_word[REF_MON_SLOTS][$];
+    longint    pending_due[REF_MON_SLOTS][$];
+    bit        stopping[REF_MON_SLOTS];    // stopped playback finishing its crossing in flight
+    longint    stop_abs[REF_MON_SLOTS];
     longint    first_abs[REF_MON_SLOTS];   // absolute crossing of played crossing 0
     longint    release_end[REF_MON_SLOTS][$];  // cycles word 8 of each played crossing leaves
     longint    played_p0[REF_MON_SLOTS][$];
     longint    played_abs[REF_MON_SLOTS][$];
+    bit        played_seen[REF_MON_SLOTS][$];  // this slot's frame replaced the lane's
 
     // history of the link ports, for captures that start before their sof is seen
     bit [33:0] history[REF_LANES][16];
@@ -90,6 +97,8 @@ package mzg_ref_monitor_pkg;
 
     // pending end of cycle
     bit [REF_MON_SLOTS-1:0] stop_request;
+    bit [REF_MON_SLOTS-1:0] stop_next;
+    bit        flush_pending;
 
     // results for the testbench
     int        unknown_played;     // played words whose contents were never defined
@@ -116,9 +125,7 @@ package mzg_ref_monitor_pkg;
         armed_at[s] = -1;
         deciding[s] = 0;
         start[s] = -1;
-        release_end[s].delete();
-        played_p0[s].delete();
-        played_abs[s].delete();
+        clear_queues(s);
       end
       mode = '0;
       for (int s = 0; s < MON_INPUTS; s++) lane[s] = s;
@@ -137,6 +144,24 @@ package mzg_ref_monitor_pkg;
         port_data[i] = '0;
       end
       stop_request = '0;
+      stop_next = '0;
+      flush_pending = 0;
+    endfunction
+
+    function void clear_queues(int s);
+      release_end[s].delete();
+      played_p0[s].delete();
+      played_abs[s].delete();
+      played_seen[s].delete();
+      pending_word[s].delete();
+      pending_due[s].delete();
+      stopping[s] = 0;
+    endfunction
+
+    // The stand-in takes an access one cycle before PREADY shows it complete at the port, so
+    // its writes act a cycle later. The predictor sees them in the completing cycle.
+    function int completion_lag();
+      return chip.snoop ? 0 : 1;
     endfunction
 
     function bit active(int s);
@@ -187,7 +212,7 @@ package mzg_ref_monitor_pkg;
           rdata = arm_value;
         end
         A_MON_STOP: begin
-          if (write) stop_request |= wdata[REF_MON_SLOTS-1:0];
+          if (write) stop_next |= wdata[REF_MON_SLOTS-1:0];
         end
         A_MON_WINDOW: begin
           if (write) begin
@@ -229,10 +254,12 @@ package mzg_ref_monitor_pkg;
           playback[s] = 0;
           done[s] = 0;
           count[s] = 0;
-          armed_at[s] = chip.cycle;
+          armed_at[s] = chip.cycle + completion_lag();
           target[s] = crossing;
           deciding[s] = 0;
           start[s] = -1;
+          sent[s] = 0;
+          clear_queues(s);
         end
       end
       return 0;
@@ -267,40 +294,53 @@ package mzg_ref_monitor_pkg;
     virtual function void cycle(bit [47:0] link_valid, bit [47:0] link_sof, bit [31:0] link_data[REF_LANES],
                                 bit fc_valid, bit [1:0] fc_code);
       longint c;
+      bit [REF_MON_SLOTS-1:0] acting;
       c = chip.cycle;
       for (int l = 0; l < REF_LANES; l++) history[l][c % 16] = {link_sof[l], link_valid[l], link_data[l]};
 
-      for (int s = 0; s < REF_MON_SLOTS; s++) if (state[s] == MON_CAPTURING || state[s] == MON_ARMED) capture_cycle(s, c);
+      for (int s = 0; s < REF_MON_SLOTS; s++) begin
+        if (state[s] == MON_CAPTURING || state[s] == MON_ARMED) capture_cycle(s, c);
+        if (state[s] == MON_CAPTURING) drain(s, c);
+      end
       for (int s = 0; s < MON_INPUTS; s++) if (state[s] == MON_PLAYING) count_played(s, c);
 
-      if (chip.flush_event) begin
+      // a re-timing ends every slot in the first cycle of the new timing
+      if (flush_pending) begin
         for (int s = 0; s < REF_MON_SLOTS; s++) if (active(s)) finish(s);
+        flush_pending = 0;
       end
+      if (chip.flush_event) flush_pending = 1;
 
       // playback starts and the played frame of each crossing
       if (now_running && now_phase == 0) begin
         bit [47:0] taken;
         taken = '0;
         for (int s = 0; s < MON_INPUTS; s++) begin
-          if (state[s] == MON_ARMED && playback[s] && now_crossing == 0 && c > armed_at[s] && !chip.flush_event) begin
+          if (state[s] == MON_ARMED && playback[s] && now_crossing == 0 && c > armed_at[s]) begin
             state[s] = MON_PLAYING;
             first_abs[s] = now_abs;
           end
-          if (state[s] == MON_PLAYING && now_abs - first_abs[s] < MON_FRAMES) begin
-            if (!taken[lane[s]]) play_frame(s, int'(now_abs - first_abs[s]), c);
-            taken[lane[s]] = 1;
+          if (state[s] == MON_PLAYING && !stopping[s] && now_abs - first_abs[s] < MON_FRAMES) begin
             release_end[s].push_back(c + now_depth + 8 + MON_R);
             played_p0[s].push_back(c);
             played_abs[s].push_back(now_abs);
+            played_seen[s].push_back(!taken[lane[s]]);
+            if (!taken[lane[s]]) play_frame(s, now_abs);
+            taken[lane[s]] = 1;
           end
         end
       end
 
       if (fc_valid && fc_code == 2'd3) test_enable(c);
-      if (stop_request != '0) begin
-        for (int s = 0; s < REF_MON_SLOTS; s++) if (stop_request[s] && active(s)) stop(s, c);
-        stop_request = '0;
+      // a stop acts at the end of the cycle its write completes
+      if (completion_lag() == 0) begin
+        acting = stop_next;
+      end else begin
+        acting = stop_request;
+        stop_request = stop_next;
       end
+      stop_next = '0;
+      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s)) stop(s, c);
 
       // timing of the next cycle
       now_running  = chip.running;
@@ -324,15 +364,17 @@ package mzg_ref_monitor_pkg;
         depth_at_a[s] = now_depth;
         if (s < MON_INPUTS) begin
           deciding[s] = 1;
+          delay[s] = 2 + now_depth;
         end else begin
           start[s] = c + now_depth + MON_D_OFFSET;
+          delay[s] = 2;
         end
       end
       if (s >= MON_INPUTS) begin
         if (c >= start[s]) begin
           int o;
           o = s - MON_INPUTS;
-          write_word(s, c, {port_sof[o], port_valid[o], port_data[o]});
+          send_word(s, c, {port_sof[o], port_valid[o], port_data[o]});
         end
         return;
       end
@@ -344,45 +386,64 @@ package mzg_ref_monitor_pkg;
         end else if (c == p_a[s] + depth_at_a[s]) begin
           start[s] = p_a[s] + chip.lanes[lane[s]].skew;
           // words already passed come from the history
-          for (longint t = start[s]; t < c; t++) write_word(s, t, history[lane[s]][t % 16]);
+          for (longint t = start[s]; t < c; t++) send_word(s, t, history[lane[s]][t % 16]);
         end
         if (start[s] < 0) return;
         deciding[s] = 0;
       end
-      if (c >= start[s]) write_word(s, c, history[lane[s]][c % 16]);
+      if (c >= start[s]) send_word(s, c, history[lane[s]][c % 16]);
     endfunction
 
-    function void write_word(int s, longint t, bit [33:0] word);
-      int a;
-      a = int'(t - start[s]);
-      if (a != count[s] || state[s] != MON_CAPTURING) return;
-      data[s][a] = word[31:0];
-      flags[s][a] = word[33:32];
-      known_data[s][a] = 1;
-      known_flags[s][a] = 1;
-      count[s]++;
-      if (count[s] == MON_WORDS) finish(s);
+    // A word the port carried in cycle t reaches the memory delay cycles later.
+    function void send_word(int s, longint t, bit [33:0] word);
+      if (t - start[s] != sent[s] || sent[s] == MON_WORDS) return;
+      pending_word[s].push_back(word);
+      pending_due[s].push_back(t + delay[s]);
+      sent[s]++;
+    endfunction
+
+    function void drain(int s, longint c);
+      while (pending_due[s].size() > 0 && pending_due[s][0] <= c) begin
+        bit [33:0] word;
+        int a;
+        word = pending_word[s].pop_front();
+        void'(pending_due[s].pop_front());
+        a = count[s];
+        data[s][a] = word[31:0];
+        flags[s][a] = word[33:32];
+        known_data[s][a] = 1;
+        known_flags[s][a] = 1;
+        count[s]++;
+        if (count[s] == MON_WORDS) begin
+          finish(s);
+          return;
+        end
+      end
     endfunction
 
     // PLAYBACK
-    function void play_frame(int s, int k, longint c);
+    function void play_frame(int s, longint abs_crossing);
       bit [31:0] words[8];
       bit [1:0]  frame_flags[9];
+      int        k;
+      k = int'(abs_crossing - first_abs[s]);
       for (int j = 0; j < 9; j++) begin
         if (!known_flags[s][9*k+j] || (j < 8 && !known_data[s][9*k+j])) unknown_played++;
         frame_flags[j] = flags[s][9*k+j];
         if (j < 8) words[j] = data[s][9*k+j];
       end
-      chip.replace_frame(now_abs, lane[s], words, frame_verdict(frame_flags));
+      chip.replace_frame(abs_crossing, lane[s], words, frame_verdict(frame_flags));
     endfunction
 
     function void count_played(int s, longint c);
       while (release_end[s].size() > 0 && release_end[s][0] <= c) begin
+        longint last;
         void'(release_end[s].pop_front());
         void'(played_p0[s].pop_front());
-        void'(played_abs[s].pop_front());
+        last = played_abs[s].pop_front();
+        void'(played_seen[s].pop_front());
         count[s]++;
-        if (count[s] == MON_FRAMES) begin
+        if (count[s] == MON_FRAMES || (stopping[s] && last == stop_abs[s])) begin
           finish(s);
           return;
         end
@@ -411,34 +472,60 @@ package mzg_ref_monitor_pkg;
           done[s] = 0;
           count[s] = 0;
           armed_at[s] = c;
-          release_end[s].delete();
-          played_p0[s].delete();
-          played_abs[s].delete();
+          clear_queues(s);
         end
       end
     endfunction
 
-    // A stop takes back the played crossings whose first word has not left the aligner. The
-    // specification does not say which words of the crossing in flight are played, so the
-    // model keeps it played and the tests stop playback only on masked lanes.
+    // A stopped playback finishes the crossing with a word leaving the aligner two cycles
+    // after the write, and the crossings behind it go back to the next slot on the lane or to
+    // the live link.
     function void stop(int s, longint c);
       if (state[s] == MON_PLAYING) begin
-        for (int i = 0; i < played_p0[s].size(); i++) begin
-          longint p0;
+        int keep;
+        keep = -1;
+        for (int i = 0; i < played_p0[s].size(); i++)
+          if (played_p0[s][i] + now_depth + MON_R <= c + 2 && release_end[s][i] >= c + 2) keep = i;
+        for (int i = played_p0[s].size() - 1; i > keep; i--) begin
           longint k;
-          p0 = played_p0[s][i];
+          bit seen;
           k = played_abs[s][i];
-          if (p0 + now_depth + MON_R > c + 1) begin
-            if (chip.played.exists(k) && chip.played[k].exists(lane[s])) begin
-              mzg_ref_played frames[int];
-              frames = chip.played[k];
-              frames.delete(lane[s]);
-              chip.played[k] = frames;
+          seen = played_seen[s][i];
+          release_end[s].delete(i);
+          played_p0[s].delete(i);
+          played_abs[s].delete(i);
+          played_seen[s].delete(i);
+          if (seen) hand_over(s, k);
+        end
+        if (keep >= 0) begin
+          stopping[s] = 1;
+          stop_abs[s] = played_abs[s][keep];
+          return;
+        end
+      end
+      finish(s);
+    endfunction
+
+    // The played frame of crossing k on a stopped slot's lane passes to the lowest slot still
+    // playing that lane, or the live frame comes back.
+    function void hand_over(int s, longint k);
+      if (chip.played.exists(k) && chip.played[k].exists(lane[s])) begin
+        mzg_ref_played frames[int];
+        frames = chip.played[k];
+        frames.delete(lane[s]);
+        chip.played[k] = frames;
+      end
+      for (int other = 0; other < MON_INPUTS; other++) begin
+        if (other != s && state[other] == MON_PLAYING && !stopping[other] && lane[other] == lane[s]) begin
+          for (int i = 0; i < played_abs[other].size(); i++) begin
+            if (played_abs[other][i] == k) begin
+              played_seen[other][i] = 1;
+              play_frame(other, k);
+              return;
             end
           end
         end
       end
-      finish(s);
     endfunction
 
     function void finish(int s);
@@ -452,9 +539,7 @@ package mzg_ref_monitor_pkg;
       state[s] = MON_IDLE;
       done[s] = 1;
       deciding[s] = 0;
-      release_end[s].delete();
-      played_p0[s].delete();
-      played_abs[s].delete();
+      clear_queues(s);
     endfunction
   endclass
 

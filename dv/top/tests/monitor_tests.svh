@@ -64,7 +64,7 @@ task automatic mon_start(int orbit, int depth, bit with_model, int wp_style);
   if (with_model) begin
     bank = new();
     random_model(test_rng, bank, wp_style);
-    load_model(bank);
+    mon_load_model(bank);
   end
   start_traffic(40);
   if (with_model) swap_soon();
@@ -95,8 +95,8 @@ task automatic mon_wait_count(int slot, int target_count, int limit);
   check(monitor.count[slot] >= target_count, $sformatf("model slot %0d reached count %0d", slot, target_count));
 endtask
 
-// MON_SLOT_STATUS against the model; the count may differ by the tolerance where the
-// specification leaves the cycle of a stop or flush open
+// MON_SLOT_STATUS against the model; the count may differ by the tolerance where the read
+// takes cycles while the count moves
 task automatic mon_expect_status(int slot, string what, int tolerance, output int seen_count);
   bit [31:0] seen;
   bit [31:0] expected;
@@ -146,20 +146,19 @@ task automatic mon_read_burst(int first, int n);
   apb_bus.penable = 1'b0;
 endtask
 
-task automatic mon_write_burst(int first, int n);
+// Back-to-back writes, each set up in the cycle after the last completed
+task automatic mon_burst_write(int unsigned addresses[$], bit [31:0] values[$], string what);
   int waited;
   int refused;
   refused = 0;
   @(negedge clk);
-  for (int i = 0; i < 2 * n; i++) begin
-    int a;
-    a = first + i / 2;
+  foreach (addresses[i]) begin
     apb_bus.psel    = 1'b1;
     apb_bus.penable = 1'b0;
     apb_bus.pwrite  = 1'b1;
     apb_bus.pstrb   = 4'hF;
-    apb_bus.paddr   = 16'((i % 2 == 1) ? A_MON_FLAGS + 8 * a : A_MON_DATA + 8 * a);
-    apb_bus.pwdata  = (i % 2 == 1) ? {30'h0, mon_new_flags[a]} : mon_new_data[a];
+    apb_bus.paddr   = 16'(addresses[i]);
+    apb_bus.pwdata  = values[i];
     @(negedge clk);
     apb_bus.penable = 1'b1;
     waited = 0;
@@ -173,7 +172,49 @@ task automatic mon_write_burst(int first, int n);
   apb_bus.psel    = 1'b0;
   apb_bus.penable = 1'b0;
   apb_bus.pwrite  = 1'b0;
-  check(refused == 0, $sformatf("slot write of words %0d to %0d: %0d accesses refused", first, first + n - 1, refused));
+  check(refused == 0, $sformatf("%s: %0d of %0d writes refused", what, refused, addresses.size()));
+endtask
+
+task automatic mon_write_burst(int first, int n);
+  int unsigned addresses[$];
+  bit [31:0]   values[$];
+  for (int a = first; a < first + n; a++) begin
+    addresses.push_back(A_MON_DATA + 8 * a);
+    values.push_back(mon_new_data[a]);
+    addresses.push_back(A_MON_FLAGS + 8 * a);
+    values.push_back({30'h0, mon_new_flags[a]});
+  end
+  mon_burst_write(addresses, values, $sformatf("slot words %0d to %0d", first, first + n - 1));
+endtask
+
+// The shadow bank written back to back, then checked and sealed
+task automatic mon_load_model(mzg_ref_bank bank);
+  int unsigned addresses[$];
+  bit [31:0]   values[$];
+  bit [31:0]   status;
+  int          polls;
+  for (int i = 0; i < REF_NODES; i++) begin
+    addresses.push_back(A_MODEL_NODE + 4 * i);
+    values.push_back({12'h0, bank.node[i]});
+  end
+  for (int k = 0; k < REF_WPS; k++) begin
+    addresses.push_back(A_MODEL_WP + 4 * k);
+    values.push_back({15'h0, bank.wp[k]});
+  end
+  for (int i = 0; i < REF_LEAVES; i++) begin
+    addresses.push_back(A_MODEL_LEAF + 4 * i);
+    values.push_back({20'h0, bank.leaf[i]});
+  end
+  mon_burst_write(addresses, values, "model bank");
+  apb_write(A_MODEL_EXP_CRC, bank.crc32());
+  apb_write(A_MODEL_CHECK, 32'h1);
+  polls = 0;
+  do begin
+    wait_cycles(200);
+    apb_read(A_MODEL_STATUS, status);
+    polls++;
+  end while (status[3] && polls < 100);
+  check(!status[3] && status[4] && status[2], $sformatf("model check passed: MODEL_STATUS %08h", status));
 endtask
 
 // Empty crossings while a whole slot is read keep the long read cheap to simulate.
@@ -488,8 +529,6 @@ endtask
 
 // PLAYBACK OVER ORBIT_LEN 16, TWO SLOTS ON ONE LANE, A MASKED PLAYED LANE, SPY ON A PLAYED LANE
 // AND MON_STOP IN MID-PLAYBACK
-// The stop is on the masked lane, whose output does not depend on which words of the crossing
-// in flight are still played.
 task automatic test_mon_play_faults();
   localparam int SHORT = 16;
   longint first;
@@ -524,20 +563,20 @@ task automatic test_mon_play_faults();
   mon_recording = 0;
   mon_record.delete();
 
-  // MON_STOP ends slot 2 after about 30 crossings, slots 0 and 1 go on
+  // MON_STOP ends slots 0 and 2 after about 30 crossings, and slot 1 takes lane 7 over
   apb_write(A_STATUS, 32'h400);
   first = mon_test_enable(next_crossing_cycle(8, 20));
   mon_wait_until(mon_p(first + 30) + 4);
-  mon_stop(10'h004);
+  mon_stop(10'h005);
   wait_cycles(20);
-  mon_expect_status(2, "slot 2 stopped", 1, seen_count);
-  check(seen_count >= 29 && seen_count <= 32, $sformatf("slot 2 stopped after %0d played crossings", seen_count));
+  mon_expect_status(0, "slot 0 stopped", 0, seen_count);
+  check(seen_count >= 28 && seen_count <= 32, $sformatf("slot 0 stopped after %0d played crossings", seen_count));
+  mon_expect_status(2, "slot 2 stopped", 0, seen_count);
   apb_expect(A_STATUS, 32'h400, 32'h0000_0400, "stopped playback flagged");
-  mon_expect_status(0, "slot 0 still playing", 1, seen_count);
   mon_expect_status(1, "slot 1 still playing", 1, seen_count);
   mon_wait_until(mon_p(first) + 9 * MON_FRAMES);
-  mon_wait_idle(10'h003, 100, "slots 0 and 1 to the end");
-  mon_expect_done(10'h003, "slots 0 and 1 played all 128 crossings");
+  mon_wait_idle(10'h002, 100, "slot 1 to the end");
+  mon_expect_done(10'h002, "slot 1 played all 128 crossings");
   mon_write_mid_crossing(A_LANE_MASK0, 32'h0);
   wait_cycles(ORBIT_CYCLES);
   mon_end_checks();
@@ -577,12 +616,17 @@ task automatic test_mon_retime();
   flush_at = mon_p(a_abs + 60) - 1;
   mon_wait_until(flush_at + 20);
   check(predictor.align_in_force == 4, "model re-timed with ALIGN_DEPTH 4");
-  mon_expect_status(0, "input capture cut by the re-timing", 1, seen_count[0]);
-  mon_expect_status(8, "output capture cut by the re-timing", 1, seen_count[8]);
+  mon_expect_status(0, "input capture cut by the re-timing", 0, seen_count[0]);
+  mon_expect_status(8, "output capture cut by the re-timing", 0, seen_count[8]);
   mon_expect_status(1, "armed slot ended by the re-timing", 0, seen_count[1]);
   check(seen_count[1] == 0, "armed slot ends with count 0");
-  check(monitor.count[0] == int'(flush_at - monitor.start[0] + 1),
+
+  // the flush acts in the cycle after the marker, where the input slot writes the word sent
+  // 2+8 cycles before and the output slot the one sent 2 cycles before
+  check(monitor.count[0] == int'(flush_at + 1 - 10 - monitor.start[0] + 1),
         $sformatf("model input count %0d at the flush", monitor.count[0]));
+  check(monitor.count[8] == int'(flush_at + 1 - 2 - monitor.start[8] + 1),
+        $sformatf("model output count %0d at the flush", monitor.count[8]));
   apb_expect(A_STATUS, 32'h200, 32'h0000_0200, "capture ended");
   mon_check_capture(0, seen_count[0], "input words before the flush");
   mon_check_capture(8, seen_count[8], "output words before the flush");
@@ -598,9 +642,12 @@ task automatic test_mon_retime();
   schedule_fc(mon_p(first + 20) + 5, 2);
   flush_at = mon_p(first + 40) - 1;
 
-  // read set up in the first cycle after the flush
-  do @(negedge clk); while (predictor.cycle < flush_at + 1);
-  check(predictor.cycle == flush_at + 1 && !monitor.active(0), "model slot idle in the first cycle after the flush");
+  // read set up in the first idle cycle, two cycles after the marker
+  mon_wait_until(flush_at - 20);
+  check(monitor.state[0] == MON_PLAYING, "model playing before the re-timing");
+  do @(negedge clk); while (monitor.active(0) && predictor.cycle < flush_at + 10);
+  check(predictor.cycle == flush_at + 2 && !monitor.active(0),
+        $sformatf("model slot idle from cycle %0d, the marker came in cycle %0d", predictor.cycle, flush_at));
   apb_bus.psel    = 1'b1;
   apb_bus.penable = 1'b0;
   apb_bus.pwrite  = 1'b0;
@@ -620,8 +667,9 @@ task automatic test_mon_retime();
   check(!err && data == monitor.data[0][5],
         $sformatf("slot read in the first idle cycle: %08h err %0b, expected %08h", data, err, monitor.data[0][5]));
   check(predictor.align_in_force == 6, "model re-timed with ALIGN_DEPTH 6");
-  check(monitor.count[0] == 39 || monitor.count[0] == 40, $sformatf("model played %0d crossings", monitor.count[0]));
-  mon_expect_status(0, "playback cut by the re-timing", 1, seen_count[0]);
+  check(monitor.count[0] == 39, $sformatf("model played %0d crossings, word 8 of 39 left before the flush",
+                                         monitor.count[0]));
+  mon_expect_status(0, "playback cut by the re-timing", 0, seen_count[0]);
   apb_expect(A_STATUS, 32'h400, 32'h0000_0400, "playback ended");
   wait_cycles(2 * ORBIT_CYCLES);
   expect_lanes_locked({48{1'b1}}, "lanes locked after the re-timings");
@@ -779,7 +827,7 @@ task automatic test_mon_regs();
   mon_wait_until(monitor.start[1] + 400);
   mon_stop(10'h012);
   wait_cycles(10);
-  mon_expect_status(1, "capture stopped", 1, stopped_count);
+  mon_expect_status(1, "capture stopped", 0, stopped_count);
   check(stopped_count > 390 && stopped_count < 420, $sformatf("stopped capture wrote %0d words", stopped_count));
   mon_expect_status(4, "armed slot stopped", 0, seen_count);
   check(seen_count == 0, "armed slot stops with count 0");
