@@ -105,6 +105,7 @@ package mzg_ref_monitor_pkg;
     int        captures_ended;
     int        playbacks_ended;
     int        test_ignored;
+    int        handed_over;        // played crossings passed to another slot by a stop
 
     function new(mzg_ref_chip owner);
       chip = owner;
@@ -521,6 +522,7 @@ package mzg_ref_monitor_pkg;
             if (played_abs[other][i] == k) begin
               played_seen[other][i] = 1;
               play_frame(other, k);
+              handed_over++;
               return;
             end
           end

@@ -295,6 +295,60 @@ function automatic void mon_expect_start(int slot, longint expected, string what
                                                    what, slot, monitor.start[slot], expected));
 endfunction
 
+// One APB access set up in cycle at; done_at is the cycle PREADY completes it
+task automatic mon_access_at(longint at, bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata,
+                             output bit err, output longint done_at);
+  int waited;
+  do @(negedge clk); while (predictor.cycle < at);
+  check(predictor.cycle == at, $sformatf("access to %04h set up in cycle %0d, planned for %0d", addr, predictor.cycle, at));
+  apb_bus.psel    = 1'b1;
+  apb_bus.penable = 1'b0;
+  apb_bus.pwrite  = write;
+  apb_bus.paddr   = 16'(addr);
+  apb_bus.pwdata  = wdata;
+  apb_bus.pstrb   = write ? 4'hF : 4'h0;
+  @(negedge clk);
+  apb_bus.penable = 1'b1;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (apb_bus.pready !== 1'b1 && waited < 5000);
+  rdata = apb_bus.prdata;
+  err = apb_bus.pslverr !== 1'b0 || waited >= 5000;
+  done_at = at + waited;
+  @(negedge clk);
+  apb_bus.psel    = 1'b0;
+  apb_bus.penable = 1'b0;
+  apb_bus.pwrite  = 1'b0;
+endtask
+
+// Cycles from setup to completion of an access, which the specification leaves to the block.
+// A MON_STOP naming no slot and a read change nothing.
+task automatic mon_latency(bit write, int unsigned addr, output longint latency);
+  bit [31:0] rdata;
+  bit err;
+  longint at;
+  longint done_at;
+  at = predictor.cycle + 2;
+  mon_access_at(at, write, addr, 32'h0, rdata, err, done_at);
+  check(!err, $sformatf("access to %04h for its latency taken", addr));
+  latency = done_at - at;
+endtask
+
+// A write that completes in a chosen cycle
+task automatic mon_write_completing_at(longint target, int unsigned addr, bit [31:0] value);
+  bit [31:0] rdata;
+  bit err;
+  longint done_at;
+  longint latency;
+  mon_latency(1, A_MON_STOP, latency);
+  check(target - latency > predictor.cycle + 2, $sformatf("write for cycle %0d planned in time", target));
+  mon_access_at(target - latency, 1, addr, value, rdata, err, done_at);
+  check(!err && done_at == target, $sformatf("write %04h <= %08h completed in cycle %0d, planned %0d, err %0b", addr,
+                                             value, done_at, target, err));
+endtask
+
 task automatic mon_stop(bit [9:0] slots);
   apb_write(A_MON_STOP, {22'h0, slots});
 endtask
@@ -563,14 +617,17 @@ task automatic test_mon_play_faults();
   mon_recording = 0;
   mon_record.delete();
 
-  // MON_STOP ends slots 0 and 2 after about 30 crossings, and slot 1 takes lane 7 over
+  // MON_STOP ends slots 0 and 2 after 30 crossings, and slot 1 takes lane 7 over. The write
+  // completes in phase 2, when the next crossing is already taken from slot 0 but has not
+  // reached the aligner's release, so that crossing passes to slot 1.
   apb_write(A_STATUS, 32'h400);
   first = mon_test_enable(next_crossing_cycle(8, 20));
-  mon_wait_until(mon_p(first + 30) + 4);
-  mon_stop(10'h005);
+  mon_wait_until(mon_p(first + 29));
+  mon_write_completing_at(mon_p(first + 31) + 2, A_MON_STOP, 32'h005);
   wait_cycles(20);
+  check(monitor.handed_over > 0, "model handed a crossing taken from slot 0 over to slot 1");
   mon_expect_status(0, "slot 0 stopped", 0, seen_count);
-  check(seen_count >= 28 && seen_count <= 32, $sformatf("slot 0 stopped after %0d played crossings", seen_count));
+  check(seen_count == 31, $sformatf("slot 0 stopped after %0d played crossings, expected 31", seen_count));
   mon_expect_status(2, "slot 2 stopped", 0, seen_count);
   apb_expect(A_STATUS, 32'h400, 32'h0000_0400, "stopped playback flagged");
   mon_expect_status(1, "slot 1 still playing", 1, seen_count);
@@ -836,7 +893,12 @@ task automatic test_mon_regs();
   apb_write(A_MON_ARM, mon_arm_word(10'h010, 30));
   apb_expect(A_MON_STATUS + 16, 32'h1, 32'hFFFF_FFFF, "done cleared when slot 4 is armed again");
   mon_stop(10'h010);
+
+  // MON_STOP in the cycle slot 2 writes its last word ends it once, with the full count
+  mon_write_completing_at(monitor.start[2] + MON_WORDS - 1 + monitor.delay[2], A_MON_STOP, 32'h004);
   mon_wait_idle(10'h004, 2000, "slot 2 capture");
+  mon_expect_status(2, "stopped in the cycle it ends by itself", 0, seen_count);
+  check(seen_count == MON_WORDS, $sformatf("slot 2 ends with %0d words", seen_count));
   mon_check_capture(1, stopped_count, "words before the stop");
   mon_recording = 0;
   mon_record.delete();
@@ -851,11 +913,20 @@ task automatic test_mon_regs();
   apb_expect(A_MON_FLAGS + 8 * 700, 32'h2, 32'hFFFF_FFFF, "flags kept by a data write");
   apb_expect(A_MON_DATA + 8 * 1151, monitor.data[9][1151], 32'h0, "last word of the window answers");
 
-  // slot 2 replays its capture; the test enable in the cycle before P(0) starts at that P(0)
+  // slot 2 replays its capture; the test enable in the cycle before P(0) starts at that P(0),
+  // and a window read set up in that cycle ends with PSLVERR
   apb_write(A_MON_MODE, 32'h04);
+  apb_write(A_MON_WINDOW, 32'd2);
   at = next_crossing_cycle(0, 20) - 1;
   first = mon_test_enable(at);
   check(mon_p(first) == at + 1, "playback starts at the P(0) after the command");
+  begin
+    bit [31:0] rdata;
+    bit err;
+    longint done_at;
+    mon_access_at(at, 0, A_MON_DATA + 8 * 7, 32'h0, rdata, err, done_at);
+    check(err, $sformatf("window read in progress when the test enable arms its slot: PSLVERR %0b", err));
+  end
   mon_wait_until(at + 30);
   mon_expect_status(2, "playing from the P(0) after a test enable in the cycle before", 1, seen_count);
   schedule_fc(mon_p(first + 50) + 4, 3);
