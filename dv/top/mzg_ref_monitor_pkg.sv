@@ -299,6 +299,17 @@ package mzg_ref_monitor_pkg;
       c = chip.cycle;
       for (int l = 0; l < REF_LANES; l++) history[l][c % 16] = {link_sof[l], link_valid[l], link_data[l]};
 
+      // A MON_STOP completing in this cycle acts on the states of the cycle before, so a
+      // capture keeps no word written now. A playback is stopped below, after its count.
+      if (completion_lag() == 0) begin
+        acting = stop_next;
+      end else begin
+        acting = stop_request;
+        stop_request = stop_next;
+      end
+      stop_next = '0;
+      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s) && !playback[s]) finish(s);
+
       for (int s = 0; s < REF_MON_SLOTS; s++) begin
         if (state[s] == MON_CAPTURING || state[s] == MON_ARMED) capture_cycle(s, c);
         if (state[s] == MON_CAPTURING) drain(s, c);
@@ -333,15 +344,7 @@ package mzg_ref_monitor_pkg;
       end
 
       if (fc_valid && fc_code == 2'd3) test_enable(c);
-      // a stop acts at the end of the cycle its write completes
-      if (completion_lag() == 0) begin
-        acting = stop_next;
-      end else begin
-        acting = stop_request;
-        stop_request = stop_next;
-      end
-      stop_next = '0;
-      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s)) stop(s, c);
+      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s) && playback[s]) stop(s, c);
 
       // timing of the next cycle
       now_running  = chip.running;
