@@ -551,17 +551,23 @@ task automatic test_mon_play();
   apb_expect(A_MON_DATA + 8 * (9 * 5), monitor.data[0][9 * 5], 32'hFFFF_FFFF, "data kept by a flags write");
 
   apb_write(A_MON_MODE, 32'h07);
-  first = mon_test_enable(next_crossing_cycle(20, 20));
+  at = next_crossing_cycle(20, 20);
+  first = mon_test_enable(at);
   for (int i = 0; i < 4; i++) sources.set_fault(22, first + 40 + i, FAULT_BIT_ERROR);
+
+  // test enables while the slots are armed and while they play are ignored
+  schedule_fc(at + 9 * 5 + 2, 3);
+  mon_wait_until(at + 9 * 5 + 20);
+  apb_expect(A_STATUS, 32'h800, 32'h0000_0800, "test enable while armed flagged");
+  for (int s = 0; s < 3; s++) mon_expect_status(s, "armed", 0, seen_count);
+  apb_write(A_STATUS, 32'h800);
   mon_wait_until(mon_p(first) + 9 * 20);
   for (int s = 0; s < 3; s++) mon_expect_status(s, "playing", 1, seen_count);
-
-  // a second test enable while playing is ignored
   at = mon_p(first + 60) + 3;
   schedule_fc(at, 3);
   mon_wait_until(at + 20);
   apb_expect(A_STATUS, 32'h800, 32'h0000_0800, "test enable while playing flagged");
-  check(monitor.test_ignored == 1, "model ignored the second test enable");
+  check(monitor.test_ignored == 2, "model ignored the test enables while armed and while playing");
   mon_wait_until(mon_p(first) + 9 * MON_FRAMES);
   mon_wait_idle(10'h007, 100, "playback");
   mon_expect_done(10'h007, "playback complete with 128 crossings");
