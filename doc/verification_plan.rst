@@ -150,11 +150,30 @@ bug in a copy of the framer reports each frame's tag one crossing ahead, and a t
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
 ``irq_o`` (``make planted-tag``, outside CI).
 
-Monitoring block, for when it is built
---------------------------------------
+Monitoring block
+----------------
 
-- Capture on lanes at skews 0, 5 and 8, then play the capture back and check the output
-  equals that of the captured crossings.
-- Input and output slots armed at A hold the same 128 crossings.
-- A lane that loses its frame in crossing A, and a dead lane, still give a capture that
-  starts at P(A) plus the lane's last skew and ends after 1,152 cycles.
+The top-level testbench models the monitoring block in its own package beside the cycle
+wrapper: slot contents, states, done bits and counts, the arm and start rules, the playback
+schedule and verdict, STATUS bits 9 to 11 and the slot window. The predictor's copy follows
+the block's PSLVERR like the rest of the register map and replaces played frames after the
+aligner, so every output frame during playback is compared with the model. A capture is
+checked against a record of the ports kept by the testbench (what the link sources drove and
+what the global-trigger receiver saw), from the start cycle the rules give, and the tests
+also check that start cycle against the one the sources' skews and faults imply.
+
+- Spy on lanes at skews 0, 5 and 8, on a masked lane that never locked, on a lane that loses
+  its frame in crossing A, on a dead lane, on a lane at a new skew after a resync and on a
+  lane that slips in mid-capture, every word of every slot read back, then each capture
+  played back.
+- Both output slots over 128 crossings against the receiver's frames, with an input slot
+  armed at the same crossing holding the same crossings.
+- Playback of captures and host frames on a dead lane, on a lane whose live link loses lock
+  in mid-playback, with frames lacking sof or valid, at ORBIT_LEN 16, with two slots on one
+  lane, on a masked lane, with a spy on the played lane and with MON_STOP.
+- Re-timing during a capture and during a playback, reset during both, and the register
+  rules (refusals, MON_STOP, done bits, STATUS bits 9 to 11, irq, an ignored test enable).
+
+Counts cut by a MON_STOP or a re-timing are compared exactly with the model, which follows
+the specification's write delays and its rule for the crossing in flight at a stop. The
+individual tests and further limits are listed with the testbench.

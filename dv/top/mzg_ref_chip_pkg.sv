@@ -202,6 +202,14 @@ package mzg_ref_chip_pkg;
     bit        good;
   endclass
 
+  // Monitoring block, modelled in its own package
+  virtual class mzg_ref_chip_monitor;
+    pure virtual function void reset();
+    pure virtual function bit access(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+    pure virtual function void cycle(bit [47:0] link_valid, bit [47:0] link_sof, bit [31:0] link_data[REF_LANES],
+                                     bit fc_valid, bit [1:0] fc_code);
+  endclass
+
   // THE BLOCK AS A CYCLE MODEL
   class mzg_ref_chip;
     bit        snoop;          // registers follow the device's PSLVERR instead of own rules
@@ -231,6 +239,7 @@ package mzg_ref_chip_pkg;
     mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
     mzg_ref_played played[longint][int];
     int          class_count[REF_LANES][5];
+    mzg_ref_chip_monitor mon;
 
     // registers
     mzg_ref_regs regs;           // as the host reads them
@@ -238,8 +247,8 @@ package mzg_ref_chip_pkg;
     mzg_ref_regs regs_in_use;    // as crossings starting in the next cycle see them
     bit [47:0]   mask_in_use;
     bit          regs_written;
-    bit [8:0]    status;
-    bit [8:0]    irq_enable;
+    bit [11:0]    status;
+    bit [11:0]    irq_enable;
     int          tag_err_count;
     int          misplaced_count;
     int          rate_live[4];
@@ -308,6 +317,7 @@ package mzg_ref_chip_pkg;
       outputs.delete();
       issued.delete();
       played.delete();
+      if (mon != null) mon.reset();
       regs.reset();
       lane_mask = '0;
       regs_in_use = new();
@@ -404,6 +414,7 @@ package mzg_ref_chip_pkg;
       fast_command(fc_valid, fc_code);
       drive_outputs();
       latch_registers();
+      if (mon != null) mon.cycle(link_valid_in, link_sof_in, link_data_in, fc_valid, fc_code);
       cycle++;
     endfunction
 
@@ -468,6 +479,18 @@ package mzg_ref_chip_pkg;
         end
       end
       if (running) advance_counters();
+    endfunction
+
+    // PLAYBACK
+    // Replaces the towers and verdict of one lane in crossing abs_crossing everywhere after the
+    // aligner. The live frame still sets the lane's class, counters and lock. Call it before the
+    // crossing completes at P(N)+A+8.
+    function void replace_frame(longint abs_crossing, int lane, bit [31:0] words[8], bit good);
+      mzg_ref_played frame;
+      frame = new();
+      frame.words = words;
+      frame.good = good;
+      played[abs_crossing][lane] = frame;
     endfunction
 
     // Marker in this cycle makes the next cycle phase 0 of crossing 0.
@@ -710,6 +733,7 @@ package mzg_ref_chip_pkg;
       else if (addr < 32'h2000) err = access_calib(write, addr, wdata, rdata);
       else if (addr < 32'h3000) err = access_counters(write, addr, rdata);
       else if (addr >= 32'h4000 && addr < 32'h8000) err = access_model(write, addr, wdata, rdata);
+      else if (addr >= 32'h8000 && mon != null) err = mon.access(write, addr, wdata, rdata);
       else err = 1;
       return err;
     endfunction
@@ -804,12 +828,12 @@ package mzg_ref_chip_pkg;
           rdata = {30'h0, regs.wp_sel};
         end
         A_STATUS: begin
-          if (write) status &= ~wdata[8:0];
-          rdata = {23'h0, status};
+          if (write) status &= ~wdata[11:0];
+          rdata = {20'h0, status};
         end
         A_IRQ_ENABLE: begin
-          if (write) irq_enable = wdata[8:0];
-          rdata = {23'h0, irq_enable};
+          if (write) irq_enable = wdata[11:0];
+          rdata = {20'h0, irq_enable};
         end
         A_TAG_ERR_COUNT: begin
           if (write) return 1;

@@ -2,6 +2,7 @@ module mzg_top_ref
   import mzg_pkg::*;
   import mzg_ref_pkg::*;
   import mzg_ref_chip_pkg::*;
+  import mzg_ref_monitor_pkg::*;
 #(
   parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT
 ) (
@@ -30,11 +31,16 @@ module mzg_top_ref
 
   localparam int WINDOW_WAIT = 2;
 
-  mzg_ref_chip chip;
-  int          wait_count;
-  bit          calib_held;   // holding register of the calibration window is full
+  mzg_ref_chip    chip;
+  mzg_ref_monitor monitor;
+  int             wait_count;
+  bit             calib_held;   // holding register of the calibration window is full
 
-  initial chip = new(1'b0);
+  initial begin
+    chip = new(1'b0);
+    monitor = new(chip);
+    chip.mon = monitor;
+  end
 
   // CYCLE MODEL
   always @(posedge clk or negedge rst_n) begin

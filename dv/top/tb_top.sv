@@ -2,6 +2,7 @@ module tb_top;
   import mzg_pkg::*;
   import mzg_ref_pkg::*;
   import mzg_ref_chip_pkg::*;
+  import mzg_ref_monitor_pkg::*;
   import mzg_tb_pkg::*;
   import mzg_apb_pkg::*;
 
@@ -680,6 +681,7 @@ module tb_top;
   endtask
 
   `include "tests/top_tests.svh"
+  `include "tests/monitor_tests.svh"
 
   // WATCHDOG
   initial begin
@@ -698,6 +700,7 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     log_writes = $test$plusargs("WRITE_LOG");
     predictor = new(1'b1);
+    attach_monitor();
     sources = new(seed);
     test_rng = new(seed * 7 + 3);
     pass_count_total = 0;

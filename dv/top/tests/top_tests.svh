@@ -1105,6 +1105,10 @@ task automatic run_test(string name);
     "early_slip": test_early_slip();
     "reg_writes": test_reg_writes();
     "retime_depths": test_retime_depths();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit known;
+      run_monitor_test(name, known);
+      if (!known) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

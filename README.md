@@ -102,12 +102,6 @@ takes about 70 s once the shared environment and harness are built, so it is par
 
 ## Known issues
 
-- The monitoring block has no top-level test of capture or playback yet. The slots are
-  checked by their unit bench (`make unit-monitor`), the played path in the aligner by the
-  aligner's bench (good, bad, masked and flushed crossings), and the monitor registers
-  through the header by `make unit-regmap` (reset values, refusals, arming and stopping
-  before timing runs). The review cases on spy anchoring, capture of a lost frame and
-  playback on dead or unlocking lanes are not covered by a top-level test.
 - Layout runs unit by unit, because the block is far past 40,000 cells. Five units are laid
   out (`PNR_UNITS` in the Makefile). The aligner, calibration, cluster finder, feature
   builder, model store, tree engines, counters, register file and the whole block are not,
