@@ -97,7 +97,6 @@ package mzg_ref_monitor_pkg;
 
     // pending end of cycle
     bit [REF_MON_SLOTS-1:0] stop_request;
-    bit [REF_MON_SLOTS-1:0] stop_next;
     bit        flush_pending;
 
     // results for the testbench
@@ -145,7 +144,6 @@ package mzg_ref_monitor_pkg;
         port_data[i] = '0;
       end
       stop_request = '0;
-      stop_next = '0;
       flush_pending = 0;
     endfunction
 
@@ -157,12 +155,6 @@ package mzg_ref_monitor_pkg;
       pending_word[s].delete();
       pending_due[s].delete();
       stopping[s] = 0;
-    endfunction
-
-    // The stand-in takes an access one cycle before PREADY shows it complete at the port, so
-    // its writes act a cycle later. The predictor sees them in the completing cycle.
-    function int completion_lag();
-      return chip.snoop ? 0 : 1;
     endfunction
 
     function bit active(int s);
@@ -213,7 +205,7 @@ package mzg_ref_monitor_pkg;
           rdata = arm_value;
         end
         A_MON_STOP: begin
-          if (write) stop_next |= wdata[REF_MON_SLOTS-1:0];
+          if (write) stop_request |= wdata[REF_MON_SLOTS-1:0];
         end
         A_MON_WINDOW: begin
           if (write) begin
@@ -255,7 +247,7 @@ package mzg_ref_monitor_pkg;
           playback[s] = 0;
           done[s] = 0;
           count[s] = 0;
-          armed_at[s] = chip.cycle + completion_lag();
+          armed_at[s] = chip.cycle;
           target[s] = crossing;
           deciding[s] = 0;
           start[s] = -1;
@@ -295,20 +287,8 @@ package mzg_ref_monitor_pkg;
     virtual function void cycle(bit [47:0] link_valid, bit [47:0] link_sof, bit [31:0] link_data[REF_LANES],
                                 bit fc_valid, bit [1:0] fc_code);
       longint c;
-      bit [REF_MON_SLOTS-1:0] acting;
       c = chip.cycle;
       for (int l = 0; l < REF_LANES; l++) history[l][c % 16] = {link_sof[l], link_valid[l], link_data[l]};
-
-      // A MON_STOP completing in this cycle acts on the states of the cycle before, so a
-      // capture keeps no word written now. A playback is stopped below, after its count.
-      if (completion_lag() == 0) begin
-        acting = stop_next;
-      end else begin
-        acting = stop_request;
-        stop_request = stop_next;
-      end
-      stop_next = '0;
-      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s) && !playback[s]) finish(s);
 
       for (int s = 0; s < REF_MON_SLOTS; s++) begin
         if (state[s] == MON_CAPTURING || state[s] == MON_ARMED) capture_cycle(s, c);
@@ -344,7 +324,9 @@ package mzg_ref_monitor_pkg;
       end
 
       if (fc_valid && fc_code == 2'd3) test_enable(c);
-      for (int s = 0; s < REF_MON_SLOTS; s++) if (acting[s] && active(s) && playback[s]) stop(s, c);
+      // a MON_STOP acts in the cycle its write completes, after this cycle's words and counts
+      for (int s = 0; s < REF_MON_SLOTS; s++) if (stop_request[s] && active(s)) stop(s, c);
+      stop_request = '0;
 
       // timing of the next cycle
       now_running  = chip.running;
@@ -481,7 +463,7 @@ package mzg_ref_monitor_pkg;
       end
     endfunction
 
-    // A stopped playback finishes the crossing with a word leaving the aligner two cycles
+    // A stopped playback finishes the crossing with a word leaving the aligner three cycles
     // after the write, and the crossings behind it go back to the next slot on the lane or to
     // the live link.
     function void stop(int s, longint c);
@@ -489,7 +471,7 @@ package mzg_ref_monitor_pkg;
         int keep;
         keep = -1;
         for (int i = 0; i < played_p0[s].size(); i++)
-          if (played_p0[s][i] + now_depth + MON_R <= c + 2 && release_end[s][i] >= c + 2) keep = i;
+          if (played_p0[s][i] + now_depth + MON_R <= c + 3 && release_end[s][i] >= c + 3) keep = i;
         for (int i = played_p0[s].size() - 1; i > keep; i--) begin
           longint k;
           bit seen;

@@ -900,9 +900,9 @@ task automatic test_mon_regs();
   apb_expect(A_MON_STATUS + 16, 32'h1, 32'hFFFF_FFFF, "done cleared when slot 4 is armed again");
   mon_stop(10'h010);
 
-  // MON_STOP acting in the cycle slot 2 writes its last word, the cycle before the write
-  // completes, ends it once with the full count
-  mon_write_completing_at(monitor.start[2] + MON_WORDS - 1 + monitor.delay[2] + 1, A_MON_STOP, 32'h004);
+  // MON_STOP completing in the cycle slot 2 writes its last word ends it once, with the full
+  // count
+  mon_write_completing_at(monitor.start[2] + MON_WORDS - 1 + monitor.delay[2], A_MON_STOP, 32'h004);
   mon_wait_idle(10'h004, 2000, "slot 2 capture");
   mon_expect_status(2, "stopped in the cycle it ends by itself", 0, seen_count);
   check(seen_count == MON_WORDS, $sformatf("slot 2 ends with %0d words", seen_count));
