@@ -130,6 +130,10 @@ takes about 70 s once the shared environment and harness are built, so it is par
   and the hadronic fractions cannot reach 1.0, so those saturation points are left out too.
 - A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
   never a seed, so no test can tell it apart.
+- Six of the eight monitor tests take longer than a minute in Verilator (up to 260 s for
+  `make vl-top-mon_spy` on the loaded 8-core machine), because every word of every captured
+  slot is read back over APB, 2,304 transfers a slot. Their limits are listed in
+  `dv/top/README.rst`.
 - `make top-reg_writes`, `make top-retime_depths` and their Verilator forms fail, and so does
   `make coverage`, which runs reg_writes. At a re-timing from ALIGN_DEPTH 7 an assertion in
   the feature builder and one in the energy sums fire, although every output cycle matches
