@@ -481,18 +481,6 @@ package mzg_ref_chip_pkg;
       if (running) advance_counters();
     endfunction
 
-    // PLAYBACK
-    // Replaces the towers and verdict of one lane in crossing abs_crossing everywhere after the
-    // aligner. The live frame still sets the lane's class, counters and lock. Call it before the
-    // crossing completes at P(N)+A+8.
-    function void replace_frame(longint abs_crossing, int lane, bit [31:0] words[8], bit good);
-      mzg_ref_played frame;
-      frame = new();
-      frame.words = words;
-      frame.good = good;
-      played[abs_crossing][lane] = frame;
-    endfunction
-
     // Marker in this cycle makes the next cycle phase 0 of crossing 0.
     function void establish(bit flush);
       longint stale[$];
