@@ -333,8 +333,10 @@ module mzg_cluster
   end
 
   // OUTPUT
+  // An event that meets the flush belongs to the old timing, so it is withdrawn at the port
+  // where every consumer sees the same flush.
   always_comb begin
-    cluster_o.valid     = stage_valid_q[STAGES];
+    cluster_o.valid     = stage_valid_q[STAGES] && !timing_i.flush;
     cluster_o.tag       = stage_side_q[STAGES].tag;
     cluster_o.grid      = grid_q;
     cluster_o.seeds     = stage_seed_q[STAGES];
