@@ -130,12 +130,6 @@ takes about 70 s once the shared environment and harness are built, so it is par
   and the hadronic fractions cannot reach 1.0, so those saturation points are left out too.
 - A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
   never a seed, so no test can tell it apart.
-- `make top-reg_writes`, `make top-retime_depths` and their Verilator forms fail, and so does
-  `make coverage`, which runs reg_writes. At a re-timing from ALIGN_DEPTH 7 an assertion in
-  the feature builder and one in the energy sums fire, although every output cycle matches
-  the model. The targets are listed in `dv/known_failures.txt`, and the case is written up in
-  `dv/top/FAILURES.txt`. The coverage figure above was measured before reg_writes joined the
-  coverage run.
 - No port can mistag a crossing, so the tag checker (the frame's tag-error bit, STATUS bit
   0, TAG_ERR_COUNT and `irq_o`) is raised only by a deliberate test bug in a copy of the
   framer, run by `make planted-tag` outside CI.
