@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Runs make targets as tests, several at once, one log each, and prints one summary line.
+# Targets after a "--" argument start only when every target before it has finished.
 # Targets named in dv/known_failures.txt still run and are reported, but do not fail the run.
 set -u
 build="${BUILD:-build}"
@@ -23,13 +24,31 @@ run_one() {
 export -f run_one
 export logs limit
 
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+first=()
+later=()
+seen_separator=0
+for target in "$@"; do
+  if [ "$target" = "--" ]; then
+    seen_separator=1
+  elif [ "$seen_separator" -eq 0 ]; then
+    first+=("$target")
+  else
+    later+=("$target")
+  fi
+done
+
+for group in first later; do
+  declare -n targets="$group"
+  if [ "${#targets[@]}" -gt 0 ]; then
+    printf '%s\n' "${targets[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+  fi
+done
 
 passed=0
 failed=0
 known=()
 failures=()
-for target in "$@"; do
+for target in "${first[@]}" "${later[@]}"; do
   read -r result seconds <"$logs/$target.result" || { result=fail; seconds=0; }
   if [ "$result" = pass ]; then
     passed=$((passed + 1))

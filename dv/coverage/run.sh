@@ -1,60 +1,63 @@
 #!/usr/bin/env bash
+# Merges the coverage data that the Verilator test runs wrote and reports it against the target.
+# Usage: dv/coverage/run.sh COVERAGE_DIR RUN_NAME...
 set -euo pipefail
 
-OUT=${1:?usage: dv/coverage/run.sh BUILD_DIR}
+OUT=${1:?usage: dv/coverage/run.sh COVERAGE_DIR RUN_NAME...}
+shift
 TARGET=90
-TOP_TESTS=(clean_a0 clean_a4 clean_a8 latency swap bad_frames reset resync misplaced_marker
-  resync_edges registers faults_mix slip_before_marker orbit_change)
-UNITS=$(ls dv/unit/*/tb.f | cut -d/ -f3)
-VL_FLAGS="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique
-  --x-initial unique --coverage-line --coverage-user --skip-identical"
-export OUT VL_FLAGS
+KNOWN_FILE=dv/known_failures.txt
 SECONDS=0
-mkdir -p "$OUT/dat"
-rm -f "$OUT"/dat/*.dat
 
-# BUILDS
-# The top level gets a faster C++ build because its tests run longest. Unit benches are
-# compiled without optimization to keep the build short on a loaded machine.
-build_unit() {
-  mkdir -p "$OUT/unit/$1"
-  verilator $VL_FLAGS -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -j 1 \
-    -f "dv/unit/$1/tb.f" --top-module "tb_$1" -Mdir "$OUT/unit/$1" >"$OUT/unit/$1/build.log" 2>&1 ||
-    { echo "build failed: unit $1 (see $OUT/unit/$1/build.log)"; return 1; }
-}
-export -f build_unit
+[ "$#" -gt 0 ] || { echo "ERROR: no coverage runs named"; exit 1; }
 
-mkdir -p "$OUT/top"
-verilator $VL_FLAGS -MAKEFLAGS OPT_FAST=-O1 -j 4 -f dv/top/tb.f --top-module tb_top \
-  -Mdir "$OUT/top" >"$OUT/top/build.log" 2>&1 &
-top_build=$!
-units_ok=0
-echo "$UNITS" | xargs -P 3 -I{} bash -c 'build_unit {}' || units_ok=1
-wait $top_build || { echo "build failed: top (see $OUT/top/build.log)"; exit 1; }
-[ $units_ok -eq 0 ] || exit 1
+# EXPECTED RUNS
+# Every unit bench must be named, so a new bench is never left out of the total.
+status=0
+for bench in dv/unit/*/tb.f; do
+  unit=$(basename "$(dirname "$bench")")
+  if ! printf '%s\n' "$@" | grep -qx "unit_$unit"; then
+    echo "ERROR: unit bench $unit has no coverage run"
+    status=1
+  fi
+done
 
-# RUNS
-# A run counts only when it exits cleanly and its last tally reports no failure.
-run_one() {
-  local name=$1 binary=$2
-  shift 2
-  timeout 3600 "$binary" +verilator+seed+1 +verilator+coverage+file+"$OUT/dat/$name.dat" "$@" \
-    >"$OUT/$name.log" 2>&1 || { echo "run failed: $name (see $OUT/$name.log)"; return 1; }
-  grep -E '^[0-9]+ passed, [0-9]+ failed' "$OUT/$name.log" | tail -n 1 | grep -q ' 0 failed$' ||
-    { echo "run failed: $name has no clean pass tally (see $OUT/$name.log)"; return 1; }
-  [ -s "$OUT/dat/$name.dat" ] || { echo "run failed: $name wrote no coverage data"; return 1; }
-}
-export -f run_one
-{
-  for unit in $UNITS; do echo "unit_$unit $OUT/unit/$unit/Vtb_$unit"; done
-  for test in "${TOP_TESTS[@]}"; do echo "top_$test $OUT/top/Vtb_top +TEST=$test"; done
-} | xargs -P 4 -L 1 bash -c 'run_one "$@"' run_one
+# A run whose test is a listed known failure is left out and named. Any other run must have
+# passed and written its data.
+files=()
+for name in "$@"; do
+  case "$name" in
+    unit_*) target="vl-unit-${name#unit_}" ;;
+    top_*) target="vl-top-${name#top_}" ;;
+    *)
+      echo "ERROR: run name $name is neither unit_NAME nor top_NAME"
+      status=1
+      continue
+      ;;
+  esac
+  if [ -f "$KNOWN_FILE" ] && grep -qx "$target" "$KNOWN_FILE"; then
+    echo "left out: $name, $target is a known failure"
+    continue
+  fi
+  if [ ! -f "$OUT/status/$name" ]; then
+    echo "ERROR: $name did not run ($target writes its data)"
+    status=1
+  elif [ "$(cat "$OUT/status/$name")" != pass ]; then
+    echo "ERROR: $name failed: $(cat "$OUT/status/$name")"
+    status=1
+  elif [ ! -s "$OUT/dat/$name.dat" ]; then
+    echo "ERROR: $name has no coverage data"
+    status=1
+  else
+    files+=("$OUT/dat/$name.dat")
+  fi
+done
+[ "$status" -eq 0 ] || exit "$status"
 
 # MERGE AND REPORT
-verilator_coverage --write "$OUT/merged.dat" "$OUT"/dat/*.dat
-status=0
+verilator_coverage --write "$OUT/merged.dat" "${files[@]}"
 python3 dv/coverage/report.py "$OUT/merged.dat" dv/coverage/exclusions.txt "rtl/*.sv" "$TARGET" \
   "$OUT/uncovered.txt" >"$OUT/report.txt" || status=$?
 cat "$OUT/report.txt"
-echo "coverage run took ${SECONDS} s"
+echo "merged ${#files[@]} runs in ${SECONDS} s"
 exit "$status"
