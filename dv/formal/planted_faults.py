@@ -5,6 +5,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import prepare  # noqa: E402
 import strip_assertions  # noqa: E402
 
 TIMEOUT_S = 600
@@ -27,22 +28,21 @@ def main():
         if only and fault_id not in only:
             continue
         work = build / fault_id
-        rtl_dir = work / "rtl"
-        rtl_dir.mkdir(parents=True, exist_ok=True)
+        fault_dir = work / "fault"
+        fault_dir.mkdir(parents=True, exist_ok=True)
         text = strip_assertions.strip(pathlib.Path(rtl_file).read_text(), rtl_file)
         if text.count(original) != 1:
             results.append((fault_id, "not applied", "original text not found exactly once"))
             continue
-        copy = rtl_dir / pathlib.Path(rtl_file).name
+        name = pathlib.Path(rtl_file).name
+        copy = fault_dir / name
         copy.write_text(text.replace(original, replacement))
 
-        sby_text = pathlib.Path(f"dv/formal/{unit}/{unit}.sby").read_text()
-        stock = f"build/formal/rtl/{pathlib.Path(rtl_file).name}"
-        if stock not in sby_text:
-            results.append((fault_id, "not applied", f"{stock} not in {unit}.sby"))
+        stock_sby = pathlib.Path(f"dv/formal/{unit}/{unit}.sby")
+        if name not in prepare.stripped_names(stock_sby.read_text()):
+            results.append((fault_id, "not applied", f"{name} is not read by {unit}.sby"))
             continue
-        sby_file = work / f"{unit}.sby"
-        sby_file.write_text(sby_text.replace(stock, str(copy)))
+        sby_file = prepare.prepare(stock_sby, work, {name: copy})
 
         command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), "prove"]
         try:

@@ -18,6 +18,6 @@ prep -top fv_model_store
 
 [files]
 rtl/mzg_pkg.sv
-build/formal/rtl/mzg_model_store.sv
+stripped/mzg_model_store.sv
 dv/formal/model_store/mzg_model_store_sva.sv
 dv/formal/model_store/fv_model_store.sv

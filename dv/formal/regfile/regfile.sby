@@ -17,6 +17,6 @@ prep -top fv_regfile
 
 [files]
 rtl/mzg_pkg.sv
-build/formal/rtl/mzg_regfile.sv
+stripped/mzg_regfile.sv
 dv/formal/regfile/mzg_regfile_sva.sv
 dv/formal/regfile/fv_regfile.sv

@@ -17,6 +17,6 @@ prep -top fv_sorter
 
 [files]
 rtl/mzg_pkg.sv
-build/formal/rtl/mzg_sorter.sv
+stripped/mzg_sorter.sv
 dv/formal/sorter/mzg_sorter_sva.sv
 dv/formal/sorter/fv_sorter.sv
