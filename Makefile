@@ -26,8 +26,17 @@ SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -W
                   -Wno-unused-but-set-variable -Wno-unused-package-subroutine
 # The C++ of the benches is compiled without optimization: the builds take minutes at -Os,
 # far longer than the short runs they speed up.
+# Every bench is built once, with line and branch coverage, and serves both its tests and the
+# coverage measurement. --skip-identical leaves an unchanged build alone.
 VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
-                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                  --coverage-line --coverage-user --skip-identical
+VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top-level bench gets a faster model because its tests run longest
+VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_DIR        := $(BUILD)/coverage
+# model_selftest checks only the reference model, so its data is not merged
+COVERAGE_SKIP  := model_selftest
+COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out $(COVERAGE_SKIP),$(TOP_TESTS)))
 
 # Top-level tests also started from a random state of the block
 RANDOM_TOP_TESTS := reset clean_a8
@@ -63,11 +72,12 @@ elab:
 	$(call synth_lint,$(RTL_F),$(TOP))
 
 # TESTS
-# The top-level Verilator build is shared by its tests, so it is made once before they run
-# side by side; a failed build fails each of them.
+# The top-level Verilator build is shared by its tests. It starts first, beside the simulator
+# tests, and a lock keeps the tests that need it waiting until it is done. Coverage only merges
+# the data of the Verilator runs, so it starts after every other test has finished.
 test:
-	-$(MAKE) --no-print-directory vl-top-build
-	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+	rm -rf $(COV_DIR)/dat $(COV_DIR)/status $(COV_DIR)/logs
+	BUILD=$(BUILD) dv/run_tests.sh vl-top-build $(filter-out coverage,$(TEST_TARGETS)) -- coverage
 
 vl-top-build: $(BUILD)/vl_top/Vtb_top
 
@@ -79,8 +89,8 @@ unit-%:
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
-	$(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
 top-random-%:
 	$(call sim_run_random_state,dv/top/tb.f,tb_top,$(SEED),mzg_top) +TEST=$* +SEED=$(SEED)
@@ -92,27 +102,31 @@ top-%:
 	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
 
 vl-top-%: $(BUILD)/vl_top/Vtb_top
-	$(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
+	bash dv/coverage/run_bench.sh $(COV_DIR) top_$* $(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
 
+# Tests that find the build missing or old wait on the lock, and then find it made. A failed
+# build leaves no binary, so each waiting test tries once more and fails.
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
-	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_OPT) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
 
 # COVERAGE
+# Merges and reports the data the vl-unit-* and vl-top-* runs wrote, and fails when one of
+# them is missing or failed.
 coverage:
-	bash dv/coverage/run.sh $(BUILD)/coverage
+	bash dv/coverage/run.sh $(COV_DIR) $(COVERAGE_RUNS)
 
 # FORMAL
 formal: $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%:
-	@mkdir -p build/formal
-	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv
-	sby -f -d build/formal/$*_prove dv/formal/$*/$*.sby prove
-	sby -f -d build/formal/$*_cover dv/formal/$*/$*.sby cover
+	@mkdir -p $(BUILD)/formal/$*
+	$(PYTHON) dv/formal/prepare.py dv/formal/$*/$*.sby $(BUILD)/formal/$*
+	sby -f -d $(BUILD)/formal/$*_prove $(BUILD)/formal/$*/$*.sby prove
+	sby -f -d $(BUILD)/formal/$*_cover $(BUILD)/formal/$*/$*.sby cover
 
 formal-planted:
-	$(PYTHON) dv/formal/planted_faults.py build/formal/planted
+	$(PYTHON) dv/formal/planted_faults.py $(BUILD)/formal/planted
 
 sva-%:
 	$(call sim_run,dv/formal/$*/tb.f,tb_$*_sva,$(SEED),)
