@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
+prep -top fv_aligner
+
+[files]
+rtl/mzg_pkg.sv
+stripped/mzg_aligner.sv
+dv/formal/aligner/mzg_aligner_sva.sv
+dv/formal/aligner/fv_aligner.sv

@@ -1,0 +1,308 @@
+// Proof wrapper of the aligner with two locked lanes and the others masked and silent.
+module fv_aligner
+  import mzg_pkg::*;
+#(
+    localparam int unsigned WATCHED = 2,
+    localparam int unsigned ORBIT_MAX = 3
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  start,                  // first orbit marker
+    input logic                  retime,                 // marker that re-times
+    input logic [WORD_IDX_W-1:0] next_depth,             // ALIGN_DEPTH taken at (re-)timing
+    input logic [     TAG_W-1:0] orbit_len,
+    input logic [   PHASE_W-1:0] skew        [WATCHED],
+    input logic [    LANE_W-1:0] data        [WATCHED],
+    input logic                  good        [WATCHED],
+    input logic [WORD_IDX_W-1:0] watch_word  [WATCHED]
+);
+
+  localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
+  localparam int unsigned LANES[WATCHED] = '{0, NUM_LANES - 1};
+  localparam int unsigned HIST = MAX_SKEW + 2;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
+  localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
+
+  // RESET
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // TIMING
+  // Counters as the control block keeps them. A marker while running re-times, so the flush
+  // pulse comes with phase 0 of the new crossing 0.
+  logic                  running_q;
+  logic [   PHASE_W-1:0] phase_q;
+  logic [     TAG_W-1:0] crossing_q;
+  logic [WORD_IDX_W-1:0] align_depth_q;
+  logic                  flush_q;
+  logic                  restart;
+  mzg_timing_t           timing;
+
+  assign restart = running_q ? retime : start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q     <= 1'b0;
+      phase_q       <= '0;
+      crossing_q    <= '0;
+      align_depth_q <= WORD_IDX_W'(MAX_SKEW);
+      flush_q       <= 1'b0;
+    end else begin
+      flush_q <= running_q && retime;
+      if (restart) begin
+        running_q     <= 1'b1;
+        phase_q       <= '0;
+        crossing_q    <= '0;
+        align_depth_q <= next_depth;
+      end else if (running_q) begin
+        if (phase_q != PHASE_LAST) begin
+          phase_q <= phase_q + 1'b1;
+        end else begin
+          phase_q    <= '0;
+          crossing_q <= (crossing_q == orbit_len - 1'b1) ? '0 : crossing_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    timing                = '0;
+    timing.running        = running_q;
+    timing.flush          = flush_q;
+    timing.phase          = phase_q;
+    timing.crossing       = crossing_q;
+    timing.crossing_start = running_q && (phase_q == '0);
+    timing.orbit_len      = orbit_len;
+    timing.align_depth    = align_depth_q;
+  end
+
+  logic [WORD_IDX_W-1:0] depth;
+
+  assign depth = (align_depth_q > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) : align_depth_q;
+
+  // LOCKED LANES
+  // Each watched lane writes word j of its frame one cycle after link word j, and gives its
+  // verdict two cycles after word 8. Frames of the timing before a flush are dropped, as the
+  // receiver drops them. Entry k of the history holds the timing of k + 1 cycles back.
+  typedef struct packed {
+    logic               live;
+    logic [PHASE_W-1:0] phase;
+  } step_t;
+
+  step_t hist_q[HIST];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < HIST; k++) begin
+        hist_q[k] <= '0;
+      end
+    end else begin
+      hist_q[0].live  <= running_q;
+      hist_q[0].phase <= phase_q;
+      for (int k = 1; k < HIST; k++) begin
+        hist_q[k].live  <= hist_q[k-1].live && !flush_q;
+        hist_q[k].phase <= hist_q[k-1].phase;
+      end
+    end
+  end
+
+  logic                  lane_mask    [NUM_LANES];
+  logic                  word_write   [NUM_LANES];
+  logic [WORD_IDX_W-1:0] word_index   [NUM_LANES];
+  logic [    LANE_W-1:0] word_data    [NUM_LANES];
+  mzg_verdict_t          verdict      [NUM_LANES];
+  logic                  frame_good   [NUM_LANES];
+  logic                  frame_locked [NUM_LANES];
+  logic                  lane_lock    [NUM_LANES];
+  logic [   PHASE_W-1:0] lane_skew    [NUM_LANES];
+  logic                  lane_skew_err[NUM_LANES];
+  logic                  lane_lost    [NUM_LANES];
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_mask[l]     = 1'b1;
+      word_write[l]    = 1'b0;
+      word_index[l]    = '0;
+      word_data[l]     = '0;
+      verdict[l]       = '0;
+      frame_good[l]    = 1'b0;
+      frame_locked[l]  = 1'b0;
+      lane_lock[l]     = 1'b0;
+      lane_skew[l]     = '0;
+      lane_skew_err[l] = 1'b0;
+      lane_lost[l]     = 1'b0;
+    end
+    for (int w = 0; w < WATCHED; w++) begin
+      step_t word_step;
+      step_t last_step;
+      word_step = '0;
+      last_step = '0;
+      for (int k = 0; k < HIST; k++) begin
+        if (32'(skew[w]) == k) begin
+          word_step = hist_q[k];
+        end
+        if (32'(skew[w]) + 1 == k) begin
+          last_step = hist_q[k];
+        end
+      end
+      lane_mask[LANES[w]] = 1'b0;
+      word_write[LANES[w]] = word_step.live && (word_step.phase != PHASE_LAST) && !flush_q;
+      word_index[LANES[w]] = word_step.phase;
+      word_data[LANES[w]] = data[w];
+      verdict[LANES[w]].valid = last_step.live && (last_step.phase == PHASE_LAST) && !flush_q;
+      verdict[LANES[w]].good = good[w];
+      frame_good[LANES[w]] = good[w];
+      frame_locked[LANES[w]] = 1'b1;
+      lane_lock[LANES[w]] = 1'b1;
+      lane_skew[LANES[w]] = skew[w];
+    end
+  end
+
+  // DESIGN
+  mzg_release_t release_out;
+  logic         mask_out     [NUM_LANES];
+  logic         lock_out     [NUM_LANES];
+  logic [PHASE_W-1:0] skew_out[NUM_LANES];
+  logic         skew_err_out [NUM_LANES];
+  logic         lock_lost_out;
+
+  mzg_aligner #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .lane_mask_i     (lane_mask),
+      .word_write_i    (word_write),
+      .word_index_i    (word_index),
+      .word_data_i     (word_data),
+      .verdict_i       (verdict),
+      .frame_good_i    (frame_good),
+      .frame_locked_i  (frame_locked),
+      .lane_lock_i     (lane_lock),
+      .lane_skew_i     (lane_skew),
+      .lane_skew_err_i (lane_skew_err),
+      .lane_lock_lost_i(lane_lost),
+      .mask_o          (mask_out),
+      .release_o       (release_out),
+      .lock_o          (lock_out),
+      .skew_o          (skew_out),
+      .skew_err_o      (skew_err_out),
+      .lock_lost_o     (lock_lost_out)
+  );
+
+  // CHECKERS
+  logic word8_due   [WATCHED];
+  logic word8_locked[WATCHED];
+  logic word8_good  [WATCHED];
+
+  for (genvar w = 0; w < WATCHED; w++) begin : g_check
+    mzg_aligner_sva #(
+        .CFG (CFG),
+        .LANE(LANES[w])
+    ) u_sva (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .timing_i       (timing),
+        .word_write_i   (word_write[LANES[w]]),
+        .word_index_i   (word_index[LANES[w]]),
+        .word_data_i    (word_data[LANES[w]]),
+        .verdict_valid_i(verdict[LANES[w]].valid),
+        .frame_good_i   (frame_good[LANES[w]]),
+        .frame_locked_i (frame_locked[LANES[w]]),
+        .release_i      (release_out),
+        .watch_word_i   (watch_word[w]),
+        .word8_due_o    (word8_due[w]),
+        .word8_locked_o (word8_locked[w]),
+        .word8_good_o   (word8_good[w])
+    );
+  end
+
+  // ENVIRONMENT
+  logic [     TAG_W-1:0] orbit_len_q;
+  logic [   PHASE_W-1:0] skew_q     [WATCHED];
+  logic [WORD_IDX_W-1:0] watch_q    [WATCHED];
+
+  always_ff @(posedge clk) begin
+    orbit_len_q <= orbit_len;
+    for (int w = 0; w < WATCHED; w++) begin
+      skew_q[w]  <= skew[w];
+      watch_q[w] <= watch_word[w];
+    end
+  end
+
+  always_comb begin
+    // A small orbit, so that tags come round often
+    assume (orbit_len != '0);
+    assume (32'(orbit_len) <= ORBIT_MAX);
+    if (!init_q) begin
+      assume (orbit_len == orbit_len_q);
+    end
+    for (int w = 0; w < WATCHED; w++) begin
+      assume (watch_word[w] < LAST_WORD);
+      if (!init_q) begin
+        assume (watch_word[w] == watch_q[w]);
+      end
+      // A lane locks only at a skew within the depth in force, and keeps its skew until the
+      // timing restarts and it locks again
+      assume (skew[w] <= depth);
+      if (!init_q && running_q && !flush_q) begin
+        assume (skew[w] == skew_q[w]);
+      end
+    end
+  end
+
+  // CROSSING FLAGS OF WORD 8
+  // The masked lanes count for neither flag, so both come from the two locked lanes.
+  logic flags_ok;
+
+  assign flags_ok = !word8_due[0] ||
+      ((release_out.unlocked == !(word8_locked[0] && word8_locked[1])) &&
+       (release_out.bad_frame == ((word8_locked[0] && !word8_good[0]) ||
+                                  (word8_locked[1] && !word8_good[1]))));
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (flags_ok);
+    end
+  end
+
+  // INDUCTION HELPERS
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (phase_q <= PHASE_LAST);
+      assert (crossing_q < orbit_len);
+      assert (!flush_q || (running_q && (phase_q == '0)));
+    end
+  end
+
+  // REACHABILITY
+  logic retimed_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      retimed_q <= 1'b0;
+    end else if (flush_q) begin
+      retimed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (word8_due[0] && word8_good[0] && word8_good[1] && (skew[0] != skew[1]));
+      cover (word8_due[0] && word8_good[0] && (depth == WORD_IDX_W'(MAX_SKEW)) && (skew[0] == '0));
+      cover (word8_due[0] && word8_locked[1] && !word8_good[1] && release_out.bad_frame);
+      cover (g_check[0].u_sva.watched_release && g_check[0].u_sva.owner_match &&
+             (release_out.tag != '0));
+      cover (word8_due[0] && word8_good[0] && word8_good[1] && retimed_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 20
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv
+prep -top fv_crossing
+
+[files]
+rtl/mzg_pkg.sv
+stripped/mzg_model_store.sv
+stripped/mzg_tree_engine.sv
+stripped/mzg_sorter.sv
+dv/formal/crossing/mzg_crossing_sva.sv
+dv/formal/crossing/fv_crossing.sv

@@ -1,0 +1,226 @@
+// Proof wrapper of the model store, four tree engines and the sorter with one tree of depth one.
+module fv_crossing
+  import mzg_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          flush,
+    input logic [TAG_W-1:0] orbit_len,
+    input mzg_rbus_req_t rbus_req,
+    input mzg_cand_t     cand     [NUM_QUADS],
+    input logic [1:0]    wp_sel
+);
+
+  function automatic mzg_cfg_t proof_cfg();
+    mzg_cfg_t cfg;
+    cfg = MZG_CFG_DEFAULT;
+    cfg.num_trees = 1;
+    cfg.tree_depth = 1;
+    cfg.seeds_per_quad = 3;
+    return cfg;
+  endfunction
+
+  localparam mzg_cfg_t CFG = proof_cfg();
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_TREES = CFG.num_trees;
+  localparam int unsigned NUM_NODES = num_nodes(CFG);
+  localparam int unsigned NUM_LEAVES = num_leaves(CFG);
+  localparam int unsigned LEAF_W = CFG.leaf_w;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(CFG.seeds_per_quad - 1);
+  localparam int unsigned GAP_W = 4;
+
+  // RESET
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // TIMING
+  mzg_timing_t timing;
+
+  always_comb begin
+    timing           = '0;
+    timing.running   = 1'b1;
+    timing.flush     = flush;
+    timing.orbit_len = orbit_len;
+  end
+
+  // DESIGN
+  logic                                                crossing_enter;
+  mzg_rbus_rsp_t                                       rbus_rsp;
+  logic                                                bank_sel;
+  logic                                                bank_valid;
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
+  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_value;
+  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] working_point;
+  logic                                                seal_fail;
+  logic                                                swap_fired;
+  mzg_score_t                                          score[NUM_QUADS];
+  mzg_sorted_t                                         sorted;
+
+  assign crossing_enter = cand[0].active && (cand[0].slot == '0);
+
+  mzg_model_store #(
+      .CFG(CFG)
+  ) u_model_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .xing_enter_i    (crossing_enter),
+      .xing_tag_i      (cand[0].tag),
+      .bank_sel_o      (bank_sel),
+      .bank_valid_o    (bank_valid),
+      .node_feature_o  (node_feature),
+      .node_threshold_o(node_threshold),
+      .leaf_o          (leaf_value),
+      .wp_o            (working_point),
+      .check_fail_o    (seal_fail),
+      .swap_fired_o    (swap_fired)
+  );
+
+  for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
+    mzg_tree_engine #(
+        .CFG(CFG)
+    ) u_tree_engine (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .timing_i        (timing),
+        .cand_i          (cand[engine]),
+        .bank_sel_i      (bank_sel),
+        .bank_valid_i    (bank_valid),
+        .node_feature_i  (node_feature),
+        .node_threshold_i(node_threshold),
+        .leaf_i          (leaf_value),
+        .wp_i            (working_point),
+        .score_o         (score[engine])
+    );
+  end
+
+  mzg_sorter #(
+      .CFG(CFG)
+  ) u_sorter (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .timing_i(timing),
+      .score_i (score),
+      .wp_sel_i(wp_sel),
+      .sorted_o(sorted)
+  );
+
+  // CHECKER
+  logic [NUM_TREES-1:0] node_bank[NUM_QUADS];
+  logic [NUM_TREES-1:0] leaf_bank[NUM_QUADS];
+
+  assign node_bank[0] = g_engine[0].u_tree_engine.node_bank_q;
+  assign node_bank[1] = g_engine[1].u_tree_engine.node_bank_q;
+  assign node_bank[2] = g_engine[2].u_tree_engine.node_bank_q;
+  assign node_bank[3] = g_engine[3].u_tree_engine.node_bank_q;
+  assign leaf_bank[0] = g_engine[0].u_tree_engine.leaf_bank_q;
+  assign leaf_bank[1] = g_engine[1].u_tree_engine.leaf_bank_q;
+  assign leaf_bank[2] = g_engine[2].u_tree_engine.leaf_bank_q;
+  assign leaf_bank[3] = g_engine[3].u_tree_engine.leaf_bank_q;
+
+  mzg_crossing_sva #(
+      .CFG(CFG)
+  ) u_sva (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_i     (flush),
+      .bank_sel_i  (bank_sel),
+      .bank_valid_i(bank_valid),
+      .cand_i      (cand),
+      .node_bank_i (node_bank),
+      .leaf_bank_i (leaf_bank),
+      .score_i     (score),
+      .sorted_i    (sorted)
+  );
+
+  // ENVIRONMENT
+  logic                      past_valid_q;
+  mzg_rbus_req_t             req_q;
+  logic                      held_q;
+  logic          [TAG_W-1:0] orbit_len_q;
+  logic                      active_q;
+  logic          [SLOT_W-1:0] slot_q;
+  logic          [TAG_W-1:0] tag_q;
+  logic                      flush_q;
+  logic          [GAP_W-1:0] since_entry_q;
+
+  always_ff @(posedge clk) begin
+    past_valid_q <= !init_q;
+    req_q        <= rbus_req;
+    held_q       <= rbus_req.valid && !rbus_rsp.ready;
+    orbit_len_q  <= orbit_len;
+    active_q     <= cand[0].active;
+    slot_q       <= cand[0].slot;
+    tag_q        <= cand[0].tag;
+    flush_q      <= flush;
+    if (init_q) begin
+      since_entry_q <= '1;
+    end else if (crossing_enter) begin
+      since_entry_q <= GAP_W'(1);
+    end else if (since_entry_q != '1) begin
+      since_entry_q <= since_entry_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    // Bus rule: valid is held with a stable request until ready, and is low in reset
+    if (!rst_n) begin
+      assume (!rbus_req.valid);
+    end
+    if (past_valid_q && held_q) begin
+      assume (rbus_req == req_q);
+    end
+    assume (orbit_len != '0);
+    if (past_valid_q) begin
+      assume (orbit_len == orbit_len_q);
+    end
+
+    // Feature lanes in lockstep, one tag per crossing
+    for (int q = 1; q < NUM_QUADS; q++) begin
+      assume (cand[q].active == cand[0].active);
+      assume (cand[q].slot == cand[0].slot);
+      assume (cand[q].tag == cand[0].tag);
+    end
+    if (!rst_n) begin
+      assume (!cand[0].active);
+    end
+    if (cand[0].active) begin
+      assume (cand[0].slot <= LAST_SLOT);
+    end
+
+    // Slots 0 to LAST_SLOT on consecutive cycles. A flush ends the crossing in flight, and
+    // crossings enter at most once a crossing time.
+    if (past_valid_q && active_q && (slot_q != LAST_SLOT) && !flush_q) begin
+      assume (cand[0].active && (cand[0].slot == slot_q + 1'b1) && (cand[0].tag == tag_q));
+    end
+    if (cand[0].active && (cand[0].slot != '0)) begin
+      assume (past_valid_q && active_q && !flush_q && (cand[0].slot == slot_q + 1'b1) &&
+              (cand[0].tag == tag_q));
+    end
+    if (crossing_enter) begin
+      assume (32'(since_entry_q) >= FRAME_WORDS);
+    end
+  end
+
+  // REACHABILITY
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (sorted.valid && sorted.bank_invalid);
+      cover (sorted.valid && !sorted.bank_invalid);
+      cover (sorted.valid && sorted.bank);
+      cover (swap_fired && (score[0].active && score[0].slot != '0));
+      cover (score[0].active && (score[0].slot == LAST_SLOT) && (score[0].bank != bank_sel));
+    end
+  end
+
+endmodule

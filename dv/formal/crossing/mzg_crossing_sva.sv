@@ -1,0 +1,219 @@
+// Crossing tag and bank properties from the model store through the tree engines to the sorter.
+module mzg_crossing_sva
+  import mzg_pkg::*;
+#(
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    localparam int unsigned NUM_TREES = CFG.num_trees
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush_i,
+    input logic                                bank_sel_i,               // store output
+    input logic                                bank_valid_i,             // store output
+    input mzg_cand_t                           cand_i     [NUM_QUADS],
+    input logic        [NUM_TREES-1:0]         node_bank_i[NUM_QUADS],   // engine internal
+    input logic        [NUM_TREES-1:0]         leaf_bank_i[NUM_QUADS],   // engine internal
+    input mzg_score_t                          score_i    [NUM_QUADS],
+    input mzg_sorted_t                         sorted_i
+);
+
+  localparam int unsigned STAGES = CFG.tree_stages;
+  localparam int unsigned SORT_STAGES = CFG.sorter_stages;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(CFG.seeds_per_quad - 1);
+
+  // A candidate with the bank and tag of its crossing. Slot 0 takes the store's selection of
+  // that cycle and the tag it carries, later slots keep those of their crossing.
+  typedef struct packed {
+    logic             active;
+    logic             last;
+    logic [TAG_W-1:0] tag;
+    logic             bank;
+    logic             bank_valid;
+  } entry_t;
+
+  entry_t entry     [NUM_QUADS];
+  entry_t crossing_q[NUM_QUADS];
+  entry_t line_q    [NUM_QUADS][STAGES];
+
+  always_comb begin
+    for (int e = 0; e < NUM_QUADS; e++) begin
+      entry[e] = crossing_q[e];
+      if (cand_i[e].active && (cand_i[e].slot == '0)) begin
+        entry[e].tag        = cand_i[e].tag;
+        entry[e].bank       = bank_sel_i;
+        entry[e].bank_valid = bank_valid_i;
+      end
+      entry[e].active = cand_i[e].active;
+      entry[e].last   = cand_i[e].slot == LAST_SLOT;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_QUADS; e++) begin
+        crossing_q[e] <= '0;
+        for (int k = 0; k < STAGES; k++) begin
+          line_q[e][k] <= '0;
+        end
+      end
+    end else begin
+      for (int e = 0; e < NUM_QUADS; e++) begin
+        crossing_q[e]        <= entry[e];
+        line_q[e][0]         <= entry[e];
+        line_q[e][0].active  <= entry[e].active && !flush_i;
+        for (int k = 1; k < STAGES; k++) begin
+          line_q[e][k]        <= line_q[e][k-1];
+          line_q[e][k].active <= line_q[e][k-1].active && !flush_i;
+        end
+      end
+    end
+  end
+
+  // ENGINE CHECKS
+  // Node decisions read the bank one cycle after the candidate enters, leaves two cycles after.
+  logic [NUM_QUADS-1:0] node_ok;
+  logic [NUM_QUADS-1:0] leaf_ok;
+  logic [NUM_QUADS-1:0] out_active_ok;
+  logic [NUM_QUADS-1:0] out_bank_ok;
+  logic [NUM_QUADS-1:0] out_tag_ok;
+
+  always_comb begin
+    for (int e = 0; e < NUM_QUADS; e++) begin
+      entry_t at_out;
+      at_out = line_q[e][STAGES-1];
+      node_ok[e] = !line_q[e][0].active || (node_bank_i[e] == {NUM_TREES{line_q[e][0].bank}});
+      leaf_ok[e] = !line_q[e][1].active || (leaf_bank_i[e] == {NUM_TREES{line_q[e][1].bank}});
+      out_active_ok[e] = score_i[e].active == at_out.active;
+      out_bank_ok[e] = !at_out.active ||
+          ((score_i[e].bank == at_out.bank) && (score_i[e].bank_invalid == !at_out.bank_valid));
+      out_tag_ok[e] = !at_out.active || (score_i[e].tag == at_out.tag);
+    end
+  end
+
+  // SORTER CHECKS
+  // A crossing's list leaves sorter_stages cycles after its last slot arrives, unless a flush
+  // comes first.
+  entry_t due_q[SORT_STAGES];
+  entry_t at_sorter;
+
+  assign at_sorter = line_q[0][STAGES-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SORT_STAGES; k++) begin
+        due_q[k] <= '0;
+      end
+    end else begin
+      due_q[0]        <= at_sorter;
+      due_q[0].active <= at_sorter.active && at_sorter.last && !flush_i;
+      for (int k = 1; k < SORT_STAGES; k++) begin
+        due_q[k]        <= due_q[k-1];
+        due_q[k].active <= due_q[k-1].active && !flush_i;
+      end
+    end
+  end
+
+  logic sorted_valid_ok;
+  logic sorted_crossing_ok;
+
+  assign sorted_valid_ok = sorted_i.valid == due_q[SORT_STAGES-1].active;
+  assign sorted_crossing_ok = !sorted_i.valid ||
+      ((sorted_i.tag == due_q[SORT_STAGES-1].tag) &&
+       (sorted_i.bank == due_q[SORT_STAGES-1].bank) &&
+       (sorted_i.bank_invalid == !due_q[SORT_STAGES-1].bank_valid));
+
+  // ASSERTIONS
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NUM_QUADS; e++) begin
+        assert (node_ok[e]);
+        assert (leaf_ok[e]);
+        assert (out_active_ok[e]);
+        assert (out_bank_ok[e]);
+        assert (out_tag_ok[e]);
+      end
+      assert (sorted_valid_ok);
+      assert (sorted_crossing_ok);
+    end
+  end
+`else
+  int unsigned failures = 0;
+  int unsigned candidates = 0;
+  int unsigned lists = 0;
+  int unsigned lists_bank1 = 0;
+  int unsigned lists_invalid = 0;
+
+  for (genvar e = 0; e < NUM_QUADS; e++) begin : g_engine
+    a_node_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_q[e][0].active |-> node_bank_i[e] == {NUM_TREES{line_q[e][0].bank}})
+    else begin
+      failures++;
+      $error("a_node_bank: engine %0d", e);
+    end
+
+    a_leaf_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_q[e][1].active |-> leaf_bank_i[e] == {NUM_TREES{line_q[e][1].bank}})
+    else begin
+      failures++;
+      $error("a_leaf_bank: engine %0d", e);
+    end
+
+    a_out_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        score_i[e].active == line_q[e][STAGES-1].active)
+    else begin
+      failures++;
+      $error("a_out_active: engine %0d", e);
+    end
+
+    a_out_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_q[e][STAGES-1].active |->
+        score_i[e].bank == line_q[e][STAGES-1].bank &&
+        score_i[e].bank_invalid == !line_q[e][STAGES-1].bank_valid)
+    else begin
+      failures++;
+      $error("a_out_bank: engine %0d, crossing %0d", e, score_i[e].tag);
+    end
+
+    a_out_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_q[e][STAGES-1].active |-> score_i[e].tag == line_q[e][STAGES-1].tag)
+    else begin
+      failures++;
+      $error("a_out_tag: engine %0d, tag %0d for crossing %0d", e, score_i[e].tag,
+             line_q[e][STAGES-1].tag);
+    end
+  end
+
+  a_sorted_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sorted_i.valid == due_q[SORT_STAGES-1].active)
+  else begin
+    failures++;
+    $error("a_sorted_valid");
+  end
+
+  a_sorted_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sorted_i.valid |->
+      sorted_i.tag == due_q[SORT_STAGES-1].tag && sorted_i.bank == due_q[SORT_STAGES-1].bank &&
+      sorted_i.bank_invalid == !due_q[SORT_STAGES-1].bank_valid)
+  else begin
+    failures++;
+    $error("a_sorted_crossing: crossing %0d", sorted_i.tag);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      candidates <= candidates + 32'(line_q[0][STAGES-1].active);
+      lists <= lists + 32'(sorted_i.valid);
+      lists_bank1 <= lists_bank1 + 32'(sorted_i.valid && sorted_i.bank);
+      lists_invalid <= lists_invalid + 32'(sorted_i.valid && sorted_i.bank_invalid);
+    end
+  end
+`endif
+
+endmodule
