@@ -42,10 +42,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store sorter regfile
+SVA_TESTS  := model_store sorter regfile aligner crossing
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store sorter regfile
+FORMAL_UNITS := model_store sorter regfile aligner crossing
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement coverage
