@@ -72,12 +72,17 @@ elab:
 	$(call synth_lint,$(RTL_F),$(TOP))
 
 # TESTS
-# The top-level Verilator build is shared by its tests. It starts first, beside the simulator
-# tests, and a lock keeps the tests that need it waiting until it is done. Coverage only merges
-# the data of the Verilator runs, so it starts after every other test has finished.
+# The top-level Verilator build is shared by its tests. It starts first, with the unit benches,
+# whose builds take longest, and a lock keeps the tests that need it waiting until it is done.
+# Coverage only merges the data of the Verilator runs, so it starts after every other test.
+# The three unit builds named first took longest in a timed run.
+LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster)
+TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter vl-unit-%,$(TEST_TARGETS))) \
+              $(filter top-%,$(TEST_TARGETS)) $(filter-out vl-unit-% top-% coverage,$(TEST_TARGETS))
+
 test:
 	rm -rf $(COV_DIR)/dat $(COV_DIR)/status $(COV_DIR)/logs
-	BUILD=$(BUILD) dv/run_tests.sh vl-top-build $(filter-out coverage,$(TEST_TARGETS)) -- coverage
+	BUILD=$(BUILD) dv/run_tests.sh $(TEST_ORDER) -- $(filter coverage,$(TEST_TARGETS))
 
 vl-top-build: $(BUILD)/vl_top/Vtb_top
 

@@ -116,6 +116,60 @@ fails when one is never hit.
    * - registers
      - each PSLVERR reason, wait state on each window, clear and increment together
 
+Proofs
+------
+
+The proofs run in SymbiYosys (``make formal``). Each sits in ``dv/formal/NAME/`` as a wrapper
+that picks a reduced configuration through the configuration struct and states its
+environment as assumptions, and a checker module that holds the properties. The proof front
+end takes immediate assertions only, so every checker holds its properties twice: as
+immediate assertions for the proof, and as concurrent assertions that ``make sva-NAME`` runs
+in the simulator on random legal stimulus. The proof copies of the RTL leave out each
+module's own concurrent assertions, which still run in every simulation. Every proof also
+runs a cover task, which must reach each of its cover statements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Proof
+     - Configuration and environment
+     - Properties
+   * - model store
+     - one tree per bank, legal bus traffic, crossings entering in orbit order, no re-timing
+     - bank select, swap firing, cancel and write lock
+   * - sorter
+     - four slots per engine, 3x3 ET below 8, distinct seed towers, no flush
+     - order, working point, pass count, place of a watched candidate, tag
+   * - register file
+     - APB side, unit windows that answer only a request in flight
+     - handshake, PSLVERR cases, refused writes without effect
+   * - aligner
+     - lanes 0 and 47 locked at their own skews up to the depth in force, the other 46
+       masked and silent, ORBIT_LEN 1 to 3, a re-timing with any new ALIGN_DEPTH in any cycle
+     - release stream at P(N)+A+j+R with its word and tag, a watched word of each lane
+       released with its frame's data exactly once and never under another crossing, word 8
+       carrying each lane's verdict for its own crossing, a lane marked good only when its
+       watched word was released in that crossing, the unlocked and bad-frame flags
+   * - crossing
+     - model store, four tree engines and the sorter with one tree of depth 1 and three
+       seeds per quadrant, legal bus traffic, candidates in lockstep with one tag per
+       crossing on consecutive slots, at most one crossing every nine cycles, a flush in any
+       cycle
+     - node and leaf banks of every candidate equal to the bank chosen when its crossing's
+       first candidate entered, engine outputs carrying that bank, its validity and the
+       crossing's tag, every sorted list on time with its crossing's tag and bank
+
+The aligner proof takes the receiver's side as given: a locked lane writes word j one cycle
+after link word j, gives its verdict two cycles after word 8, and drops its frames at a
+re-timing. The receiver itself is not proved. The crossing proof takes the bank select as
+the store puts it out, and the stability of a bank's contents under a crossing is the model
+store proof's.
+
+``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
+RTL file and expects the proof to fail on a named assertion. The rows are deliberate test
+bugs and never part of the product.
+
 Measurements
 ------------
 
