@@ -14,6 +14,11 @@ smtbmc yices
 [script]
 read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
 prep -top fv_aligner
+# Split the wide release registers, so that the bits no property reads are dropped
+flatten
+splitcells
+opt_dff
+opt_clean -purge
 
 [files]
 rtl/mzg_pkg.sv

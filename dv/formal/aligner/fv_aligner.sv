@@ -275,8 +275,19 @@ module fv_aligner
   end
 
   // INDUCTION HELPERS
+  // The masked lanes never give a verdict, so none is ever held for them.
+  logic [NUM_LANES-1:0] silent;
+
+  always_comb begin
+    silent = '1;
+    for (int w = 0; w < WATCHED; w++) begin
+      silent[LANES[w]] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      assert ((dut.held_q & silent) == '0);
       assert (phase_q <= PHASE_LAST);
       assert (crossing_q < orbit_len);
       assert (!flush_q || (running_q && (phase_q == '0)));

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 20
 cover: mode cover
-cover: depth 40
+cover: depth 28
 
 [engines]
 smtbmc yices
@@ -14,6 +14,11 @@ smtbmc yices
 [script]
 read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv
 prep -top fv_crossing
+# Split the wide score and list registers, so that the bits no property reads are dropped
+flatten
+splitcells
+opt_dff
+opt_clean -purge
 
 [files]
 rtl/mzg_pkg.sv

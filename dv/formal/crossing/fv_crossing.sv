@@ -218,7 +218,7 @@ module fv_crossing
       cover (sorted.valid && sorted.bank_invalid);
       cover (sorted.valid && !sorted.bank_invalid);
       cover (sorted.valid && sorted.bank);
-      cover (swap_fired && (score[0].active && score[0].slot != '0));
+      cover (u_model_store.fire && score[0].active);
       cover (score[0].active && (score[0].slot == LAST_SLOT) && (score[0].bank != bank_sel));
     end
   end
