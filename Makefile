@@ -122,7 +122,11 @@ coverage:
 	bash dv/coverage/run.sh $(COV_DIR) $(COVERAGE_RUNS)
 
 # FORMAL
-formal: $(addprefix formal-,$(FORMAL_UNITS))
+# Proofs run side by side, each with its prove and cover tasks in turn
+FORMAL_JOBS ?= 4
+
+formal:
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*
