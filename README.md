@@ -59,6 +59,12 @@ properties, and the measurements: missing-ET accuracy, decision agreement and co
 `make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
 target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
+Each Verilator bench is built once, with line and branch coverage, and that build serves both
+its tests and the coverage measurement. The `vl-unit-*` and `vl-top-*` targets write their
+coverage data, and `make coverage` only merges and reports it after they have run, failing
+when a run is missing or failed (`dv/coverage/README.rst`). Every output, the proofs'
+included, goes under `$(BUILD)`, which is `build` by default.
+
 Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
 in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the two
 equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
