@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 16
 cover: mode cover
 cover: depth 40
 

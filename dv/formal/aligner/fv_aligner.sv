@@ -285,6 +285,39 @@ module fv_aligner
     end
   end
 
+  // The release schedule and the lane model hold the checkers' history, the buffer word a
+  // checker watches holds its owner's data, and a held verdict is the one the checker recorded
+  // last.
+  localparam int unsigned SCHED_DEPTH = MAX_SKEW + CFG.rx_stages;
+
+  for (genvar w = 0; w < WATCHED; w++) begin : g_helper
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (g_check[w].u_sva.hist_q[0].serial == g_check[w].u_sva.serial_q);
+        for (int k = 1; k < SCHED_DEPTH + 1; k++) begin
+          assert (g_check[w].u_sva.hist_q[k-1].serial ==
+                  g_check[w].u_sva.hist_q[k].serial + 4'(g_check[w].u_sva.hist_q[k-1].start));
+        end
+        assert (!g_check[w].u_sva.owner_q.live ||
+                (dut.buffer_q[LANES[w]][watch_word[w][2:0]] == g_check[w].u_sva.owner_data_q));
+        assert (!dut.held_q[LANES[w]] ||
+                ((dut.held_good_q[LANES[w]] == g_check[w].u_sva.verdict_good_q) &&
+                 dut.held_locked_q[LANES[w]]));
+        for (int k = 0; k < HIST; k++) begin
+          assert (hist_q[k].live == g_check[w].u_sva.hist_q[k].live);
+          assert (hist_q[k].phase == g_check[w].u_sva.hist_q[k].phase);
+        end
+        for (int k = 0; k < SCHED_DEPTH; k++) begin
+          assert (dut.sched_q[k].valid == g_check[w].u_sva.hist_q[k].live);
+          if (dut.sched_q[k].valid) begin
+            assert (dut.sched_q[k].word == g_check[w].u_sva.hist_q[k].phase);
+            assert (dut.sched_q[k].crossing == g_check[w].u_sva.hist_q[k].crossing);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert ((dut.held_q & silent) == '0);

@@ -32,6 +32,7 @@ module mzg_aligner_sva
 
   typedef struct packed {
     logic                  live;
+    logic                  start;
     logic [PHASE_W-1:0]    phase;
     logic [TAG_W-1:0]      crossing;
     logic [SERIAL_W-1:0]   serial;
@@ -47,6 +48,7 @@ module mzg_aligner_sva
 
   always_comb begin
     stamp_now.live     = timing_i.running;
+    stamp_now.start    = timing_i.crossing_start;
     stamp_now.phase    = timing_i.phase;
     stamp_now.crossing = timing_i.crossing;
     stamp_now.serial   = serial_now;
