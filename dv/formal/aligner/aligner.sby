@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 16
 cover: mode cover
-cover: depth 40
+cover: depth 20
 
 [engines]
 smtbmc yices

@@ -294,6 +294,11 @@ module fv_aligner
     always_ff @(posedge clk) begin
       if (rst_n) begin
         assert (g_check[w].u_sva.hist_q[0].serial == g_check[w].u_sva.serial_q);
+        for (int k = 0; k < SCHED_DEPTH + 1; k++) begin
+          assert (!g_check[w].u_sva.hist_q[k].start || (g_check[w].u_sva.hist_q[k].phase == '0));
+          assert (!g_check[w].u_sva.hist_q[k].live ||
+                  (g_check[w].u_sva.hist_q[k].start == (g_check[w].u_sva.hist_q[k].phase == '0)));
+        end
         for (int k = 1; k < SCHED_DEPTH + 1; k++) begin
           assert (g_check[w].u_sva.hist_q[k-1].serial ==
                   g_check[w].u_sva.hist_q[k].serial + 4'(g_check[w].u_sva.hist_q[k-1].start));
@@ -313,6 +318,23 @@ module fv_aligner
             assert (dut.sched_q[k].word == g_check[w].u_sva.hist_q[k].phase);
             assert (dut.sched_q[k].crossing == g_check[w].u_sva.hist_q[k].crossing);
           end
+        end
+      end
+    end
+  end
+
+  // A live history entry past phase 0 follows a live entry of the phase before
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (running_q && (phase_q != '0)) begin
+        assert (hist_q[0].live && (hist_q[0].phase == phase_q - 1'b1));
+      end
+      for (int k = 0; k < HIST; k++) begin
+        assert (!hist_q[k].live || (hist_q[k].phase <= PHASE_LAST));
+      end
+      for (int k = 1; k < HIST; k++) begin
+        if (hist_q[k-1].live && (hist_q[k-1].phase != '0)) begin
+          assert (hist_q[k].live && (hist_q[k].phase == hist_q[k-1].phase - 1'b1));
         end
       end
     end
