@@ -135,4 +135,15 @@ disagreement is printed with its distance to the deciding threshold and its node
   waived: it is believed equivalent by reading, but no proof was run.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
-  and no flush.
+  and no flush. The aligner is proved with two lanes (0 and 47) locked and the other 46
+  masked and silent, ORBIT_LEN 1 to 3, and the receiver's locked-lane timing taken as an
+  assumption, so the receiver itself is not proved. The crossing proof runs one tree of
+  depth 1 and three seeds per quadrant, takes a crossing at most every nine cycles with its
+  candidates in lockstep, and leaves the feature builder out.
+- Found by reading the receiver, and not run in any test: a frame that an unlocked lane
+  framed by `sof` is not marked slipped when another `sof` comes in its word-8 slot, because
+  only a frame opened by the lock window is. If that word still passes as the good word 8 of
+  an orbit-marker frame, the lane locks on the frame while the next frame's word 0 has been
+  written over its word 0, and at skew 0 with ALIGN_DEPTH 8 that write lands before word 0
+  is released. The interface specification calls a frame followed by an early `sof`
+  slipped, but states it for a locked lane only.
