@@ -6,7 +6,8 @@ set -u
 build="${BUILD:-build}"
 logs="$build/logs"
 jobs="${JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}"
-limit="${TEST_TIMEOUT:-1200}"
+# A Verilator test also collects coverage, so each gets the hour a coverage run had before
+limit="${TEST_TIMEOUT:-3600}"
 known_file="dv/known_failures.txt"
 mkdir -p "$logs"
 rm -f "$logs"/*.result

@@ -8,7 +8,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import prepare  # noqa: E402
 import strip_assertions  # noqa: E402
 
-TIMEOUT_S = 600
+TIMEOUT_S = 1800
 
 
 def main():
