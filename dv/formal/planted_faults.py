@@ -44,7 +44,14 @@ def main():
             continue
         sby_file = prepare.prepare(stock_sby, work, {name: copy})
 
-        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), "prove"]
+        # The first task that is not the cover run is the proof (prove, or bmc for a bound)
+        tasks = re.search(r"^\[tasks\]\n(.*?)\n\n", sby_file.read_text(), re.M | re.S)
+        names = [t.strip() for t in tasks.group(1).splitlines() if t.strip()] if tasks else []
+        proofs = [t for t in names if t != "cover"]
+        if not proofs:
+            results.append((fault_id, "not applied", f"no proof task in {unit}.sby"))
+            continue
+        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0]]
         try:
             run = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_S)
             log = run.stdout

@@ -1,10 +1,10 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 16
+bmc: mode bmc
+bmc: depth 22
 cover: mode cover
 cover: depth 20
 

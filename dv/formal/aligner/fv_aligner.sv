@@ -340,6 +340,35 @@ module fv_aligner
     end
   end
 
+  // Lane masks never change, so every mask the aligner keeps is the reset value until enough
+  // crossings have started, and the one it is given after
+  localparam int unsigned MASK_DEPTH = (MAX_SKEW + FRAME_WORDS - 2 + CFG.rx_stages) / FRAME_WORDS + 1;
+
+  logic [1:0] starts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_q <= '0;
+    end else if (timing.crossing_start && (32'(starts_q) < MASK_DEPTH)) begin
+      starts_q <= starts_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (32'(starts_q) <= MASK_DEPTH);
+      for (int k = 0; k < HIST; k++) begin
+        assert (!hist_q[k].live || (starts_q != '0));
+        if ((k > 0) && hist_q[k].live && (hist_q[k].phase == PHASE_LAST)) begin
+          assert (32'(starts_q) == MASK_DEPTH);
+        end
+      end
+      for (int k = 0; k < MASK_DEPTH; k++) begin
+        assert (dut.mask_q[k] == ((32'(starts_q) > k) ? silent : '0));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert ((dut.held_q & silent) == '0);
