@@ -160,6 +160,11 @@ runs a cover task, which must reach each of its cover statements.
        first candidate entered, engine outputs carrying that bank, its validity and the
        crossing's tag, every sorted list on time with its crossing's tag and bank
 
+The model store, sorter, register file and crossing proofs close by k-induction at depths 6,
+4, 4 and 20. The aligner is checked to a bound of 22 cycles from reset, which takes the first
+crossing through its word 8 at every ALIGN_DEPTH. Its k-induction does not close yet, and the
+invariants tried so far are kept in its wrapper.
+
 The aligner proof takes the receiver's side as given: a locked lane writes word j one cycle
 after link word j, gives its verdict two cycles after word 8, and drops its frames at a
 re-timing. The receiver itself is not proved. The crossing proof takes the bank select as

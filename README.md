@@ -87,7 +87,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file and crossing tags and banks proved by k-induction (depths 6, 4, 4, 20), aligner release bounded at 22 cycles from reset, every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
 The agreement run trains both models again from their fixed seeds, rebuilds the bank
@@ -140,6 +140,15 @@ disagreement is printed with its distance to the deciding threshold and its node
   assumption, so the receiver itself is not proved. The crossing proof runs one tree of
   depth 1 and three seeds per quadrant, takes a crossing at most every nine cycles with its
   candidates in lockstep, and leaves the feature builder out.
+- The aligner's release is checked to a bound of 22 cycles from reset, which takes the
+  first crossing through its word 8 at every ALIGN_DEPTH, and is not proved beyond it.
+  k-induction at depth 16 with the invariants in `dv/formal/aligner/fv_aligner.sv` still
+  fails from a start state that reset cannot reach (the owner a checker records for its
+  watched word disagrees with the lane's last write).
+- Two faults that make the tree engines take the store's bank select for every slot instead
+  of the one latched at slot 0 pass the crossing proof. The store moves its select only when
+  a crossing's first candidate enters, so with the store as it is the latch cannot change a
+  result, and those faults are not in the planted table.
 - Found by reading the receiver, and not run in any test: a frame that an unlocked lane
   framed by `sof` is not marked slipped when another `sof` comes in its word-8 slot, because
   only a frame opened by the lock window is. If that word still passes as the good word 8 of
