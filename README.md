@@ -109,11 +109,18 @@ disagreement is printed with its distance to the deciding threshold and its node
   between units are not covered, and the reset is not timed.
 - Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
   slack after layout is unknown.
-- CI takes longer than its aim of ten minutes on a 2-core machine (half an hour once
-  coverage, proofs and mutants run). A full `.ci/run` from a clean clone with an empty HOME
-  took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
-  machine will take well over an hour. The Verilator builds of the benches, with and
-  without coverage, take most of it.
+- CI takes longer than its aim of ten minutes on a 2-core machine. A full `.ci/run` from a
+  clean clone with an empty HOME took 29.5 minutes of wall time and 117 minutes of CPU on the
+  8-core machine before each Verilator bench was built only once, and `.ci/run` has not been
+  timed as a whole since. `make test` from a cold build folder with the CI settings (NPROC 8,
+  four tests at a time) was timed on that machine while other jobs kept its load average
+  between 35 and 55: 71.0 minutes of wall time and 61.2 minutes of CPU with a plain and a
+  coverage build of each bench, 54.9 minutes and 54.2 minutes with one coverage build each.
+  Both runs lost tests to the 20-minute limit a test had then (before: `vl-top-swap`,
+  `agreement` and `coverage`; after: `vl-top-build`, whose build the next top-level test
+  finished, and `vl-unit-regmap`, so `coverage` failed on its missing data). A test now has
+  an hour, as a coverage run had. The top-level Verilator tests took 15 to 64 seconds each on
+  the optimized coverage build, against 180 to 793 seconds on the plain one.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
