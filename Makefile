@@ -24,12 +24,12 @@ VL_LINT_FLAGS  := --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
 # several units, so one build does not call them all.
 SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
                   -Wno-unused-but-set-variable -Wno-unused-package-subroutine
-# The C++ of the benches is compiled without optimization: the builds take minutes at -Os,
-# far longer than the short runs they speed up.
 # Every bench is built once, with line and branch coverage, and serves both its tests and the
 # coverage measurement. --skip-identical leaves an unchanged build alone.
 VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
                   --coverage-line --coverage-user --skip-identical
+# The C++ of the unit benches is compiled without optimization: the builds take minutes at -Os,
+# far longer than the short runs they speed up.
 VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench gets a faster model because its tests run longest
 VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
