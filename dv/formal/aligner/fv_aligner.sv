@@ -274,7 +274,9 @@ module fv_aligner
     end
   end
 
-  // INDUCTION HELPERS
+  // INVARIANTS
+  // These are checked to the bound like the properties. They were written for a k-induction
+  // that does not close yet, and are kept for it.
   // The masked lanes never give a verdict, so none is ever held for them.
   logic [NUM_LANES-1:0] silent;
 
