@@ -25,19 +25,28 @@ VL_LINT_FLAGS  := --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt
 # several units, so one build does not call them all.
 SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
                   -Wno-unused-but-set-variable -Wno-unused-package-subroutine
-# The C++ of the benches is compiled without optimization: the builds take minutes at -Os,
-# far longer than the short runs they speed up.
+# Every bench is built once, with line and branch coverage, and serves both its tests and the
+# coverage measurement. --skip-identical leaves an unchanged build alone.
 VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
-                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+                  --coverage-line --coverage-user --skip-identical
+# The C++ of the unit benches is compiled without optimization: the builds take minutes at -Os,
+# far longer than the short runs they speed up.
+VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top-level bench gets a faster model because its tests run longest
+VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COV_DIR        := $(BUILD)/coverage
+# model_selftest checks only the reference model, so its data is not merged
+COVERAGE_SKIP  := model_selftest
+COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out $(COVERAGE_SKIP),$(TOP_TESTS)))
 
 # Top-level tests also started from a random state of the block
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store sorter regfile
+SVA_TESTS  := model_store sorter regfile aligner crossing
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store sorter regfile
+FORMAL_UNITS := model_store sorter regfile aligner crossing
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout coverage
@@ -74,11 +83,17 @@ elab-%:
 	$(call synth_lint,$(RTL_F),$*,$(MACRO_MODELS),$(MACROS))
 
 # TESTS
-# The top-level Verilator build is shared by its tests, so it is made once before they run
-# side by side; a failed build fails each of them.
+# The top-level Verilator build is shared by its tests. It starts first, with the unit benches,
+# whose builds take longest, and a lock keeps the tests that need it waiting until it is done.
+# Coverage only merges the data of the Verilator runs, so it starts after every other test.
+# The three unit builds named first took longest in a timed run.
+LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster)
+TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter vl-unit-%,$(TEST_TARGETS))) \
+              $(filter top-%,$(TEST_TARGETS)) $(filter-out vl-unit-% top-% coverage,$(TEST_TARGETS))
+
 test:
-	-$(MAKE) --no-print-directory vl-top-build
-	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+	rm -rf $(COV_DIR)/dat $(COV_DIR)/status $(COV_DIR)/logs
+	BUILD=$(BUILD) dv/run_tests.sh $(TEST_ORDER) -- $(filter coverage,$(TEST_TARGETS))
 
 vl-top-build: $(BUILD)/vl_top/Vtb_top
 
@@ -90,8 +105,8 @@ unit-%:
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
-	$(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
 top-random-%:
 	$(call sim_run_random_state,dv/top/tb.f,tb_top,$(SEED),mzg_top) +TEST=$* +SEED=$(SEED)
@@ -103,27 +118,38 @@ top-%:
 	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
 
 vl-top-%: $(BUILD)/vl_top/Vtb_top
-	$(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
+	bash dv/coverage/run_bench.sh $(COV_DIR) top_$* $(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
 
+# Tests that find the build missing or old wait on the lock, and then find it made. A failed
+# build leaves no binary, so each waiting test tries once more and fails.
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
 	@mkdir -p $(BUILD)/vl_top
-	$(VERILATOR) $(VL_SIM_FLAGS) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_OPT) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
 
 # COVERAGE
+# Merges and reports the data the vl-unit-* and vl-top-* runs wrote, and fails when one of
+# them is missing or failed.
 coverage:
-	bash dv/coverage/run.sh $(BUILD)/coverage
+	bash dv/coverage/run.sh $(COV_DIR) $(COVERAGE_RUNS)
 
 # FORMAL
-formal: $(addprefix formal-,$(FORMAL_UNITS))
+# Proofs run side by side, each with its prove and cover tasks in turn
+FORMAL_JOBS ?= 4
+
+formal:
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_UNITS))
+
+# The aligner is checked to a bound only, because its k-induction does not close yet
+FORMAL_CHECK_aligner := bmc
 
 formal-%:
-	@mkdir -p build/formal
-	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv rtl/mzg_crossing_sample.sv
-	sby -f -d build/formal/$*_prove dv/formal/$*/$*.sby prove
-	sby -f -d build/formal/$*_cover dv/formal/$*/$*.sby cover
+	@mkdir -p $(BUILD)/formal/$*
+	$(PYTHON) dv/formal/prepare.py dv/formal/$*/$*.sby $(BUILD)/formal/$*
+	sby -f -d $(BUILD)/formal/$*_$(or $(FORMAL_CHECK_$*),prove) $(BUILD)/formal/$*/$*.sby $(or $(FORMAL_CHECK_$*),prove)
+	sby -f -d $(BUILD)/formal/$*_cover $(BUILD)/formal/$*/$*.sby cover
 
 formal-planted:
-	$(PYTHON) dv/formal/planted_faults.py build/formal/planted
+	$(PYTHON) dv/formal/planted_faults.py $(BUILD)/formal/planted
 
 # Deliberate test bugs in copies of the RTL, each run through a top-level test (outside CI)
 planted-tag:

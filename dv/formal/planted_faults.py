@@ -5,9 +5,10 @@ import subprocess
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import prepare  # noqa: E402
 import strip_assertions  # noqa: E402
 
-TIMEOUT_S = 600
+TIMEOUT_S = 1800
 
 
 def main():
@@ -27,31 +28,30 @@ def main():
         if only and fault_id not in only:
             continue
         work = build / fault_id
-        rtl_dir = work / "rtl"
-        rtl_dir.mkdir(parents=True, exist_ok=True)
+        fault_dir = work / "fault"
+        fault_dir.mkdir(parents=True, exist_ok=True)
         text = strip_assertions.strip(pathlib.Path(rtl_file).read_text(), rtl_file)
         if text.count(original) != 1:
             results.append((fault_id, "not applied", "original text not found exactly once"))
             continue
-        copy = rtl_dir / pathlib.Path(rtl_file).name
+        name = pathlib.Path(rtl_file).name
+        copy = fault_dir / name
         copy.write_text(text.replace(original, replacement))
 
-        sby_text = pathlib.Path(f"dv/formal/{unit}/{unit}.sby").read_text()
-        stock = f"build/formal/rtl/{pathlib.Path(rtl_file).name}"
-        if stock not in sby_text:
-            results.append((fault_id, "not applied", f"{stock} not in {unit}.sby"))
+        stock_sby = pathlib.Path(f"dv/formal/{unit}/{unit}.sby")
+        if name not in prepare.stripped_names(stock_sby.read_text()):
+            results.append((fault_id, "not applied", f"{name} is not read by {unit}.sby"))
             continue
-        sby_text = sby_text.replace(stock, str(copy))
-        # Other stripped sources the configuration reads are made here too, so the run does
-        # not depend on an earlier proof run
-        for other in sorted(set(re.findall(r"build/formal/rtl/(\S+\.sv)", sby_text))):
-            helper = rtl_dir / other
-            helper.write_text(strip_assertions.strip(pathlib.Path(f"rtl/{other}").read_text(), other))
-            sby_text = sby_text.replace(f"build/formal/rtl/{other}", str(helper))
-        sby_file = work / f"{unit}.sby"
-        sby_file.write_text(sby_text)
+        sby_file = prepare.prepare(stock_sby, work, {name: copy})
 
-        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), "prove"]
+        # The first task that is not the cover run is the proof (prove, or bmc for a bound)
+        tasks = re.search(r"^\[tasks\]\n(.*?)\n\n", sby_file.read_text(), re.M | re.S)
+        names = [t.strip() for t in tasks.group(1).splitlines() if t.strip()] if tasks else []
+        proofs = [t for t in names if t != "cover"]
+        if not proofs:
+            results.append((fault_id, "not applied", f"no proof task in {unit}.sby"))
+            continue
+        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0]]
         try:
             run = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_S)
             log = run.stdout

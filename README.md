@@ -62,6 +62,12 @@ properties, and the measurements: missing-ET accuracy, decision agreement and co
 `make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
 target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
 
+Each Verilator bench is built once, with line and branch coverage, and that build serves both
+its tests and the coverage measurement. The `vl-unit-*` and `vl-top-*` targets write their
+coverage data, and `make coverage` only merges and reports it after they have run, failing
+when a run is missing or failed (`dv/coverage/README.rst`). Every output, the proofs'
+included, goes under `$(BUILD)`, which is `build` by default.
+
 Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
 in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the three
 equivalence proofs of the mutation table, `make formal-planted` runs the proofs against
@@ -86,7 +92,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,974,851 cells (ten of them 2048x39 memory macros), 200,519 registers, area 259,975 um^2 with the macros, clock met with 7 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 3 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file and crossing tags and banks proved by k-induction (depths 6, 4, 4, 20), aligner release bounded at 22 cycles from reset, every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
@@ -116,6 +122,20 @@ takes about 70 s once the shared environment and harness are built, so it is par
   took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
   machine will take well over an hour. The Verilator builds of the benches, with and
   without coverage, take most of it.
+- Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
+  slack after layout is unknown.
+- CI takes longer than its aim of ten minutes on a 2-core machine. A full `.ci/run` from a
+  clean clone with an empty HOME took 29.5 minutes of wall time and 117 minutes of CPU on the
+  8-core machine before each Verilator bench was built only once, and `.ci/run` has not been
+  timed as a whole since. `make test` from a cold build folder with the CI settings (NPROC 8,
+  four tests at a time) was timed on that machine while other jobs kept its load average
+  between 35 and 55: 71.0 minutes of wall time and 61.2 minutes of CPU with a plain and a
+  coverage build of each bench, 54.9 minutes and 54.2 minutes with one coverage build each.
+  Both runs lost tests to the 20-minute limit a test had then (before: `vl-top-swap`,
+  `agreement` and `coverage`; after: `vl-top-build`, whose build the next top-level test
+  finished, and `vl-unit-regmap`, so `coverage` failed on its missing data). A test now has
+  an hour, as a coverage run had. The top-level Verilator tests took 15 to 64 seconds each on
+  the optimized coverage build, against 180 to 793 seconds on the plain one.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
@@ -149,3 +169,24 @@ takes about 70 s once the shared environment and harness are built, so it is par
   a re-timing are checked by the unit benches (`make unit-calib`, `unit-cluster`,
   `unit-energy_sums`, `unit-sorter` and `unit-framer`) and at the top level, where the
   reference model predicts every output cycle (`make top-reg_writes`, `top-retime_depths`).
+  and no flush. The aligner is proved with two lanes (0 and 47) locked and the other 46
+  masked and silent, ORBIT_LEN 1 to 3, and the receiver's locked-lane timing taken as an
+  assumption, so the receiver itself is not proved. The crossing proof runs one tree of
+  depth 1 and three seeds per quadrant, takes a crossing at most every nine cycles with its
+  candidates in lockstep, and leaves the feature builder out.
+- The aligner's release is checked to a bound of 22 cycles from reset, which takes the
+  first crossing through its word 8 at every ALIGN_DEPTH, and is not proved beyond it.
+  k-induction at depth 16 with the invariants in `dv/formal/aligner/fv_aligner.sv` still
+  fails from a start state that reset cannot reach (the owner a checker records for its
+  watched word disagrees with the lane's last write).
+- Two faults that make the tree engines take the store's bank select for every slot instead
+  of the one latched at slot 0 pass the crossing proof. The store moves its select only when
+  a crossing's first candidate enters, so with the store as it is the latch cannot change a
+  result, and those faults are not in the planted table.
+- Found by reading the receiver, and not run in any test: a frame that an unlocked lane
+  framed by `sof` is not marked slipped when another `sof` comes in its word-8 slot, because
+  only a frame opened by the lock window is. If that word still passes as the good word 8 of
+  an orbit-marker frame, the lane locks on the frame while the next frame's word 0 has been
+  written over its word 0, and at skew 0 with ALIGN_DEPTH 8 that write lands before word 0
+  is released. The interface specification calls a frame followed by an early `sof`
+  slipped, but states it for a locked lane only.
