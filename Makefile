@@ -33,10 +33,10 @@ VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store sorter regfile
+SVA_TESTS  := model_store sorter regfile monitor
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store sorter regfile
+FORMAL_UNITS := model_store sorter regfile monitor
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout coverage
