@@ -1,14 +1,27 @@
 #!/usr/bin/env bash
 # Draws one-line faults into dv/mutants/mutants.tsv, half in control logic.
-# Usage: dv/mutants/draw.sh [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
+# Usage: dv/mutants/draw.sh [-f PATTERN]... [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
+# -f limits the draw to RTL files matching PATTERN, for example -f 'rtl/mzg_monitor*.sv'.
 # A first call writes the table. Later calls only append rows on lines not yet drawn.
 set -euo pipefail
+
+patterns=()
+while getopts "f:" option; do
+  case $option in
+    f) patterns+=("$OPTARG") ;;
+    *) echo "usage: dv/mutants/draw.sh [-f PATTERN]... [CONTROL_ROWS [DATAPATH_ROWS]]" >&2; exit 1 ;;
+  esac
+done
+shift $((OPTIND - 1))
 
 CONTROL_ROWS=${1:-15}
 DATAPATH_ROWS=${2:-$CONTROL_ROWS}
 TABLE=dv/mutants/mutants.tsv
 WORK=build/mutants/draw
 mkdir -p "$WORK"
+
+files=()
+[ ${#patterns[@]} -eq 0 ] || files=(--files "${patterns[@]}")
 
 # Fixed byte stream for shuf, so the same tree gives the same draw
 random_source() {
@@ -18,7 +31,7 @@ random_source() {
 for kind in control datapath; do
   rows=$CONTROL_ROWS
   [ "$kind" = control ] || rows=$DATAPATH_ROWS
-  python3 dv/mutants/mutate.py lines "$kind" >"$WORK/$kind.txt"
+  python3 dv/mutants/mutate.py lines "$kind" "${files[@]}" >"$WORK/$kind.txt"
   shuf --random-source=<(random_source "$kind") "$WORK/$kind.txt" >"$WORK/$kind.shuffled"
   python3 dv/mutants/mutate.py table "$TABLE" --kind "$kind" --count "$rows" <"$WORK/$kind.shuffled"
 done

@@ -2,6 +2,7 @@
 """Candidate lines and one-line faults for the mutation table."""
 
 import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -163,11 +164,13 @@ def mutate(text, start):
 
 
 # CANDIDATE LINES
-def candidates(root):
+def candidates(root, patterns=None):
     owner = unit_tests(root)
     rows = []
     for path in sorted(owner):
         if PACKAGES.search(path) or path in GENERATED:
+            continue
+        if patterns and not any(fnmatch.fnmatch(path, pattern) for pattern in patterns):
             continue
         with open(os.path.join(root, path)) as src:
             lines = src.read().split("\n")
@@ -216,6 +219,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     lines_cmd = sub.add_parser("lines", help="list candidate lines as file:line per kind")
     lines_cmd.add_argument("kind", choices=["control", "datapath"])
+    lines_cmd.add_argument("--files", nargs="+", metavar="PATTERN",
+                           help="draw only from RTL files matching these patterns, such as 'rtl/mzg_monitor*.sv'")
     table_cmd = sub.add_parser("table", help="append rows for drawn file:line picks read on stdin")
     table_cmd.add_argument("table")
     table_cmd.add_argument("--kind", required=True)
@@ -224,7 +229,11 @@ def main():
     root = os.getcwd()
 
     if args.command == "lines":
-        for path, number, kind, _ in candidates(root):
+        picked = candidates(root, args.files)
+        if args.files and not picked:
+            print(f"no candidate lines in {' '.join(args.files)}", file=sys.stderr)
+            return 1
+        for path, number, kind, _ in picked:
             if kind == args.kind:
                 print(f"{path}:{number}")
         return 0
