@@ -116,6 +116,38 @@ fails when one is never hit.
    * - registers
      - each PSLVERR reason, wait state on each window, clear and increment together
 
+Proofs
+------
+
+The proofs run in SymbiYosys (``make formal``). Each sits in ``dv/formal/NAME/`` with a
+wrapper that states the environment as assumptions and a checker that holds the properties,
+once as immediate assertions for the proof and once as concurrent assertions that
+``make sva-NAME`` runs in the simulator on random legal stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Proof
+     - Configuration and environment
+     - Properties
+   * - monitoring slots
+     - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
+       model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
+       re-timing with any ALIGN_DEPTH in any cycle, register requests held until ready, test
+       enable only while timing runs
+     - at most one user of a slot's port in a cycle, window requests only for an idle slot
+       that nothing arms in that cycle and always served, capture writes only while capturing
+       and below address 1,152, playback reads only while playing or in the cycle a playback
+       starts and below address 1,152, every window write the second cycle of a read of the
+       same word, one playback session on the shared read address at a time
+
+The monitoring proof takes its timing from a copy of the control block's rules in the
+wrapper, so the control block is not part of it. Its covers reach capture writes, a playback
+start in the cycle of its first read, window reads and writes and a window access refused
+because a test enable armed its slot. A full 1,152-word capture and the start of an output
+slot's capture (about 60 cycles after its crossing begins) lie beyond the cover depth of 30.
+
 Measurements
 ------------
 

@@ -82,7 +82,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,952,947 cells, 195,312 registers, area 223,188 um^2, clock met with 8 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 3 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 3), every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
