@@ -13,7 +13,8 @@ UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorte
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
-              registers reset resync resync_edges orbit_change misplaced_marker mask_unmask early_slip
+              registers reset resync resync_edges orbit_change misplaced_marker mask_unmask early_slip reg_writes \
+              retime_depths mon_spy mon_spy_faults mon_out mon_play mon_play_faults mon_retime mon_reset mon_regs
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
@@ -45,7 +46,8 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout met-accuracy synth pnr
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout met-accuracy synth pnr \
+        planted-tag
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -116,12 +118,16 @@ formal: $(addprefix formal-,$(FORMAL_UNITS))
 
 formal-%:
 	@mkdir -p build/formal
-	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv
+	$(PYTHON) dv/formal/strip_assertions.py build/formal/rtl rtl/mzg_$*.sv rtl/mzg_crossing_sample.sv
 	sby -f -d build/formal/$*_prove dv/formal/$*/$*.sby prove
 	sby -f -d build/formal/$*_cover dv/formal/$*/$*.sby cover
 
 formal-planted:
 	$(PYTHON) dv/formal/planted_faults.py build/formal/planted
+
+# Deliberate test bugs in copies of the RTL, each run through a top-level test (outside CI)
+planted-tag:
+	bash dv/top/planted.sh $(BUILD)/planted
 
 sva-%:
 	$(call sim_run,dv/formal/$*/tb.f,tb_$*_sva,$(SEED),)
