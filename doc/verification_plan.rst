@@ -145,7 +145,7 @@ once as immediate assertions for the proof and once as concurrent assertions tha
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
-       re-timing with any ALIGN_DEPTH in any cycle, register requests held until ready, test
+       re-timing with any ALIGN_DEPTH from 0 to 8 in any cycle, register requests held until ready, test
        enable only while timing runs
      - at most one user of a slot's port in a cycle, window requests only for an idle slot
        that nothing arms in that cycle and always served, capture writes only while capturing

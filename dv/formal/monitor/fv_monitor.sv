@@ -27,8 +27,8 @@ module fv_monitor
 
   // LOCAL TIMING
   // A copy of the control block's timing rules. A restart may come in any cycle and loads a
-  // new ORBIT_LEN of one to three crossings and any ALIGN_DEPTH. It flushes when timing was
-  // already running.
+  // new ORBIT_LEN of one to three crossings and any ALIGN_DEPTH the register takes (0 to 8).
+  // It flushes when timing was already running.
   logic                         running_q;
   logic                         flush_q;
   logic        [   PHASE_W-1:0] phase_q;
@@ -149,6 +149,7 @@ module fv_monitor
     end
     assume (!test_enable || running_q);
     assume ((new_orbit_len != '0) && (new_orbit_len <= TAG_W'(ORBIT_MAX)));
+    assume (new_align_depth <= WORD_IDX_W'(MAX_SKEW));
   end
 
   // INDUCTION HELPERS
@@ -194,6 +195,7 @@ module fv_monitor
       assert ((orbit_len_q != '0) && (orbit_len_q <= TAG_W'(ORBIT_MAX)));
       assert (crossing_q < orbit_len_q);
       assert (!flush_q || (running_q && (phase_q == '0)));
+      assert (align_depth_q <= WORD_IDX_W'(MAX_SKEW));
 
       for (int unsigned k = 0; k < SCHED_DEPTH; k++) begin
         if (dut.sched_q[k].valid) begin
