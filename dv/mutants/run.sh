@@ -78,7 +78,8 @@ one_mutant() {
     result=line-ambiguous
   elif [ "$(cut -d' ' -f1 "$WORK/baseline_$unit/result")" != pass ]; then
     result=baseline-fails
-  elif ! (cd "$dest/tree" && slang -q $(grep '^rtl/' "dv/unit/$name/tb.f")) >"$dest/build.log" 2>&1; then
+  # The memory macro models in dv/models/ stand in for the macros, as they do in lint
+  elif ! (cd "$dest/tree" && slang -q $(grep -e '^rtl/' -e '^dv/models/' "dv/unit/$name/tb.f")) >"$dest/build.log" 2>&1; then
     result=no-build
   else
     local status=0
