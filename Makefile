@@ -153,6 +153,7 @@ mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
 	bash dv/mutants/eqy/prove.sh m17
 	bash dv/mutants/formal/prove.sh m35
+	bash dv/mutants/formal/prove.sh m45
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)

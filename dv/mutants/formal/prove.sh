@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Proves a mutation row equivalent to the unmodified RTL with SymbiYosys, using the miter and
-# the configuration dv/mutants/formal/ID.sby. Both copies are read without their concurrent
+# Proves a mutation row equivalent to the unmodified RTL with SymbiYosys, using the miter (with
+# any other dv/mutants/formal/ID_*.sv) and the configuration dv/mutants/formal/ID.sby. Both
+# copies are read without their concurrent
 # assertions.
 # Usage: dv/mutants/formal/prove.sh ID   (run from the repository root)
 # The last line is equivalent, or not-proved with the status of sby. Only equivalent counts.
@@ -55,7 +56,7 @@ for path in sys.argv[1:]:
     with open(path, "w") as dst:
         dst.write(text)
 PY
-cp rtl/mzg_pkg.sv dv/mutants/formal/${ID}_miter.sv "$WORK/stripped/"
+cp rtl/mzg_pkg.sv dv/mutants/formal/${ID}_*.sv "$WORK/stripped/"
 cp "$CONFIG" "$WORK/stripped/$ID.sby"
 
 # PROOF
