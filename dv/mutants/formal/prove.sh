@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
-# Proves a mutation row equivalent to the unmodified RTL with SymbiYosys, using the miter (with
-# any other dv/mutants/formal/ID_*.sv) and the configuration dv/mutants/formal/ID.sby. Both
-# copies are read without their concurrent
-# assertions.
+# Proves a mutation row equivalent to the unmodified RTL with SymbiYosys, using the miter and
+# any other dv/mutants/formal/ID_*.sv file with the configuration dv/mutants/formal/ID.sby.
+# Both copies are read without their concurrent assertions.
 # Usage: dv/mutants/formal/prove.sh ID   (run from the repository root)
 # The last line is equivalent, or not-proved with the status of sby. Only equivalent counts.
 set -euo pipefail
