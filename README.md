@@ -84,7 +84,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,974,851 cells (ten of them 2048x39 memory macros), 200,519 registers, area 259,975 um^2 with the macros, clock met with 7 ps by the tool's layout estimate | `make synth` |
-| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 3 proved equivalent, 0 waived | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 42 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block): 38 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter, register file and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 3), every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
@@ -133,9 +133,12 @@ takes about 70 s once the shared environment and harness are built, so it is par
 - No port can mistag a crossing, so the tag checker (the frame's tag-error bit, STATUS bit
   0, TAG_ERR_COUNT and `irq_o`) is raised only by a deliberate test bug in a copy of the
   framer, run by `make planted-tag` outside CI.
-- Mutation rows m02, m17 and m35 survive their tests because the faults do not change the
-  ports. All three are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
-  m35 with both aligners read without their concurrent assertions. No row is waived.
+- Mutation rows m02, m17, m35 and m45 survive their tests because the faults do not change
+  the ports. All four are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
+  m35 and m45 with both aligners or both monitoring slots read without their concurrent
+  assertions. No row is waived. Four rows drawn on the monitoring slot set an enumerated
+  state to 0, which does not build, so they moved to `dv/mutants/removed.tsv` and four more
+  were drawn.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush. The sorter proof checks the list against the working point that the sorter
