@@ -43,10 +43,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store sorter regfile aligner crossing
+SVA_TESTS  := model_store sorter regfile aligner crossing monitor
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store sorter regfile aligner crossing
+FORMAL_UNITS := model_store sorter regfile aligner crossing monitor
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout coverage
@@ -179,6 +179,7 @@ mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
 	bash dv/mutants/eqy/prove.sh m17
 	bash dv/mutants/formal/prove.sh m35
+	bash dv/mutants/formal/prove.sh m45
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)

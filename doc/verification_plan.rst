@@ -170,9 +170,19 @@ runs a cover task, which must reach each of its cover statements.
      - node and leaf banks of every candidate equal to the bank chosen when its crossing's
        first candidate entered, engine outputs carrying that bank, its validity and the
        crossing's tag, every sorted list on time with its crossing's tag and bank
+   * - monitoring slots
+     - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
+       model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
+       re-timing with any ALIGN_DEPTH from 0 to 8 in any cycle, register requests held until ready, test
+       enable only while timing runs
+     - at most one user of a slot's port in a cycle, window requests only for an idle slot
+       that nothing arms in that cycle and always served, capture writes only while capturing
+       and below address 1,152, playback reads only while playing or in the cycle a playback
+       starts and below address 1,152, every window write the second cycle of a read of the
+       same word, one playback session on the shared read address at a time
 
-The model store, sorter, register file and crossing proofs close by k-induction at depths 6,
-4, 4 and 20. The aligner is checked to a bound of 22 cycles from reset, which takes the first
+The model store, sorter, register file, crossing and monitoring proofs close by k-induction
+at depths 6, 4, 4, 20 and 3. The aligner is checked to a bound of 22 cycles from reset, which takes the first
 crossing through its word 8 at every ALIGN_DEPTH. Its k-induction does not close yet, and the
 invariants tried so far are kept in its wrapper.
 
@@ -181,6 +191,12 @@ after link word j, gives its verdict two cycles after word 8, and drops its fram
 re-timing. The receiver itself is not proved. The crossing proof takes the bank select as
 the store puts it out, and the stability of a bank's contents under a crossing is the model
 store proof's.
+
+The monitoring proof takes its timing from a copy of the control block's rules in the
+wrapper, so the control block is not part of it. Its covers reach capture writes, a playback
+start in the cycle of its first read, window reads and writes and a window access refused
+because a test enable armed its slot. A full 1,152-word capture and the start of an output
+slot's capture (about 60 cycles after its crossing begins) lie beyond the cover depth of 30.
 
 ``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
 RTL file and expects the proof to fail on a named assertion. The rows are deliberate test
