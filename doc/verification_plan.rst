@@ -173,8 +173,8 @@ runs a cover task, which must reach each of its cover statements.
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
-       re-timing with any ALIGN_DEPTH from 0 to 8 in any cycle, register requests held until ready, test
-       enable only while timing runs
+       re-timing with any ALIGN_DEPTH from 0 to 8 in any cycle, register requests held until
+       ready, test enable only while timing runs
      - at most one user of a slot's port in a cycle, window requests only for an idle slot
        that nothing arms in that cycle and always served, capture writes only while capturing
        and below address 1,152, playback reads only while playing or in the cycle a playback
