@@ -26,7 +26,8 @@ module tb_link_rx;
     SEND_MARKER_FLIP,  // orbit marker inverted with a matching CRC
     SEND_SAME_FIELD,   // fresh frame whose CRC field equals the previous one
     SEND_STALE_DROP,   // previous frame again with word 2 invalid
-    SEND_DROP_BAD_ID   // word 4 invalid and wrong lane ID
+    SEND_DROP_BAD_ID,  // word 4 invalid and wrong lane ID
+    SEND_EARLY_ONCE    // this frame alone one word early, word 0 equal to the word 8 before it
   } send_e;
 
   logic                           clk;
@@ -163,6 +164,7 @@ module tb_link_rx;
       20: if (x == 3) return SEND_NONE;
       21: if (x == 31) return SEND_LATE;
       22: if (x == 32) return SEND_EARLY;
+      15: if (x == 1 || x == 6) return SEND_EARLY_ONCE;
       default: ;
     endcase
     return SEND_GOOD;
@@ -214,7 +216,11 @@ module tb_link_rx;
     endcase
   endfunction
 
-  function automatic void schedule_frame(int l, int x);
+  // Frames go out when their crossing starts. A frame that comes one word early on a skew-0 lane
+  // is due in the last cycle of the crossing before, so it is placed with that crossing's frame.
+  bit ahead[NUM_LANES];
+
+  function automatic void schedule_frame(int l, int x, int offset);
     logic [31:0] words[FRAME_WORDS];
     logic [31:0] prev_words[FRAME_WORDS];
     int crossing;
@@ -247,6 +253,12 @@ module tb_link_rx;
       end
       SEND_EARLY: cur_skew[l] = cur_skew[l] - 1;
       SEND_LATE: cur_skew[l] = cur_skew[l] + 1;
+      SEND_EARLY_ONCE: begin
+        // The word that lands in the previous frame's word-8 slot carries that frame's word 8,
+        // so the previous frame still passes its CRC.
+        words[0] = prev_words[8];
+        words[8][31:16] = frame_crc(crossing, words);
+      end
       SEND_DROP_WORD: invalid_word = 4;
       SEND_BAD_ID: build_frame(words, l, x, crossing, 0, l ^ 1, marker);
       SEND_DROP_BAD_ID: begin
@@ -285,11 +297,15 @@ module tb_link_rx;
     if (kind == SEND_FREEZE) for (int j = 0; j < FRAME_WORDS; j++) frozen[l][j] = words[j];
     for (int j = 0; j < FRAME_WORDS; j++) last_sent[l][j] = words[j];
     if (kind == SEND_NONE) return;
-    start = cycle + cur_skew[l];
+    start = cycle + offset + cur_skew[l] - ((kind == SEND_EARLY_ONCE) ? 1 : 0);
     for (int j = 0; j < FRAME_WORDS; j++) begin
       line_valid[l][(start+j)%HIST] = (j != invalid_word);
       line_sof[l][(start+j)%HIST]   = (j == 0);
       line_data[l][(start+j)%HIST]  = words[j];
+    end
+    if (x + 1 < RANDOM_FROM && plan(l, x + 1) == SEND_EARLY_ONCE) begin
+      schedule_frame(l, x + 1, offset + FRAME_WORDS);
+      ahead[l] = 1'b1;
     end
   endfunction
 
@@ -391,7 +407,7 @@ module tb_link_rx;
     m_prev_failed[l] = frame_crc(f.crossing, f.words) != f.words[8][31:16];
     p.due = cycle + RX_DELAY;
     // a window that will drop the lock keeps the next window from opening
-    if (f.window && (f.masked || f.stray || (!good && m_bad_run[l] == 3))) m_loss_pending[l] = 1'b1;
+    if (f.stray || (f.window && (f.masked || (!good && m_bad_run[l] == 3)))) m_loss_pending[l] = 1'b1;
     p.good = good;
     p.marker = f.words[8][9];
     p.sof_phase = f.sof_phase;
@@ -456,7 +472,7 @@ module tb_link_rx;
     if (continuing) begin
       mf[l].idx++;
       mf[l].lost |= !valid;
-      mf[l].stray |= mf[l].window && valid && sof;
+      mf[l].stray |= valid && sof && (mf[l].window || mf[l].idx == FRAME_WORDS - 1);
       mf[l].words[mf[l].idx] = data;
       if (mf[l].idx == FRAME_WORDS - 1) begin
         mf[l].active = 1'b0;
@@ -507,7 +523,10 @@ module tb_link_rx;
       m_resync_pending = 1'b1;
     end
     if (started && phase == 0) begin
-      for (int l = 0; l < lanes; l++) schedule_frame(l, abs_crossing);
+      for (int l = 0; l < lanes; l++) begin
+        if (ahead[l]) ahead[l] = 1'b0;
+        else schedule_frame(l, abs_crossing, 0);
+      end
     end
     for (int l = 0; l < lanes; l++) begin
       lane[l].valid = line_valid[l][cycle%HIST];
@@ -640,7 +659,7 @@ module tb_link_rx;
 
   // DIRECTED EXPECTATIONS
   // Lane, absolute crossing, class (5 is good) and whether the frame counts as locked.
-  localparam int NUM_DIRECTED = 67;
+  localparam int NUM_DIRECTED = 71;
   localparam int DIRECTED[NUM_DIRECTED][4] = '{
       '{0, 0, 5, 1},  // locks on the first marker frame after reset
       '{1, 0, 5, 1},
@@ -701,6 +720,10 @@ module tb_link_rx;
       '{22, 31, 1, 1},  // the marker frame starts on the last word of the window
       '{22, 32, 5, 1},
       '{22, 33, 5, 1},
+      '{15, 0, 1, 0},  // unlocked, sof in the word-8 slot of the marker frame: slipped, no lock
+      '{15, 5, 1, 0},  // the same on an ordinary frame, not counted
+      '{15, 7, 5, 0},
+      '{15, 16, 5, 1},  // locks at the next marker frame
       '{0, 70, 5, 1},  // resync in crossing 70: frames up to 70 keep their lock
       '{1, 70, 5, 1},
       '{0, 71, 5, 0},
@@ -773,6 +796,7 @@ module tb_link_rx;
       m_prev_failed[l] = 1'b0;
       m_skew_err[l] = 1'b0;
       m_loss_pending[l] = 1'b0;
+      ahead[l] = 1'b0;
       mf[l].active = 1'b0;
       mf[l].window = 1'b0;
       mf[l].idx = 0;
@@ -804,6 +828,7 @@ module tb_link_rx;
     lane_skew0[14] = 4;
     lane_skew0[21] = 4;
     lane_skew0[22] = 4;
+    lane_skew0[15] = 0;
     for (int l = 0; l < lanes; l++) cur_skew[l] = lane_skew0[l];
 
     // CRC worked examples
