@@ -292,8 +292,8 @@ first that matches:
      - a word of the frame has ``valid`` low, or no ``sof`` at the locked phase
    * - 2
      - slipped
-     - ``sof`` at a phase other than the locked one, or a CRC match for N with an orbit
-       marker that disagrees with N = 0
+     - ``sof`` at a phase other than the locked one, ``sof`` in the word-8 slot on a locked or
+       unlocked lane, or a CRC match for N with an orbit marker that disagrees with N = 0
    * - 3
      - stale
      - CRC field equal to the previous frame's, and CRC matches N-1
@@ -328,10 +328,12 @@ Lock and alignment
   counted until the lane locks again at its next orbit-marker frame.
 - A masked lane never locks and its towers are zeroed. Masking a locked lane unlocks it
   without a lock-lost event, and so do a resync and a re-timing.
+- A frame whose word-8 slot carries a ``sof`` is slipped, whether or not the lane is locked.
+  This is what a frame one word early does to the frame before it. The slipped frame never
+  acquires lock, and the word in that slot starts the next frame.
 - A locked lane whose frame comes one word late has no ``sof`` at the locked phase, so that
-  frame is lost. A frame one word early puts its ``sof`` in the word-8 slot of the frame
-  before it, so that earlier frame is slipped. Either way the lane loses lock and is framed
-  again from its next ``sof``.
+  frame is lost. A locked lane whose next frame comes one word early has its frame slipped by
+  the rule above. Either way the lane loses lock and is framed again from its next ``sof``.
 - A resync decoded in any cycle of crossing N leaves frames of crossings up to N with the
   lock state they had, and makes every lane unlocked for frames of crossing N+1 onward. Lanes
   re-lock at their next orbit-marker frames. Processing never stops.

@@ -143,9 +143,9 @@ module mzg_link_rx_lane
   // FRAMING
   // A locked lane opens a nine-word window at its skew phase whether or not sof is there. An
   // unlocked lane follows sof, and a sof before the ninth word drops the unfinished frame
-  // without a verdict. A sof on the ninth word ends that frame and starts the next, and a
-  // window that will cost the lane its lock keeps the following window from opening, so a
-  // lane that slipped is framed by sof again from its next frame on.
+  // without a verdict. A sof on the ninth word ends that frame as slipped and starts the next,
+  // however the frame was opened. A frame that will cost the lane its lock keeps the following
+  // window from opening, so a lane that slipped is framed by sof again from its next frame on.
   logic                  locked_q;
   logic                  loss_pending_q;
   logic [   PHASE_W-1:0] skew_q;
@@ -197,7 +197,7 @@ module mzg_link_rx_lane
 
   // flags of the frame that takes this word, and of the frame that starts with it
   assign frame_lost = lost_q | ~in_q.valid;
-  assign frame_stray = stray_q | (window_q & in_q.valid & in_q.sof);
+  assign frame_stray = stray_q | (in_q.valid & in_q.sof & (window_q | at_last));
   assign lost_next = start ? ~in_q.valid | (start_window & ~in_q.sof) : frame_lost;
   assign stray_next = ~start & frame_stray;
 
@@ -424,12 +424,14 @@ module mzg_link_rx_lane
     end
   end
 
-  // Loss of lock is known when the last word of a window is classified, one cycle before the
-  // next window would open. The verdict itself comes rx_stages - 1 cycles later.
+  // Loss of lock is known when the last word of a frame is classified, one cycle before the
+  // next window would open. The verdict itself comes rx_stages - 1 cycles later. A slipped
+  // frame counts even when sof opened it, because the frame after the one that acquires lock
+  // is framed by sof and judged as locked.
   logic predicted_loss;
 
-  assign predicted_loss = last_word & window_q &
-      (masked_q | frame_stray | (~good & (bad_run_q == BAD_RUN_LAST)));
+  assign predicted_loss = last_word &
+      (frame_stray | (window_q & (masked_q | (~good & (bad_run_q == BAD_RUN_LAST)))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,6 +516,12 @@ module mzg_link_rx_lane
   a_loss_predicted :
   assert property (@(posedge clk) disable iff (!rst_n)
       result.valid && hold && lose && !flush_i |-> loss_pending_q);
+
+  a_word8_sof_slipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_word && in_q.valid && in_q.sof && !flush_i |=>
+      result_q[0].valid && !result_q[0].good && result_q[0].stray_sof &&
+      (result_q[0].bad_class[CLASS_SLIPPED] || result_q[0].bad_class[CLASS_LOST]));
 
   a_good_is_locked :
   assert property (@(posedge clk) disable iff (!rst_n)

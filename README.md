@@ -186,10 +186,8 @@ takes about 70 s once the shared environment and harness are built, so it is par
   of the one latched at slot 0 pass the crossing proof. The store moves its select only when
   a crossing's first candidate enters, so with the store as it is the latch cannot change a
   result, and those faults are not in the planted table.
-- Found by reading the receiver, and not run in any test: a frame that an unlocked lane
-  framed by `sof` is not marked slipped when another `sof` comes in its word-8 slot, because
-  only a frame opened by the lock window is. If that word still passes as the good word 8 of
-  an orbit-marker frame, the lane locks on the frame while the next frame's word 0 has been
-  written over its word 0, and at skew 0 with ALIGN_DEPTH 8 that write lands before word 0
-  is released. The interface specification calls a frame followed by an early `sof`
-  slipped, but states it for a locked lane only.
+- A frame whose word-8 slot carries a `sof` is slipped on a locked or unlocked lane. The
+  unlocked case (an orbit-marker frame at skew 0 with ALIGN_DEPTH 8, and an ordinary frame)
+  is run only in `make unit-link_rx` (lane 15). No top-level test sends an early frame on an
+  unlocked lane, so the release of a word written over word 0 in that case is not checked at
+  the top level.
