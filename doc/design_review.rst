@@ -220,3 +220,23 @@ Findings after the first release
      - ``make top-reg_writes`` (writes at P(N)-1 and P(N), a second table write waiting,
        writes at a flush), with ``make unit-calib``, ``unit-cluster``, ``unit-energy_sums``
        and ``unit-sorter`` for the unit side
+   * - C2
+     - With ALIGN_DEPTH 7 in force the cluster event of a crossing falls on phase 0, so at a
+       re-timing it can meet the flush cycle. The feature builder dropped it and the energy
+       sums did not, so the two paths fell out of step for one crossing and assertions in
+       both fired, although no frame of that crossing was sent.
+     - medium
+     - The cluster finder withdraws an event that meets the flush at its output, so every
+       consumer sees the same flush.
+     - ``make top-retime_depths`` (re-timings through every ALIGN_DEPTH, 0 up to 8 and back)
+       and ``make top-reg_writes``
+   * - C3
+     - An unlocked lane at skew 0 with ALIGN_DEPTH 8 sends a good marker frame, and the next
+       frame starts one word early, so its sof sits in the marker frame's word-8 slot. The
+       marker frame was judged good and locked the lane, while the early frame's word 0 had
+       already replaced its word 0 in the aligner.
+     - high
+     - A frame whose word-8 slot carries a sof is slipped whether or not the lane is locked,
+       so it never locks a lane and its towers are zeroed.
+     - ``make unit-link_rx`` (the early sof after a marker frame and after an ordinary frame
+       of an unlocked lane, lock taken at the next marker frame)
