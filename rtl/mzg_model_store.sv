@@ -108,8 +108,10 @@ module mzg_model_store
   assign shadow = ~active_q;
   assign locked = check_busy_q || pending_q || (drain_q != '0);
 
-  assign bank_sel_o = fire ? shadow : active_q;
-  assign bank_valid_o = fire || active_valid_q;
+  // The engines read the select one cycle after a crossing's first candidate, when a swap that
+  // fired on it has already turned the active bank, so the select leaves from that register.
+  assign bank_sel_o = active_q;
+  assign bank_valid_o = active_valid_q;
 
   assign node_feature_o = node_feature_q;
   assign node_threshold_o = node_threshold_q;
@@ -554,6 +556,9 @@ module mzg_model_store
 
   a_bank_flips_only_on_fire :
   assert property (@(posedge clk) disable iff (!rst_n) !fire |=> $stable(active_q));
+
+  a_fired_bank_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> bank_sel_o == $past(shadow) && bank_valid_o);
 
   a_drain_after_fire :
   assert property (@(posedge clk) disable iff (!rst_n) fire |=> (drain_q == DRAIN_W'(DRAIN)));

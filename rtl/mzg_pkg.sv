@@ -94,7 +94,7 @@ package mzg_pkg;
     calib_stages:   3,
     cluster_stages: 6,
     feature_stages: 14,
-    tree_stages:    7,
+    tree_stages:    8,
     sorter_stages:  3,
     sums_stages:    24,
     framer_stages:  2

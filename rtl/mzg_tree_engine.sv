@@ -30,13 +30,14 @@ module mzg_tree_engine
   localparam int unsigned TREE_LEAVES = 1 << DEPTH;
 
   // PIPELINE SHAPE
-  // Fixed steps are the fan-out register, node decisions, leaf select and working points.
-  // The remaining stages form the adder tree, with the smallest radix that reaches one sum.
+  // Fixed steps are the input register, the fan-out register, node decisions, leaf select and
+  // working points. The remaining stages form the adder tree, with the smallest radix that
+  // reaches one sum.
   localparam int unsigned STAGES = CFG.tree_stages;
-  localparam int unsigned FIXED_STAGES = 4;
+  localparam int unsigned FIXED_STAGES = 5;
   localparam int unsigned ADD_STAGES = (STAGES > FIXED_STAGES) ? STAGES - FIXED_STAGES : 1;
   localparam int unsigned MAX_RADIX = 4;
-  localparam int unsigned SIDE_STAGES = STAGES - 1;
+  localparam int unsigned SIDE_STAGES = STAGES - 2;
 
   function automatic int unsigned ceil_div(int unsigned num, int unsigned den);
     return (num + den - 1) / den;
@@ -86,6 +87,22 @@ module mzg_tree_engine
   localparam int unsigned ET3_FEATURE = 1;
   localparam int unsigned QUALITY_FEATURE = 15;
 
+  // INPUT REGISTER
+  // The store's bank select arrives one cycle after the crossing's first candidate.
+  req_t cand_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q <= '0;
+    end else begin
+      cand_q <= cand_i;
+      if (timing_i.flush) begin
+        cand_q.valid  <= 1'b0;
+        cand_q.active <= 1'b0;
+      end
+    end
+  end
+
   // CROSSING BANK
   // Slot 0 takes the store's select and later slots reuse the one latched for the crossing.
   logic slot_first;
@@ -94,7 +111,7 @@ module mzg_tree_engine
   logic bank_now;
   logic bank_valid_now;
 
-  assign slot_first = cand_i.active && (cand_i.slot == '0);
+  assign slot_first = cand_q.active && (cand_q.slot == '0);
   assign bank_now = slot_first ? bank_sel_i : crossing_bank_q;
   assign bank_valid_now = slot_first ? bank_valid_i : crossing_bank_valid_q;
 
@@ -113,14 +130,14 @@ module mzg_tree_engine
   side_t side_q  [SIDE_STAGES];
 
   always_comb begin
-    side_in.valid = cand_i.valid && cand_i.active;
-    side_in.active = cand_i.active;
-    side_in.slot = cand_i.slot;
-    side_in.tag = cand_i.tag;
-    side_in.eta = cand_i.eta;
-    side_in.phi = cand_i.phi;
-    side_in.et3 = cand_i.features[ET3_FEATURE];
-    side_in.quality = (cand_i.features[QUALITY_FEATURE] != '0);
+    side_in.valid = cand_q.valid && cand_q.active;
+    side_in.active = cand_q.active;
+    side_in.slot = cand_q.slot;
+    side_in.tag = cand_q.tag;
+    side_in.eta = cand_q.eta;
+    side_in.phi = cand_q.phi;
+    side_in.et3 = cand_q.features[ET3_FEATURE];
+    side_in.quality = (cand_q.features[QUALITY_FEATURE] != '0);
     side_in.bank = bank_now;
     side_in.bank_valid = bank_valid_now;
   end
@@ -152,7 +169,7 @@ module mzg_tree_engine
 
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < NUM_TREES; t++) begin
-      feature_q[t]   <= cand_i.features;
+      feature_q[t]   <= cand_q.features;
       node_bank_q[t] <= bank_now;
     end
   end

@@ -121,8 +121,6 @@ module mzg_model_store_sva
   logic [TAG_W-1:0] orbit_len_q;
   logic             enter_q;
   logic [TAG_W-1:0] tag_q;
-  logic             sel_q;
-  logic             bank_valid_q;
   logic             write_ok_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,8 +131,6 @@ module mzg_model_store_sva
       orbit_len_q  <= '0;
       enter_q      <= 1'b0;
       tag_q        <= '0;
-      sel_q        <= 1'b0;
-      bank_valid_q <= 1'b0;
       write_ok_q   <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
@@ -143,26 +139,28 @@ module mzg_model_store_sva
       orbit_len_q  <= orbit_len_i;
       enter_q      <= xing_enter_i;
       tag_q        <= xing_tag_i;
-      sel_q        <= bank_sel_i;
-      bank_valid_q <= bank_valid_i;
       write_ok_q   <= write_ok;
     end
   end
 
   // CROSSINGS PER BANK
-  // Cycles since a crossing last entered on each bank, saturating.
+  // Cycles since a crossing last entered on each bank, saturating. The store shows the bank of
+  // an entry in the cycle after it, so since_now counts from the entry itself.
   logic [NUM_BANKS-1:0][SINCE_W-1:0] since_q;
+  logic [NUM_BANKS-1:0][SINCE_W-1:0] since_now;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      since_now[b] = (enter_q && (32'(bank_sel_i) == b)) ? SINCE_W'(1) : since_q[b];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_q <= {NUM_BANKS{SINCE_MAX}};
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (xing_enter_i && (32'(bank_sel_i) == b)) begin
-          since_q[b] <= SINCE_W'(1);
-        end else if (since_q[b] != SINCE_MAX) begin
-          since_q[b] <= since_q[b] + 1'b1;
-        end
+        since_q[b] <= (since_now[b] != SINCE_MAX) ? since_now[b] + 1'b1 : SINCE_MAX;
       end
     end
   end
@@ -204,7 +202,7 @@ module mzg_model_store_sva
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      change_allowed[b] = write_ok_q && (32'(active_now) != b) && (since_q[b] > SINCE_W'(DRAIN));
+      change_allowed[b] = write_ok_q && (32'(active_now) != b) && (since_now[b] > SINCE_W'(DRAIN));
     end
   end
 
@@ -235,8 +233,8 @@ module mzg_model_store_sva
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // Entering crossings get the active bank, which flips only at a fired swap
-      assert (sel_q == active_now);
-      assert (bank_valid_q == valid_now);
+      assert (bank_sel_i == active_now);
+      assert (bank_valid_i == valid_now);
       assert (!swap_fired_i || (enter_q && pending_q && (tag_q == target_q)));
       assert (!cancel_rsp || (rbus_rsp_i.err == !(pending_q && !swap_fired_i)));
       assert (!swap_rsp || (rbus_rsp_i.err ==
@@ -245,7 +243,7 @@ module mzg_model_store_sva
       for (int b = 0; b < NUM_BANKS; b++) begin
         assert (!bank_changed[b] || change_allowed[b]);
       end
-      assert (since_q[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now));
+      assert (since_now[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now));
       assert (!fire_due_q || swap_fired_i);
       assert (!pending_now || (misses_q < orbit_len_i));
 
@@ -260,14 +258,14 @@ module mzg_model_store_sva
   int unsigned failures = 0;
 
   a_sel_is_active :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_q == active_now)
+  assert property (@(posedge clk) disable iff (!rst_n) bank_sel_i == active_now)
   else begin
     failures++;
     $error("a_sel_is_active");
   end
 
   a_valid_after_first_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_valid_q == valid_now)
+  assert property (@(posedge clk) disable iff (!rst_n) bank_valid_i == valid_now)
   else begin
     failures++;
     $error("a_valid_after_first_swap");
@@ -316,7 +314,7 @@ module mzg_model_store_sva
 
   a_shadow_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_q[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now))
+      since_now[!active_now] >= SINCE_W'(DRAIN + 2) - SINCE_W'(drain_now))
   else begin
     failures++;
     $error("a_shadow_quiet");

@@ -104,9 +104,16 @@ module tb_tree;
     );
   end
 
-  // The engines may read the store's bank only with slot 0, so other cycles carry noise
-  assign engine_bank_sel   = xing_enter ? bank_sel : noise_bank_sel;
-  assign engine_bank_valid = xing_enter ? bank_valid : noise_bank_valid;
+  // The engines read the store's bank only in the cycle after slot 0 enters, so other cycles
+  // carry noise
+  logic xing_enter_q;
+
+  always_ff @(posedge clk) begin
+    xing_enter_q <= xing_enter;
+  end
+
+  assign engine_bank_sel   = xing_enter_q ? bank_sel : noise_bank_sel;
+  assign engine_bank_valid = xing_enter_q ? bank_valid : noise_bank_valid;
 
   // CLOCK AND CYCLE COUNT
   int cycle;
