@@ -5,8 +5,8 @@ module tb_top;
   import mzg_tb_pkg::*;
   import mzg_apb_pkg::*;
 
-  localparam int SPEC_L        = 46;   // latency the specification states
-  localparam int SPEC_D_OFFSET = 54;   // anchor D = ALIGN_DEPTH + 54
+  localparam int SPEC_L        = 47;   // latency the specification states
+  localparam int SPEC_D_OFFSET = 55;   // anchor D = ALIGN_DEPTH + 55
   localparam int PRINT_LIMIT   = 12;
 
   // CLOCK AND RESET
@@ -617,6 +617,9 @@ module tb_top;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+    check(!$isunknown({out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq}),
+          $sformatf("control outputs known after reset: valid %b sof %b pready %b pslverr %b irq %b",
+                    out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq));
 
     run_test(test_name);
 
