@@ -8,6 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
 golden_x=${GOLDEN_X:-free}
+unit_files=${UNIT_FILES:-rtl/mzg.f}
 read -r -a slow_libs <<<"${SLOW_LIBS:-}"
 
 for tool in "$gatesyn" "$eqcheck"; do
@@ -32,7 +33,7 @@ for lib in "${slow_libs[@]}"; do
   lib_args+=(--lib "$lib")
   lib_list+="${lib_list:+, }'$(realpath "$lib")'"
 done
-(cd "$root" && "$gatesyn" ref --top "$unit" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f rtl/mzg.f) \
+(cd "$root" && "$gatesyn" ref --top "$unit" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f "$unit_files") \
   >"$work/ref.log" 2>&1 || { tail -n 20 "$work/ref.log"; echo "eq: reference of $unit failed"; exit 1; }
 
 cat >"$work/job.yaml" <<JOB

@@ -42,14 +42,20 @@ text = open(log).read()
 corners = re.findall(r"^corner (\S+) setup_ws (\S+) hold_ws (\S+)$", text, re.M)
 unrouted = re.findall(r"^unrouted_nets (\d+)$", text, re.M)
 cells = re.findall(r"^cells (\d+) area_um2 (\S+)$", text, re.M)
-if len(corners) != 2 or len(unrouted) != 1 or len(cells) != 1:
+arrival = re.findall(r"^output_arrival ports (\d+) timed (\d+) budget_ps (\S+) worst_ps (\S+) late_ports (\d+) worst_port (\S+)$",
+                     text, re.M)
+if len(corners) != 2 or len(unrouted) != 1 or len(cells) != 1 or len(arrival) != 1:
     print(f"FAIL {unit} corner report incomplete")
     sys.exit(0)
+ports, timed, budget, worst, late, worst_port = arrival[0]
 ok = drc == 0 and int(unrouted[0]) == 0
+# Outputs are budgeted at 30% of the period; a unit whose ports have no timed path is not a pass
+ok = ok and int(late) == 0 and (int(timed) > 0 or int(ports) == 0)
 line = f"{unit} cells {cells[0][0]} area_um2 {cells[0][1]}"
 for name, setup, hold in corners:
     line += f" {name}_setup_ps {setup} {name}_hold_ps {hold}"
     ok = ok and float(setup) >= 0 and float(hold) >= 0
+line += f" out_arrival_ps {worst} budget_ps {budget} late_outputs {late} of {timed}/{ports} worst_output {worst_port}"
 line += f" drc {drc} unrouted {unrouted[0]} antenna_nets {antenna} layout_seconds {seconds}"
 print(("PASS " if ok else "FAIL ") + line)
 PY

@@ -29,9 +29,24 @@ ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
+# $(1) file list, $(2) top, $(3) sdc, $(4) netlist out; the log carries the estimate and the worst paths
+define synth_report_run
+$(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
+endef
+
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
 define synth_run
 $(GATESYN) --top $(2) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) --threads $(NPROC) --sdc $(3) --same-polarity -o $(4) $(5) -f $(1)
+endef
+
+# Cell models of the ASAP7 platform for netlist simulation, regular threshold voltage
+ASAP7_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(ASAP7_CELL_DIR)/empty.v
+
+# $(1) file list, $(2) netlist, $(3) top, $(4) seed, $(5) extra options. Registers of the netlist start
+# unknown, and the cells' timing is off.
+define netlist_sim_run
+$(POPPY) sim -f $(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) $(5)
 endef
 
 tools-versions:
@@ -49,17 +64,17 @@ tools-check:
 # PLACE AND ROUTE
 # Layout runs outside CI under the flow scripts in $(FLOW_HOME), one unit at a time. Synthesis for layout
 # repeats the flow's don't-use list for asap7 and keeps its stages for the equivalence check.
-PNR_CORES ?= 4
+PNR_CORES ?= 3
 PNR_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
 
 # $(1) unit, $(2) build folder
 define pnr_run
 rm -rf $(2) && mkdir -p $(2)
-set -o pipefail; $(call synth_run,$(RTL_F),$(1),syn/mzg.sdc,$(2)/$(1).v,--stages $(2)/stages $(PNR_DONT_USE)) 2>&1 | tee $(2)/synth.log
+set -o pipefail; $(call synth_run,$(PNR_F),$(1),syn/mzg.sdc,$(2)/$(1).v,--stages $(2)/stages $(PNR_DONT_USE)) 2>&1 | tee $(2)/synth.log
 NUM_CORES=$(PNR_CORES) LAYPNR=$(LAYPNR) bash tools/pnr.sh $(1) $(2)
 endef
 
 # $(1) unit, $(2) build folder left by pnr_run
 define eq_run
-GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SLOW_LIBS="$(ASAP7_SLOW_LIBS)" bash tools/eq.sh $(1) $(2)
+GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SLOW_LIBS="$(ASAP7_SLOW_LIBS)" UNIT_FILES=$(PNR_F) bash tools/eq.sh $(1) $(2)
 endef
