@@ -24,14 +24,27 @@ export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 10
 
 # WIDE UNITS
-# The link receiver and the energy sums each have about 14,800 ports, so their dies are sized for the pins
-# rather than the cells (some 220 um a side), and the pins may sit on every track of their layers.
+# Units with thousands of ports get dies sized for the pins rather than the cells, and the pins may sit
+# on every track of their layers. The energy sums, the cluster finder and the feature builder each have
+# about 15,000 ports (some 220 um a side). The full model store and tree engine have about 64,800, which
+# need a perimeter of some 3,100 um at one pin a track, and the reduced-size stand-ins about 16,300.
 ifeq ($(DESIGN_NAME),mzg_link_rx)
   export CORE_UTILIZATION = 15
 endif
-ifeq ($(DESIGN_NAME),mzg_energy_sums)
+ifneq ($(filter $(DESIGN_NAME),mzg_energy_sums mzg_cluster mzg_feature),)
   export CORE_UTILIZATION = 22
 endif
-ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums),)
+ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_tree_engine),)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 950 950
+  export CORE_AREA = 2 2 948 948
+endif
+ifneq ($(filter $(DESIGN_NAME),mzg_model_store_reduced mzg_tree_engine_reduced),)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 300 300
+  export CORE_AREA = 2 2 298 298
+endif
+ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums mzg_cluster mzg_feature mzg_model_store \
+                                mzg_tree_engine mzg_model_store_reduced mzg_tree_engine_reduced),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

@@ -10,6 +10,32 @@ foreach corner $::env(CORNERS) {
   puts [format "corner %s setup_ws %.2f hold_ws %.2f" $corner $setup $hold]
 }
 
+# OUTPUT ARRIVAL
+# A unit is timed with 30% of the period assumed before its inputs, so a path between units
+# holds only if the driving unit's outputs arrive within that 30%. Each output is checked at
+# the slow corner.
+set clock_period [get_property [get_clocks clk] period]
+set budget [expr {0.30 * $clock_period}]
+set outputs [all_outputs]
+set late_ports 0
+set worst_arrival 0.0
+set worst_port none
+set path_ends [find_timing_paths -path_delay max -corner $::env(CORNER) -to $outputs \
+                 -group_path_count [llength $outputs] -endpoint_path_count 1]
+foreach path_end $path_ends {
+  set arrival [sta::format_time [[$path_end path] arrival] 6]
+  set port [get_full_name [[$path_end path] pin]]
+  if {$arrival > $budget} {
+    incr late_ports
+  }
+  if {$arrival > $worst_arrival} {
+    set worst_arrival $arrival
+    set worst_port $port
+  }
+}
+puts [format "output_arrival ports %d timed %d budget_ps %.2f worst_ps %.2f late_ports %d worst_port %s" \
+        [llength $outputs] [llength $path_ends] $budget $worst_arrival $late_ports $worst_port]
+
 # ROUTING
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
