@@ -45,7 +45,8 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement met-accuracy synth pnr \
+        netlist-sim
 all: lint elab test
 
 ci: lint elab test formal mutants
@@ -139,17 +140,30 @@ synth: synth-$(TOP)
 
 synth-%:
 	@mkdir -p $(BUILD)/synth
-	set -o pipefail; $(call synth_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v,) 2>&1 | tee $(BUILD)/synth/$*.log
+	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
 
 # PLACE AND ROUTE (outside CI)
 # Each unit is synthesized, laid out and checked for equivalence alone, from one flow config and one SDC.
-PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums
+# The file list adds the reduced-size stand-ins of syn/pnr to the RTL.
+PNR_F := syn/pnr/units.f
+PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
+             mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_cluster mzg_feature \
+             mzg_model_store mzg_tree_engine
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	$(call pnr_run,$*,$(BUILD)/pnr/$*)
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
+
+# NETLIST SIMULATION (outside CI)
+# The whole-block netlist of make synth runs one top-level test, with every register starting unknown.
+NETLIST_TEST ?= reset
+
+netlist-sim:
+	@test -s $(BUILD)/synth/$(TOP).v || { echo "netlist-sim: no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/netlist_sim
+	set -o pipefail; $(call netlist_sim_run,dv/top/tb_netlist.f,$(BUILD)/synth/$(TOP).v,tb_top,$(SEED),+TEST=$(NETLIST_TEST) +SEED=$(SEED)) 2>&1 | tee $(BUILD)/netlist_sim/$(NETLIST_TEST).log
 
 clean:
 	rm -rf $(BUILD)
