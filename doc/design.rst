@@ -78,14 +78,14 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
      - 14
      - 34
    * - tree engines
-     - 7
-     - 41
+     - 8
+     - 42
    * - sorter merge and output
      - 3
-     - 44
+     - 45
    * - output framer
      - 2
-     - 46
+     - 47
 
 The energy sums start at the cluster event and are delayed to meet the sorted list, so
 they add nothing to L.
@@ -95,9 +95,25 @@ Model banks
 
 Both banks are flops because every node reads its threshold every cycle. A crossing's bank
 select is latched when its first candidate enters the engines and travels with it, so every
-stage that reads the model uses the select of the crossing it holds. After a swap the old
+stage that reads the model uses the select of the crossing it holds. The engines register
+each candidate before they use it, and the store drives the select straight from its active
+bank register. A swap that fires on a crossing's first candidate has turned that register by
+the time the candidate leaves the input register, so the select reaches the engines one
+cycle after the candidate and still from a flop. After a swap the old
 bank stays write-locked for the drain time, which covers every crossing still in the
 engines.
+
+Timing between units
+--------------------
+
+The block is laid out unit by unit, and each unit is timed alone from the one SDC. That SDC
+assumes 30% of the period (833 ps) before every data input and keeps 30% after every output,
+so a path between two units holds only if the driving unit's output arrives within that 30%.
+We keep to one rule for this: every unit output leaves from a flop, or from a flop through a
+few gates, and never from an input of the same unit. The layout report of ``make pnr`` times
+every output port of a unit at the slow corner and fails the unit when one arrives later than
+30% of the period. A register added to meet the rule on the latency path is counted in the
+stage field of its unit in ``mzg_cfg_t``.
 
 Design rules
 ------------
