@@ -19,12 +19,12 @@ module mzg_feature_lane
 );
 
   // STAGES AND WIDTHS
-  localparam int unsigned CORE_STAGES = 14;
+  localparam int unsigned CORE_STAGES = 16;
   localparam int PAD_STAGES = int'(CFG.feature_stages) - int'(CORE_STAGES);
   localparam int unsigned ST_SUMS = 4;
   localparam int unsigned ST_NUM = 6;
-  localparam int unsigned ST_RECIP = 9;
-  localparam int unsigned ST_QUO = 12;
+  localparam int unsigned ST_RECIP = 10;
+  localparam int unsigned ST_QUO = 14;
   localparam int unsigned ST_LAST = CORE_STAGES - 1;
   localparam int unsigned SPAN = 2 * HALO + 1;
   localparam int unsigned CENTER = HALO;

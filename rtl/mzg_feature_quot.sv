@@ -16,7 +16,7 @@ module mzg_feature_quot #(
     output logic [  QUO_W-1:0] quo_o
 );
 
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 4;
   localparam int unsigned LOW_W = (RECIP_W + 1) / 2;
   localparam int unsigned HIGH_W = RECIP_W - LOW_W;
   localparam int unsigned PROD_W = NUM_W + RECIP_W;
@@ -55,26 +55,35 @@ module mzg_feature_quot #(
     shift2_q <= shift1_q;
   end
 
-  // ROUND HALF TO EVEN AND SATURATE
+  // SHIFT, ROUNDING BITS AND SATURATION FLAG
   logic [PROD_W-1:0] trunc_d;
   logic [PROD_W-1:0] below_mask;
   logic guard;
   logic sticky;
-  logic round_up;
 
   always_comb begin
     trunc_d    = prod2_q >> shift2_q;
     below_mask = ~({PROD_W{1'b1}} << shift2_q);
     guard      = |(prod2_q & below_mask & ~(below_mask >> 1));
     sticky     = |(prod2_q & (below_mask >> 1));
-    round_up   = guard && (sticky || trunc_d[0]);
   end
 
+  logic [QUO_W-1:0] trunc3_q;
+  logic             round_up3_q;
+  logic             saturate3_q;
+
   always_ff @(posedge clk) begin
-    if (trunc_d >= QUO_MAX) begin
+    trunc3_q    <= trunc_d[QUO_W-1:0];
+    round_up3_q <= guard && (sticky || trunc_d[0]);
+    saturate3_q <= (trunc_d >= QUO_MAX);
+  end
+
+  // ROUND HALF TO EVEN AND SATURATE
+  always_ff @(posedge clk) begin
+    if (saturate3_q) begin
       quo_o <= '1;
     end else begin
-      quo_o <= trunc_d[QUO_W-1:0] + QUO_W'(round_up);
+      quo_o <= trunc3_q + QUO_W'(round_up3_q);
     end
   end
 

@@ -93,7 +93,7 @@ package mzg_pkg;
     align_stages:   1,
     calib_stages:   3,
     cluster_stages: 6,
-    feature_stages: 14,
+    feature_stages: 16,
     tree_stages:    8,
     sorter_stages:  3,
     sums_stages:    24,

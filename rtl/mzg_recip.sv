@@ -14,7 +14,7 @@ module mzg_recip #(
     output logic [  EXP_W-1:0] exp_o     // k = floor(log2 den)
 );
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned NORM_W = 24;
   localparam int unsigned INDEX_W = 11;
   localparam int unsigned ROUND_W = NORM_W - INDEX_W;
@@ -128,12 +128,24 @@ module mzg_recip #(
   // NEWTON-RAPHSON STEP
   // y0 * (2^21 - p) / 2^20 is taken as y0 - y0 * (p - 2^20) / 2^20, so the multiplier sees
   // the 12-bit offset instead of a 22-bit factor. The two forms floor to the same value.
-  logic signed [ACC_W-1:0] acc_d;
+  localparam int unsigned CORR_W = RECIP_W + ERR_W + 1;
 
-  assign acc_d = $signed({1'b0, seed4_q, ONE_SHIFT'(0)}) - $signed({1'b0, seed4_q}) * p_err4_q;
+  logic [EXP_W-1:0] exp5_q;
+  logic [RECIP_W-1:0] seed5_q;
+  logic signed [CORR_W-1:0] corr5_q;
 
   always_ff @(posedge clk) begin
-    exp_o   <= exp4_q;
+    exp5_q  <= exp4_q;
+    seed5_q <= seed4_q;
+    corr5_q <= $signed({1'b0, seed4_q}) * p_err4_q;
+  end
+
+  logic signed [ACC_W-1:0] acc_d;
+
+  assign acc_d = $signed({1'b0, seed5_q, ONE_SHIFT'(0)}) - ACC_W'(corr5_q);
+
+  always_ff @(posedge clk) begin
+    exp_o   <= exp5_q;
     recip_o <= acc_d[ONE_SHIFT+RECIP_W-1:ONE_SHIFT];
   end
 
@@ -149,7 +161,7 @@ module mzg_recip #(
   else $error("Newton-Raphson product outside the 12-bit offset range");
 
   property p_acc_fits;
-    @(posedge clk) disable iff (!rst_n) valid_q[3] |-> !acc_d[ACC_W-1];
+    @(posedge clk) disable iff (!rst_n) valid_q[4] |-> !acc_d[ACC_W-1];
   endproperty
   a_acc_fits :
   assert property (p_acc_fits)
