@@ -75,17 +75,17 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
      - 8
      - 20
    * - feature builder
-     - 14
-     - 34
+     - 16
+     - 36
    * - tree engines
      - 8
-     - 42
+     - 44
    * - sorter merge and output
      - 3
-     - 45
+     - 47
    * - output framer
      - 2
-     - 47
+     - 49
 
 The energy sums start at the cluster event and are delayed to meet the sorted list, so
 they add nothing to L.

@@ -454,9 +454,9 @@ Output frames
 -------------
 
 Both output lanes send a nine-word frame for every crossing once the pipeline has filled.
-Word 0 of both lanes leaves exactly L = 47 cycles after the crossing's last input word,
-that is in cycle T(N)+47. Measured from phase 0 of the crossing, word 0 leaves at the anchor
-D = A + 8 + L = A + 55, which is readable in the LATENCY register. L is derived from the
+Word 0 of both lanes leaves exactly L = 49 cycles after the crossing's last input word,
+that is in cycle T(N)+49. Measured from phase 0 of the crossing, word 0 leaves at the anchor
+D = A + 8 + L = A + 57, which is readable in the LATENCY register. L is derived from the
 configuration struct and the elaboration fails if it exceeds 54.
 
 .. list-table::
@@ -638,7 +638,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x008
      - LATENCY
      - RO
-     - 47, 63
+     - 49, 65
      - 7:0 L, 15:8 D for the ALIGN_DEPTH in force
    * - 0x010
      - ORBIT_LEN
