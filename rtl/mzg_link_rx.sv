@@ -96,10 +96,14 @@ module mzg_link_rx
   assign crossing_next = (timing_i.crossing == timing_i.orbit_len - 1'b1) ? '0 :
       timing_i.crossing + 1'b1;
 
+  // The lanes judge lock against a registered ALIGN_DEPTH, so their frame verdicts leave the unit
+  // from flops. The depth only changes at timing establishment, and the one verdict that still sees
+  // the old value comes in the flush cycle, which the aligner drops.
   logic               ctx_running_q;
   logic [PHASE_W-1:0] ctx_phase_q;
   logic [  TAG_W-1:0] ctx_crossing_q;
   logic               ctx_epoch_q;
+  logic [WORD_IDX_W-1:0] ctx_align_depth_q;
   logic [CRC16_W-1:0] ctx_key_q;
   logic [CRC16_W-1:0] ctx_key_prev_q;
   logic [CRC16_W-1:0] ctx_key_next_q;
@@ -110,6 +114,7 @@ module mzg_link_rx
       ctx_phase_q    <= '0;
       ctx_crossing_q <= '0;
       ctx_epoch_q    <= 1'b0;
+      ctx_align_depth_q <= WORD_IDX_W'(MAX_SKEW);
       ctx_key_q      <= '0;
       ctx_key_prev_q <= '0;
       ctx_key_next_q <= '0;
@@ -118,6 +123,7 @@ module mzg_link_rx
       ctx_phase_q    <= timing_i.phase;
       ctx_crossing_q <= timing_i.crossing;
       ctx_epoch_q    <= epoch_now;
+      ctx_align_depth_q <= timing_i.align_depth;
       ctx_key_q      <= crossing_key(timing_i.crossing);
       ctx_key_prev_q <= crossing_key(crossing_prev);
       ctx_key_next_q <= crossing_key(crossing_next);
@@ -136,7 +142,7 @@ module mzg_link_rx
         .lane_id_i     (LANE_ID_W'(l)),
         .flush_i       (timing_i.flush),
         .resync_i      (timing_i.resync),
-        .align_depth_i (timing_i.align_depth),
+        .align_depth_i (ctx_align_depth_q),
         .phase_i       (timing_i.phase),
         .lane_i        (lane_i[l]),
         .mask_i        (mask_i[l]),
