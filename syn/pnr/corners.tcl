@@ -27,6 +27,9 @@ foreach path_end $path_ends {
   set port [get_full_name [[$path_end path] pin]]
   if {$arrival > $budget} {
     incr late_ports
+    if {$late_ports <= 40} {
+      puts [format "late_output %s arrival_ps %.2f" $port $arrival]
+    }
   }
   if {$arrival > $worst_arrival} {
     set worst_arrival $arrival
