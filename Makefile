@@ -156,6 +156,10 @@ pnr-%:
 	$(call pnr_run,$*,$(BUILD)/pnr/$*)
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
 
+# The equivalence check alone, on a layout that make pnr-<unit> left behind
+pnr-eq-%:
+	$(call eq_run,$*,$(BUILD)/pnr/$*)
+
 # NETLIST SIMULATION (outside CI)
 # The whole-block netlist of make synth runs one top-level test, with every register starting unknown.
 NETLIST_TEST ?= reset
