@@ -13,8 +13,11 @@ foreach port [all_inputs] {
 
 # PORT DELAYS
 # The link words come from the elastic buffers' flops beside the block, so a third of the period is left for the wires.
+# The earliest input is taken at 15% of the period, not 5%, because a unit's inputs come from flops on the same clock
+# tree, whose insertion delay (about 410 ps in the feature builder) the port would otherwise be timed without. At 5%
+# the hold repair of the wide units ran out of buffers on paths that are not short on the chip.
 set_input_delay  -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
-set_input_delay  -clock clk -min [expr {0.05 * $clock_period}] $data_inputs
+set_input_delay  -clock clk -min [expr {0.15 * $clock_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
 
