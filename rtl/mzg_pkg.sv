@@ -89,7 +89,7 @@ package mzg_pkg;
     tree_depth:     5,
     leaf_w:         12,
     seeds_per_quad: 9,
-    rx_stages:      2,
+    rx_stages:      3,
     align_stages:   1,
     calib_stages:   3,
     cluster_stages: 6,
