@@ -63,29 +63,29 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
      - Cycles
      - Cumulative from the last input word
    * - receiver verdict and release register (R)
-     - 3
-     - 3
+     - 4
+     - 4
    * - calibration
      - 3
-     - 6
+     - 7
    * - gate, local maxima, rank and select
      - 6
-     - 12
+     - 13
    * - nine slots of a quadrant
      - 8
-     - 20
+     - 21
    * - feature builder
      - 16
-     - 36
+     - 37
    * - tree engines
      - 8
-     - 44
+     - 45
    * - sorter merge and output
      - 3
-     - 47
+     - 48
    * - output framer
      - 2
-     - 49
+     - 50
 
 The energy sums start at the cluster event and are delayed to meet the sorted list, so
 they add nothing to L.

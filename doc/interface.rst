@@ -266,7 +266,7 @@ Lock and alignment
   re-lock at their next orbit-marker frames. Processing never stops.
 
 The aligner releases all lanes in lockstep. Word j of crossing N leaves the aligner in cycle
-P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 3 is the receiver's verdict latency
+P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 4 is the receiver's verdict latency
 plus one register. The schedule depends only on A, never on masks or lock state. The last
 input word of crossing N is word 8 of a lane at skew A, in cycle T(N) = P(N)+A+8.
 
@@ -454,9 +454,9 @@ Output frames
 -------------
 
 Both output lanes send a nine-word frame for every crossing once the pipeline has filled.
-Word 0 of both lanes leaves exactly L = 49 cycles after the crossing's last input word,
-that is in cycle T(N)+49. Measured from phase 0 of the crossing, word 0 leaves at the anchor
-D = A + 8 + L = A + 57, which is readable in the LATENCY register. L is derived from the
+Word 0 of both lanes leaves exactly L = 50 cycles after the crossing's last input word,
+that is in cycle T(N)+50. Measured from phase 0 of the crossing, word 0 leaves at the anchor
+D = A + 8 + L = A + 58, which is readable in the LATENCY register. L is derived from the
 configuration struct and the elaboration fails if it exceeds 54.
 
 .. list-table::
@@ -638,7 +638,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x008
      - LATENCY
      - RO
-     - 49, 65
+     - 50, 66
      - 7:0 L, 15:8 D for the ALIGN_DEPTH in force
    * - 0x010
      - ORBIT_LEN

@@ -5,8 +5,8 @@ module tb_top;
   import mzg_tb_pkg::*;
   import mzg_apb_pkg::*;
 
-  localparam int SPEC_L        = 49;   // latency the specification states
-  localparam int SPEC_D_OFFSET = 57;   // anchor D = ALIGN_DEPTH + 57
+  localparam int SPEC_L        = 50;   // latency the specification states
+  localparam int SPEC_D_OFFSET = 58;   // anchor D = ALIGN_DEPTH + 58
   localparam int PRINT_LIMIT   = 12;
 
   // CLOCK AND RESET

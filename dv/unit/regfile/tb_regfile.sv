@@ -5,7 +5,7 @@ module tb_regfile;
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_TRANSFER_CYCLES = 64;
-  localparam int L = 49;
+  localparam int L = 50;
 
   // Own register addresses
   localparam int ID = 'h000;
