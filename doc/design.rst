@@ -99,9 +99,8 @@ stage that reads the model uses the select of the crossing it holds. The engines
 each candidate before they use it, and the store drives the select straight from its active
 bank register. A swap that fires on a crossing's first candidate has turned that register by
 the time the candidate leaves the input register, so the select reaches the engines one
-cycle after the candidate and still from a flop. After a swap the old
-bank stays write-locked for the drain time, which covers every crossing still in the
-engines.
+cycle after the candidate and still from a flop. After a swap the old bank stays
+write-locked for the drain time, which covers every crossing still in the engines.
 
 Timing between units
 --------------------
@@ -114,6 +113,10 @@ few gates, and never from an input of the same unit. The layout report of ``make
 every output port of a unit at the slow corner and fails the unit when one arrives later than
 30% of the period. A register added to meet the rule on the latency path is counted in the
 stage field of its unit in ``mzg_cfg_t``.
+
+For hold, the earliest input is taken at 15% of the period. The driving flops hang on the
+same clock tree as the receiving ones, so both see about the same insertion delay, which the
+unit layout counts only on the receiving side.
 
 Design rules
 ------------
