@@ -118,6 +118,7 @@ module mzg_link_rx_lane
     logic                   epoch;
     logic                   masked;
     logic                   stray_sof;
+    logic                   within_depth;  // sof phase at or below ALIGN_DEPTH
   } result_t;
 
   typedef struct packed {
@@ -308,6 +309,7 @@ module mzg_link_rx_lane
     result_d.epoch        = epoch_q;
     result_d.masked       = masked_q;
     result_d.stray_sof    = frame_stray;
+    result_d.within_depth = (sof_phase_q <= align_depth_i);
   end
 
   // Reset alone clears the history, so a lane frozen on an old frame stays caught across
@@ -404,8 +406,10 @@ module mzg_link_rx_lane
 
   assign was_locked = locked_q & (lane_epoch_q == result.epoch);
   assign marker_frame = result.good & result.orbit_marker & ~result.masked;
-  assign acquire = ~was_locked & marker_frame & (result.sof_phase <= align_depth_i);
-  assign skew_bad = ~was_locked & marker_frame & (result.sof_phase > align_depth_i);
+  // The depth compare rides in the verdict pipeline, so the frame verdicts leave from flops.
+  // A depth change comes with a flush, which clears every verdict compared with the old value.
+  assign acquire = ~was_locked & marker_frame & result.within_depth;
+  assign skew_bad = ~was_locked & marker_frame & ~result.within_depth;
   assign hold = was_locked & ~result.masked;
   assign lose = hold & (result.stray_sof | (~result.good & (bad_run_q == BAD_RUN_LAST)));
   assign locked_for_frame = hold | acquire;
