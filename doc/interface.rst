@@ -77,7 +77,7 @@ and applied to the table later:
 
 - While timing runs, let C be the crossing current in cycle t (P(C) <= t < P(C+1)). The entry
   is applied at the end of cycle T(C)+R, the cycle in which word 8 of crossing C leaves the
-  aligner (T(C) = P(C)+A+8 and R = 3, see the aligner schedule). Crossing C and earlier ones
+  aligner (T(C) = P(C)+A+8, and R is the release offset of the aligner schedule below). Crossing C and earlier ones
   are calibrated entirely with the old table and crossing C+1 and later ones entirely with
   the new table.
 - While timing is not running, the entry is applied at the end of cycle t.
@@ -651,16 +651,16 @@ Outcomes where requests meet
    * - STATUS bit written 1 in the cycle its event occurs
      - the event wins and the bit stays set
    * - CALIB_FACTOR or BIN_EDGE write completing in cycle t while crossing C is current
-     - held, then applied at the end of cycle T(C)+3. Crossings up to C use the old table,
+     - held, then applied at the end of cycle T(C)+R. Crossings up to C use the old table,
        crossings from C+1 on the new one
    * - second CALIB_FACTOR or BIN_EDGE write while the first waits in the holding register
      - ``pready_o`` stays low until the first entry is applied. The second write completes in
-       the cycle after, T(C)+4, and its crossing follows from that cycle
+       the cycle after, T(C)+R+1, and its crossing follows from that cycle
    * - CALIB_FACTOR or BIN_EDGE write completing in the cycle of a resync
      - the resync does not touch the holding entry, so the usual rule holds. If the next
        marker re-times, the entry is applied at the flush if it is still waiting
    * - CALIB_FACTOR or BIN_EDGE write completing in the flush cycle F
-     - belongs to re-timed crossing 0, applied at the end of cycle T'(0)+3, used from
+     - belongs to re-timed crossing 0, applied at the end of cycle T'(0)+R, used from
        re-timed crossing 1 on. An entry that completed before F is applied at the end of F
        and used from re-timed crossing 0 on
    * - datapath register write completing in cycle P(N)-1
