@@ -56,8 +56,9 @@ module mzg_monitor
     $error("mzg_monitor: the slot read needs %0d cycles before the aligner's read slot", PLAY_LEAD);
   end
 
-  // Only one playback start can then be in the read stream at a time
-  if (SCHED_DEPTH >= FRAME_WORDS) begin : g_sched_check
+  // A start is read from the stream at most one crossing after it enters, and the next start
+  // comes a crossing later at the earliest, so only one start waits in the stream at a time.
+  if (SCHED_DEPTH > FRAME_WORDS) begin : g_sched_check
     $error("mzg_monitor: the read stream is longer than a crossing");
   end
 
