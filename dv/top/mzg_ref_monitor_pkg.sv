@@ -7,8 +7,8 @@ package mzg_ref_monitor_pkg;
   localparam int MON_INPUTS    = 8;
   localparam int MON_FRAMES    = 128;
   localparam int MON_WORDS     = 9 * MON_FRAMES;
-  localparam int MON_R         = 3;    // receiver verdict latency plus one register
-  localparam int MON_D_OFFSET  = 54;   // anchor D = ALIGN_DEPTH + 54
+  localparam int MON_R         = 4;    // release offset of the aligner schedule
+  localparam int MON_D_OFFSET  = 58;   // anchor D = ALIGN_DEPTH + 58
 
   // REGISTER ADDRESSES
   localparam int unsigned A_MON_MODE     = 32'h8000;
