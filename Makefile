@@ -59,7 +59,10 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
         planted-tag netlist-sim
 all: lint elab test
 
-ci: lint elab test formal mutants
+# The tests, the proofs and the mutants share no build folder, so they run side by side once
+# lint and elaboration have passed.
+ci: lint elab
+	$(MAKE) --no-print-directory -j 3 --output-sync=target test formal mutants
 
 tests-list:
 	@echo $(TEST_TARGETS)
