@@ -19,7 +19,7 @@ module fv_aligner
 
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int unsigned LANES[WATCHED] = '{0, NUM_LANES - 1};
-  localparam int unsigned HIST = MAX_SKEW + 2;
+  localparam int unsigned HIST = MAX_SKEW + CFG.rx_stages;
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
@@ -88,9 +88,9 @@ module fv_aligner
   assign depth = (align_depth_q > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) : align_depth_q;
 
   // LOCKED LANES
-  // Each watched lane writes word j of its frame one cycle after link word j, and gives its
-  // verdict two cycles after word 8. Frames of the timing before a flush are dropped, as the
-  // receiver drops them. Entry k of the history holds the timing of k + 1 cycles back.
+  // Each watched lane writes word j of its frame rx_stages - 1 cycles after link word j, and
+  // gives its verdict rx_stages cycles after word 8. Frames of the timing before a flush are
+  // dropped, as the receiver drops them. Entry k of the history holds the timing of k + 1 cycles back.
   typedef struct packed {
     logic               live;
     logic [PHASE_W-1:0] phase;
@@ -145,10 +145,10 @@ module fv_aligner
       word_step = '0;
       last_step = '0;
       for (int k = 0; k < HIST; k++) begin
-        if (32'(skew[w]) == k) begin
+        if (32'(skew[w]) + CFG.rx_stages - 2 == k) begin
           word_step = hist_q[k];
         end
-        if (32'(skew[w]) + 1 == k) begin
+        if (32'(skew[w]) + CFG.rx_stages - 1 == k) begin
           last_step = hist_q[k];
         end
       end
@@ -190,6 +190,7 @@ module fv_aligner
       .lane_skew_i     (lane_skew),
       .lane_skew_err_i (lane_skew_err),
       .lane_lock_lost_i(lane_lost),
+      .play_i          ('0),
       .mask_o          (mask_out),
       .release_o       (release_out),
       .lock_o          (lock_out),

@@ -12,7 +12,7 @@ cover: depth 28
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv
+read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv
 prep -top fv_crossing
 # Split the wide score and list registers, so that the bits no property reads are dropped
 flatten
@@ -24,6 +24,7 @@ opt_clean -purge
 rtl/mzg_pkg.sv
 stripped/mzg_model_store.sv
 stripped/mzg_tree_engine.sv
+stripped/mzg_crossing_sample.sv
 stripped/mzg_sorter.sv
 dv/formal/crossing/mzg_crossing_sva.sv
 dv/formal/crossing/fv_crossing.sv
