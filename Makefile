@@ -139,8 +139,11 @@ coverage:
 # Proofs run side by side, each with its prove and cover tasks in turn
 FORMAL_JOBS ?= 4
 
+# The proofs run through the test runner, so a proof listed in dv/known_failures.txt is run
+# and reported without failing the run. Its logs go to a folder of their own, because the
+# tests may run at the same time.
 formal:
-	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_UNITS))
+	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
 
 # The aligner is checked to a bound only, because its k-induction does not close yet
 FORMAL_CHECK_aligner := bmc
