@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 23
 cover: mode cover
 cover: depth 20
 

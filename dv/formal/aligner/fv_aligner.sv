@@ -347,6 +347,14 @@ module fv_aligner
   // crossings have started, and the one it is given after
   localparam int unsigned MASK_DEPTH = (MAX_SKEW + FRAME_WORDS - 2 + CFG.rx_stages) / FRAME_WORDS + 1;
 
+  // A word 8 taken k + 1 cycles back lies at least 9 + k cycles after the first phase 0, and
+  // the count only takes starts before this cycle.
+  function automatic int unsigned starts_before(int unsigned k);
+    int unsigned starts;
+    starts = (FRAME_WORDS - 1 + k) / FRAME_WORDS + 1;
+    return (starts < MASK_DEPTH) ? starts : MASK_DEPTH;
+  endfunction
+
   logic [1:0] starts_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,8 +370,8 @@ module fv_aligner
       assert (32'(starts_q) <= MASK_DEPTH);
       for (int k = 0; k < HIST; k++) begin
         assert (!hist_q[k].live || (starts_q != '0));
-        if ((k > 0) && hist_q[k].live && (hist_q[k].phase == PHASE_LAST)) begin
-          assert (32'(starts_q) == MASK_DEPTH);
+        if (hist_q[k].live && (hist_q[k].phase == PHASE_LAST)) begin
+          assert (32'(starts_q) >= starts_before(k));
         end
       end
       for (int k = 0; k < MASK_DEPTH; k++) begin

@@ -9,7 +9,7 @@ module tb_aligner_sva
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int unsigned WATCHED = 4;
   localparam int unsigned LANES[WATCHED] = '{0, 5, 23, NUM_LANES - 1};
-  localparam int unsigned HIST = MAX_SKEW + 2;
+  localparam int unsigned HIST = MAX_SKEW + CFG.rx_stages;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
 
@@ -83,8 +83,9 @@ module tb_aligner_sva
   assign depth = (align_depth_q > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) : align_depth_q;
 
   // LOCKED LANES
-  // As in the proof: word j one cycle after link word j, the verdict two cycles after word 8,
-  // and every frame of the timing before a flush dropped.
+  // As in the proof, word j is written rx_stages - 1 cycles after link word j and the verdict
+  // comes rx_stages cycles after word 8. Every frame of the timing before a flush is dropped.
+  // Entry k of the history holds the timing of k + 1 cycles back.
   logic                  hist_live_q [HIST];
   logic [   PHASE_W-1:0] hist_phase_q[HIST];
   logic [   PHASE_W-1:0] skew        [WATCHED];
@@ -134,13 +135,17 @@ module tb_aligner_sva
       lane_lost[l]     = 1'b0;
     end
     for (int w = 0; w < WATCHED; w++) begin
-      int unsigned s;
-      s = skew[w];
+      int unsigned word_back;
+      int unsigned last_back;
+      word_back = 32'(skew[w]) + CFG.rx_stages - 2;
+      last_back = 32'(skew[w]) + CFG.rx_stages - 1;
       lane_mask[LANES[w]] = 1'b0;
-      word_write[LANES[w]] = hist_live_q[s] && (hist_phase_q[s] != PHASE_LAST) && !flush_q;
-      word_index[LANES[w]] = hist_phase_q[s];
+      word_write[LANES[w]] = hist_live_q[word_back] && (hist_phase_q[word_back] != PHASE_LAST)
+          && !flush_q;
+      word_index[LANES[w]] = hist_phase_q[word_back];
       word_data[LANES[w]] = data[w];
-      verdict[LANES[w]].valid = hist_live_q[s+1] && (hist_phase_q[s+1] == PHASE_LAST) && !flush_q;
+      verdict[LANES[w]].valid = hist_live_q[last_back] && (hist_phase_q[last_back] == PHASE_LAST)
+          && !flush_q;
       verdict[LANES[w]].good = good[w];
       frame_good[LANES[w]] = good[w];
       frame_locked[LANES[w]] = 1'b1;
@@ -174,6 +179,7 @@ module tb_aligner_sva
       .lane_skew_i     (lane_skew),
       .lane_skew_err_i (lane_skew_err),
       .lane_lock_lost_i(lane_lost),
+      .play_i          ('0),
       .mask_o          (mask_out),
       .release_o       (release_out),
       .lock_o          (lock_out),
