@@ -6,6 +6,7 @@ module fv_crossing
     input logic          rst_n,
     input logic          flush,
     input logic [TAG_W-1:0] orbit_len,
+    input logic [WORD_IDX_W-1:0] next_depth,  // ALIGN_DEPTH taken at a re-timing
     input mzg_rbus_req_t rbus_req,
     input mzg_cand_t     cand     [NUM_QUADS],
     input logic [1:0]    wp_sel
@@ -28,6 +29,11 @@ module fv_crossing
   localparam int unsigned LEAF_W = CFG.leaf_w;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(CFG.seeds_per_quad - 1);
   localparam int unsigned GAP_W = 4;
+  localparam int unsigned SINCE_W = 6;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
+  localparam int unsigned ARRIVAL_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(CFG)
+      + CFG.feature_stages + CFG.tree_stages;
+  localparam int unsigned ENTRY_OFFSET = ARRIVAL_OFFSET - CFG.tree_stages;
 
   // RESET
   logic init_q = 1'b1;
@@ -41,13 +47,62 @@ module fv_crossing
   end
 
   // TIMING
-  mzg_timing_t timing;
+  // Counters as the control block keeps them, with a flush in the cycle of phase 0 of the new
+  // crossing 0. They start in any state, as if the timing had run before reset.
+  logic [   PHASE_W-1:0] phase_q;
+  logic [     TAG_W-1:0] crossing_q;
+  logic [WORD_IDX_W-1:0] align_depth_q;
+  logic [   SINCE_W-1:0] since_flush_q;
+  logic [   PHASE_W-1:0] phase;
+  logic [     TAG_W-1:0] crossing;
+  logic [WORD_IDX_W-1:0] align_depth;
+  logic [   SINCE_W-1:0] since_flush;
+  mzg_timing_t           timing;
+
+  assign phase = flush ? '0 : phase_q;
+  assign crossing = flush ? '0 : crossing_q;
+  assign align_depth = flush ? next_depth : align_depth_q;
+  assign since_flush = flush ? '0 : since_flush_q;
+
+  always_ff @(posedge clk) begin
+    phase_q       <= (phase == PHASE_LAST) ? '0 : phase + 1'b1;
+    align_depth_q <= align_depth;
+    since_flush_q <= (since_flush == '1) ? since_flush : since_flush + 1'b1;
+    if (phase == PHASE_LAST) begin
+      crossing_q <= (crossing == orbit_len - 1'b1) ? '0 : crossing + 1'b1;
+    end else begin
+      crossing_q <= crossing;
+    end
+  end
 
   always_comb begin
-    timing           = '0;
-    timing.running   = 1'b1;
-    timing.flush     = flush;
-    timing.orbit_len = orbit_len;
+    timing                = '0;
+    timing.running        = 1'b1;
+    timing.flush          = flush;
+    timing.phase          = phase;
+    timing.crossing       = crossing;
+    timing.crossing_start = phase == '0;
+    timing.orbit_len      = orbit_len;
+    timing.align_depth    = align_depth;
+  end
+
+  // Slot 0 of crossing N enters the engines in cycle P(N) + ALIGN_DEPTH + ENTRY_OFFSET, as
+  // behind the feature stage of the full block, so it reaches the sorter ARRIVAL_OFFSET cycles
+  // after P(N) + ALIGN_DEPTH.
+  int unsigned           entry_delay;
+  logic [   PHASE_W-1:0] entry_phase;
+  logic [     TAG_W-1:0] entry_tag;
+
+  always_comb begin
+    entry_delay = ((align_depth > WORD_IDX_W'(MAX_SKEW)) ? MAX_SKEW : 32'(align_depth))
+        + ENTRY_OFFSET;
+    entry_phase = PHASE_W'(entry_delay % FRAME_WORDS);
+    entry_tag = crossing;
+    for (int n = 0; n < (MAX_SKEW + ENTRY_OFFSET) / FRAME_WORDS; n++) begin
+      if (n < entry_delay / FRAME_WORDS) begin
+        entry_tag = (entry_tag == '0) ? orbit_len - 1'b1 : entry_tag - 1'b1;
+      end
+    end
   end
 
   // DESIGN
@@ -184,6 +239,8 @@ module fv_crossing
     if (past_valid_q) begin
       assume (orbit_len == orbit_len_q);
     end
+    assume (phase_q <= PHASE_LAST);
+    assume (crossing_q < orbit_len);
 
     // Feature lanes in lockstep, one tag per crossing
     for (int q = 1; q < NUM_QUADS; q++) begin
@@ -209,6 +266,10 @@ module fv_crossing
     end
     if (crossing_enter) begin
       assume (32'(since_entry_q) >= FRAME_WORDS);
+    end
+    if (crossing_enter && !flush) begin
+      assume ((phase == entry_phase) && (cand[0].tag == entry_tag));
+      assume (32'(since_flush) >= entry_delay);
     end
   end
 

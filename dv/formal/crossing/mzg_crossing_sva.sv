@@ -21,36 +21,44 @@ module mzg_crossing_sva
   localparam int unsigned SORT_STAGES = CFG.sorter_stages;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(CFG.seeds_per_quad - 1);
 
-  // A candidate with the bank and tag of its crossing. Slot 0 takes the store's selection of
-  // that cycle and the tag it carries, later slots keep those of their crossing.
+  // A candidate with the bank and tag of its crossing. The engine registers each candidate at
+  // its input, so slot 0 takes the store's selection one cycle after it enters, and later slots
+  // keep the tag and bank of their crossing.
   typedef struct packed {
     logic             active;
+    logic             first;
     logic             last;
     logic [TAG_W-1:0] tag;
     logic             bank;
     logic             bank_valid;
   } entry_t;
 
-  entry_t entry     [NUM_QUADS];
+  entry_t input_q   [NUM_QUADS];
   entry_t crossing_q[NUM_QUADS];
+  entry_t line      [NUM_QUADS][STAGES];
   entry_t line_q    [NUM_QUADS][STAGES];
 
   always_comb begin
     for (int e = 0; e < NUM_QUADS; e++) begin
-      entry[e] = crossing_q[e];
-      if (cand_i[e].active && (cand_i[e].slot == '0)) begin
-        entry[e].tag        = cand_i[e].tag;
-        entry[e].bank       = bank_sel_i;
-        entry[e].bank_valid = bank_valid_i;
+      line[e][0] = crossing_q[e];
+      if (input_q[e].active && input_q[e].first) begin
+        line[e][0].tag        = input_q[e].tag;
+        line[e][0].bank       = bank_sel_i;
+        line[e][0].bank_valid = bank_valid_i;
       end
-      entry[e].active = cand_i[e].active;
-      entry[e].last   = cand_i[e].slot == LAST_SLOT;
+      line[e][0].active = input_q[e].active;
+      line[e][0].first  = input_q[e].first;
+      line[e][0].last   = input_q[e].last;
+      for (int k = 1; k < STAGES; k++) begin
+        line[e][k] = line_q[e][k];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_QUADS; e++) begin
+        input_q[e]    <= '0;
         crossing_q[e] <= '0;
         for (int k = 0; k < STAGES; k++) begin
           line_q[e][k] <= '0;
@@ -58,19 +66,23 @@ module mzg_crossing_sva
       end
     end else begin
       for (int e = 0; e < NUM_QUADS; e++) begin
-        crossing_q[e]        <= entry[e];
-        line_q[e][0]         <= entry[e];
-        line_q[e][0].active  <= entry[e].active && !flush_i;
+        input_q[e].active     <= cand_i[e].active && !flush_i;
+        input_q[e].first      <= cand_i[e].slot == '0;
+        input_q[e].last       <= cand_i[e].slot == LAST_SLOT;
+        input_q[e].tag        <= cand_i[e].tag;
+        input_q[e].bank       <= 1'b0;
+        input_q[e].bank_valid <= 1'b0;
+        crossing_q[e]         <= line[e][0];
         for (int k = 1; k < STAGES; k++) begin
-          line_q[e][k]        <= line_q[e][k-1];
-          line_q[e][k].active <= line_q[e][k-1].active && !flush_i;
+          line_q[e][k]        <= line[e][k-1];
+          line_q[e][k].active <= line[e][k-1].active && !flush_i;
         end
       end
     end
   end
 
   // ENGINE CHECKS
-  // Node decisions read the bank one cycle after the candidate enters, leaves two cycles after.
+  // Node decisions read the bank two cycles after the candidate enters, leaves three cycles after.
   logic [NUM_QUADS-1:0] node_ok;
   logic [NUM_QUADS-1:0] leaf_ok;
   logic [NUM_QUADS-1:0] out_active_ok;
@@ -80,9 +92,9 @@ module mzg_crossing_sva
   always_comb begin
     for (int e = 0; e < NUM_QUADS; e++) begin
       entry_t at_out;
-      at_out = line_q[e][STAGES-1];
-      node_ok[e] = !line_q[e][0].active || (node_bank_i[e] == {NUM_TREES{line_q[e][0].bank}});
-      leaf_ok[e] = !line_q[e][1].active || (leaf_bank_i[e] == {NUM_TREES{line_q[e][1].bank}});
+      at_out = line[e][STAGES-1];
+      node_ok[e] = !line[e][1].active || (node_bank_i[e] == {NUM_TREES{line[e][1].bank}});
+      leaf_ok[e] = !line[e][2].active || (leaf_bank_i[e] == {NUM_TREES{line[e][2].bank}});
       out_active_ok[e] = score_i[e].active == at_out.active;
       out_bank_ok[e] = !at_out.active ||
           ((score_i[e].bank == at_out.bank) && (score_i[e].bank_invalid == !at_out.bank_valid));
@@ -96,7 +108,7 @@ module mzg_crossing_sva
   entry_t due_q[SORT_STAGES];
   entry_t at_sorter;
 
-  assign at_sorter = line_q[0][STAGES-1];
+  assign at_sorter = line[0][STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +159,7 @@ module mzg_crossing_sva
   for (genvar e = 0; e < NUM_QUADS; e++) begin : g_engine
     a_node_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line_q[e][0].active |-> node_bank_i[e] == {NUM_TREES{line_q[e][0].bank}})
+        line[e][1].active |-> node_bank_i[e] == {NUM_TREES{line[e][1].bank}})
     else begin
       failures++;
       $error("a_node_bank: engine %0d", e);
@@ -155,7 +167,7 @@ module mzg_crossing_sva
 
     a_leaf_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line_q[e][1].active |-> leaf_bank_i[e] == {NUM_TREES{line_q[e][1].bank}})
+        line[e][2].active |-> leaf_bank_i[e] == {NUM_TREES{line[e][2].bank}})
     else begin
       failures++;
       $error("a_leaf_bank: engine %0d", e);
@@ -163,7 +175,7 @@ module mzg_crossing_sva
 
     a_out_active :
     assert property (@(posedge clk) disable iff (!rst_n)
-        score_i[e].active == line_q[e][STAGES-1].active)
+        score_i[e].active == line[e][STAGES-1].active)
     else begin
       failures++;
       $error("a_out_active: engine %0d", e);
@@ -171,9 +183,9 @@ module mzg_crossing_sva
 
     a_out_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line_q[e][STAGES-1].active |->
-        score_i[e].bank == line_q[e][STAGES-1].bank &&
-        score_i[e].bank_invalid == !line_q[e][STAGES-1].bank_valid)
+        line[e][STAGES-1].active |->
+        score_i[e].bank == line[e][STAGES-1].bank &&
+        score_i[e].bank_invalid == !line[e][STAGES-1].bank_valid)
     else begin
       failures++;
       $error("a_out_bank: engine %0d, crossing %0d", e, score_i[e].tag);
@@ -181,11 +193,11 @@ module mzg_crossing_sva
 
     a_out_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line_q[e][STAGES-1].active |-> score_i[e].tag == line_q[e][STAGES-1].tag)
+        line[e][STAGES-1].active |-> score_i[e].tag == line[e][STAGES-1].tag)
     else begin
       failures++;
       $error("a_out_tag: engine %0d, tag %0d for crossing %0d", e, score_i[e].tag,
-             line_q[e][STAGES-1].tag);
+             line[e][STAGES-1].tag);
     end
   end
 
@@ -208,7 +220,7 @@ module mzg_crossing_sva
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      candidates <= candidates + 32'(line_q[0][STAGES-1].active);
+      candidates <= candidates + 32'(line[0][STAGES-1].active);
       lists <= lists + 32'(sorted_i.valid);
       lists_bank1 <= lists_bank1 + 32'(sorted_i.valid && sorted_i.bank);
       lists_invalid <= lists_invalid + 32'(sorted_i.valid && sorted_i.bank_invalid);

@@ -131,23 +131,78 @@ module tb_crossing_sva
     end
   end
 
-  // CROSSINGS
-  // A crossing enters every nine cycles with tags in orbit order, its slots on consecutive
-  // cycles. Now and then a flush ends the crossing in flight and restarts the orbit.
-  int unsigned phase_count = 0;
+  // TIMING
+  // Counters as the control block keeps them. Now and then a flush re-times with a new
+  // ALIGN_DEPTH, and it comes with phase 0 of the new crossing 0.
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
+
   int unsigned flushes = 0;
-  logic [TAG_W-1:0] tag_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_count   <= 0;
-      tag_count     <= '0;
-      timing.flush  <= 1'b0;
+      timing.flush          <= 1'b0;
+      timing.phase          <= '0;
+      timing.crossing       <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth    <= WORD_IDX_W'(MAX_SKEW);
+    end else if ($urandom_range(599) == 0) begin
+      flushes++;
+      timing.flush          <= 1'b1;
+      timing.phase          <= '0;
+      timing.crossing       <= '0;
+      timing.crossing_start <= 1'b1;
+      timing.align_depth    <= WORD_IDX_W'($urandom_range(15));
+    end else begin
+      timing.flush          <= 1'b0;
+      timing.phase          <= (timing.phase == PHASE_LAST) ? '0 : timing.phase + 1'b1;
+      timing.crossing_start <= timing.phase == PHASE_LAST;
+      if (timing.phase == PHASE_LAST) begin
+        timing.crossing <= (32'(timing.crossing) + 1 == ORBIT) ? '0 : timing.crossing + 1'b1;
+      end
+    end
+  end
+
+  // CROSSINGS
+  // Slot n of crossing N enters the engines in cycle P(N) + ALIGN_DEPTH + ENTRY_OFFSET + n, as
+  // behind the feature stage of the full block, so the sorter sees it ARRIVAL_OFFSET cycles
+  // after P(N) + ALIGN_DEPTH. A flush drops every crossing not yet entered.
+  localparam int unsigned ARRIVAL_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(CFG)
+      + CFG.feature_stages + CFG.tree_stages;
+  localparam int unsigned ENTRY_OFFSET = ARRIVAL_OFFSET - CFG.tree_stages;
+  localparam int unsigned PLAN_LEN = MAX_SKEW + ENTRY_OFFSET + SLOTS;
+
+  typedef struct packed {
+    logic              active;
+    logic [SLOT_W-1:0] slot;
+    logic [ TAG_W-1:0] tag;
+  } plan_t;
+
+  plan_t       plan[PLAN_LEN];  // entry k is due k + 1 cycles from now
+  int unsigned depth;
+
+  assign depth = (32'(timing.align_depth) > MAX_SKEW) ? MAX_SKEW : 32'(timing.align_depth);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < PLAN_LEN; k++) begin
+        plan[k] = '0;
+      end
       for (int q = 0; q < NUM_QUADS; q++) begin
         cand[q] <= '0;
       end
+      wp_sel <= '0;
     end else begin
-      timing.flush <= ($urandom_range(599) == 0);
+      if (timing.flush) begin
+        for (int k = 0; k < PLAN_LEN; k++) begin
+          plan[k] = '0;
+        end
+      end
+      if (timing.crossing_start) begin
+        for (int n = 0; n < SLOTS; n++) begin
+          plan[depth+ENTRY_OFFSET+n-1] = '{active: 1'b1, slot: SLOT_W'(n), tag: timing.crossing};
+        end
+      end
+
       for (int q = 0; q < NUM_QUADS; q++) begin
         cand[q] <= '0;
         cand[q].eta <= ETA_W'($urandom);
@@ -155,25 +210,18 @@ module tb_crossing_sva
         for (int f = 0; f < NUM_FEATURES; f++) begin
           cand[q].features[f] <= FEATURE_W'($urandom);
         end
-      end
-      if (timing.flush) begin
-        flushes++;
-        phase_count <= 0;
-        tag_count   <= '0;
-      end else begin
-        phase_count <= (phase_count + 1) % FRAME_WORDS;
-        if (phase_count < SLOTS) begin
-          for (int q = 0; q < NUM_QUADS; q++) begin
-            cand[q].valid  <= $urandom_range(3) != 0;
-            cand[q].active <= 1'b1;
-            cand[q].slot   <= SLOT_W'(phase_count);
-            cand[q].tag    <= tag_count;
-          end
-        end
-        if (phase_count == FRAME_WORDS - 1) begin
-          tag_count <= (32'(tag_count) + 1 == ORBIT) ? '0 : tag_count + 1'b1;
+        if (plan[0].active) begin
+          cand[q].valid  <= $urandom_range(3) != 0;
+          cand[q].active <= 1'b1;
+          cand[q].slot   <= plan[0].slot;
+          cand[q].tag    <= plan[0].tag;
         end
       end
+
+      for (int k = 0; k < PLAN_LEN - 1; k++) begin
+        plan[k] = plan[k+1];
+      end
+      plan[PLAN_LEN-1] = '0;
       wp_sel <= 2'($urandom);
     end
   end
