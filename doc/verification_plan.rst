@@ -165,11 +165,13 @@ runs a cover task, which must reach each of its cover statements.
    * - crossing
      - model store, four tree engines and the sorter with one tree of depth 1 and three
        seeds per quadrant, legal bus traffic, candidates in lockstep with one tag per
-       crossing on consecutive slots, at most one crossing every nine cycles, a flush in any
-       cycle
-     - node and leaf banks of every candidate equal to the bank chosen when its crossing's
-       first candidate entered, engine outputs carrying that bank, its validity and the
-       crossing's tag, every sorted list on time with its crossing's tag and bank
+       crossing on consecutive slots, slot 0 of crossing N entering at P(N) + ALIGN_DEPTH +
+       37 as in the full block, at most one crossing every nine cycles, a flush with phase 0
+       of the new crossing 0 in any cycle
+     - node and leaf banks of every candidate equal to the store's bank select in the cycle
+       after its crossing's first candidate entered, engine outputs carrying that bank, its
+       validity and the crossing's tag, every sorted list on time with its crossing's tag
+       and bank
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
@@ -182,15 +184,19 @@ runs a cover task, which must reach each of its cover statements.
        same word, one playback session on the shared read address at a time
 
 The model store, sorter, register file, crossing and monitoring proofs close by k-induction
-at depths 6, 4, 4, 20 and 3. The aligner is checked to a bound of 22 cycles from reset, which takes the first
-crossing through its word 8 at every ALIGN_DEPTH. Its k-induction does not close yet, and the
-invariants tried so far are kept in its wrapper.
+at depths 6, 4, 4, 20 and 3. The aligner is checked to a bound of 23 cycles from reset,
+which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
+offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
+its wrapper.
 
-The aligner proof takes the receiver's side as given: a locked lane writes word j one cycle
-after link word j, gives its verdict two cycles after word 8, and drops its frames at a
-re-timing. The receiver itself is not proved. The crossing proof takes the bank select as
-the store puts it out, and the stability of a bank's contents under a crossing is the model
-store proof's.
+The aligner proof takes the receiver's side as given: a locked lane writes word j
+rx_stages - 1 cycles after link word j (two with three receiver stages), gives its verdict
+rx_stages cycles after word 8, and drops its frames at a re-timing. The receiver itself is
+not proved. The crossing proof takes the bank select as the store puts it out, and the
+stability of a bank's contents under a crossing is the model store proof's. Its timing
+counters start in any state, as if the timing had run before reset. The proof copy of the
+sorter leaves out the assertion that its working point was taken for the arriving crossing,
+so that relation is checked only by ``make sva-crossing`` and ``make unit-sorter``.
 
 The monitoring proof takes its timing from a copy of the control block's rules in the
 wrapper, so the control block is not part of it. Its covers reach capture writes, a playback

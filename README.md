@@ -98,7 +98,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,974,851 cells (ten of them 2048x39 memory macros), 200,519 registers, area 259,975 um^2 with the macros, clock met with 7 ps by the tool's layout estimate | `make synth` |
 | Mutation table | 30 faults, at most two waived | 42 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block): 38 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 20, 3), aligner release bounded at 22 cycles from reset, every cover reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 20, 3), aligner release bounded at 23 cycles from reset, every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,959,087 cells, 201,498 registers, area 224,803 um^2, clock met with 4 ps by the tool's layout estimate (worst endpoint -571 ps before buffering, in the calibration product) | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset`: 1,261 frames compared, 12,702 checks passed, 0 failed, in about 3.5 minutes; `clean_a8` also passes | `make netlist-sim` |
@@ -209,7 +209,9 @@ takes about 70 s once the shared environment and harness are built, so it is par
 - `make agreement`, `make coverage`, `make mutants` and `make formal` were not run again after
   the tree engine, feature and receiver stages changed, so those rows come from the earlier
   RTL. The model store proof (`make formal-model_store`) and the mutation rows of the tree
-  engine and model store (m07, m17, m26, m33, m34) were run again and pass as before.
+  engine and model store (m07, m17, m26, m33, m34) were run again and pass as before. The
+  aligner and crossing proofs, their simulator forms and their planted rows were run again
+  on the current RTL, and the other proofs were not.
 - CI takes longer than its aim of ten minutes on a 2-core machine (half an hour once
   coverage, proofs and mutants run). A full `.ci/run` from a clean clone with an empty HOME
   took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
@@ -269,9 +271,11 @@ takes about 70 s once the shared environment and harness are built, so it is par
   masked and silent, ORBIT_LEN 1 to 3, and the receiver's locked-lane timing taken as an
   assumption, so the receiver itself is not proved. The crossing proof runs one tree of
   depth 1 and three seeds per quadrant, takes a crossing at most every nine cycles with its
-  candidates in lockstep, and leaves the feature builder out.
-- The aligner's release is checked to a bound of 22 cycles from reset, which takes the
-  first crossing through its word 8 at every ALIGN_DEPTH, and is not proved beyond it.
+  candidates in lockstep and its slot 0 at P(N) + ALIGN_DEPTH + 37 as in the full block,
+  and leaves the feature builder out.
+- The aligner's release is checked to a bound of 23 cycles from reset, which takes the
+  first crossing through its word 8 at every ALIGN_DEPTH with the release offset of 4, and
+  is not proved beyond it.
   k-induction at depth 16 with the invariants in `dv/formal/aligner/fv_aligner.sv` still
   fails from a start state that reset cannot reach (the owner a checker records for its
   watched word disagrees with the lane's last write).
