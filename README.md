@@ -9,13 +9,17 @@ registers, and sends the 12 highest passing objects and the energy sums on two o
 at one fixed latency.
 
 ```
- 48 lanes                                                               2 lanes
- --------> link rx -> aligner -> calib -> cluster -> feature x4 -> tree x4 -> sorter -> framer -------->
-             |  crossing-seeded     |        |  gated grid            ^             ^
-             |  CRC, classes        |        +-> energy sums ---------|-------------+
-             v                      |                                 |
-          counters             factor table                      model store (2 banks)
- fast commands -> control (timing, re-timing, tag checker)     APB4 -> register file -> windows
+ 48 lanes                                                                         2 lanes
+ ---+----> link rx -> aligner -> calib -> cluster -> feature x4 -> tree x4 -> sorter -> framer ---+--->
+    |        |  CRC,     ^  ^        |        |  gated grid        ^             ^                |
+    |        |  classes  |  |   factor table  +-> energy sums -----|-------------+                |
+    |        |           |  played frames                          |                              |
+    |        v           |                                   model store (2 banks)                |
+    |   +-----------------------------------------------------+                                   |
+    +-->| monitoring block: 8 input and 2 output spy slots,   |<----------------------------------+
+        | playback, lane error counters, rate counters        |
+        +-----------------------------------------------------+
+ fast commands -> control (timing, re-timing, test enable, tag checker)   APB4 -> register file -> windows
 ```
 
 ## Features
@@ -25,7 +29,8 @@ at one fixed latency.
 - Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, with bad
   frames zeroed at one gate before any sum.
 - Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks,
-  resync under traffic and re-timing with a pipeline flush.
+  resync under traffic and re-timing with a pipeline flush. A frame already on the output
+  lanes at a re-timing is sent whole.
 - Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated.
 - 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine
   seeds per quadrant.
@@ -35,16 +40,21 @@ at one fixed latency.
 - Top 12 objects by 3x3 ET among those passing a selected working point.
 - Total ET, HT and missing ET with a 16-iteration CORDIC.
 - One fixed latency L from the configuration struct, checked at elaboration against 54.
+- One rule for datapath register writes in traffic: a write that completes in cycle t is
+  used by every crossing whose phase 0 comes after t. Calibration writes pass through a
+  one-entry holding register and are applied between two crossings.
 - Monitoring block with ten slots of 128 crossings: spy on eight selectable input lanes and
   both output lanes, and playback of stored frames in place of a lane's frames after the
-  aligner.
+  aligner, started by the test-enable command. Per-lane error counters and per-working-point
+  rate counters.
 - APB4 register file with an interrupt, C register header in `sw/mzg_regs.h`.
 
 The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
 which drives every access of its register-map bench through the header's offsets and reset
 values. The specification is `doc/interface.rst`. The design notes are in `doc/design.rst`, the
 verification plan in `doc/verification_plan.rst` and the review findings in
-`doc/design_review.rst`.
+`doc/design_review.rst`. The tool commands, versions and the tool behind each step are in
+`tools/`.
 
 ## Running the checks
 
@@ -54,32 +64,27 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped build `rtl/mzg.f`),
+It runs `make lint` (Verilator `-Wall` and slang on the shipped build `rtl/mzg.f`) and
 `make elab` (synthesis lint of the whole design, refusing latches, loops, undriven and
-multiply driven nets), `make test` (unit and top-level tests in the simulator and in
-Verilator, the top-level tests from a random start state, the simulator forms of the proved
-properties, and the measurements: missing-ET accuracy, decision agreement and coverage), `make formal` (SymbiYosys proofs) and
-`make mutants` (the mutation table in `dv/mutants/`). `make tests-list` prints every test
-target, and each runs alone, for example `make unit-cluster` or `make top-swap`.
+multiply driven nets), then side by side `make test` (unit and top-level tests in the
+simulator and in Verilator, the top-level tests from a random start state, the simulator
+forms of the proved properties, and the measurements: missing-ET accuracy, decision
+agreement and coverage), `make formal` (SymbiYosys proofs) and `make mutants` (the mutation
+table in `dv/mutants/`). `make tests-list` prints every test target, and each runs alone,
+for example `make unit-cluster` or `make top-swap`.
 
 Each Verilator bench is built once, with line and branch coverage, and that build serves both
-its tests and the coverage measurement. The `vl-unit-*` and `vl-top-*` targets write their
-coverage data, and `make coverage` only merges and reports it after they have run, failing
-when a run is missing or failed (`dv/coverage/README.rst`). Every output, the proofs'
-included, goes under `$(BUILD)`, which is `build` by default.
+its tests and the coverage measurement. `make coverage` only merges and reports the data
+after the runs, and fails when a run is missing or failed (`dv/coverage/README.rst`). Every
+output, the proofs' included, goes under `$(BUILD)`, which is `build` by default.
 
-Outside CI: `make synth` synthesizes the whole block, `make pnr` lays out the units named
-in `PNR_UNITS` and checks each routed netlist against its RTL, `make mutant-proofs` reruns the three
-equivalence proofs of the mutation table, `make formal-planted` runs the proofs against
-deliberate faults, and `make planted-tag` runs a top-level test on a copy of the RTL with a
-deliberate tag fault. The tool commands, versions and the tool behind each step are in
-Outside CI: `make synth` synthesizes the whole block and prints its worst paths, `make
-netlist-sim` runs one top-level test on that netlist from unknown register values, `make pnr`
-lays out the units named in `PNR_UNITS` and checks each routed netlist against its RTL
-(`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone), `make mutant-proofs` reruns the two
-equivalence proofs of the mutation table, and `make formal-planted` runs the proofs against
-deliberate faults. The tool commands, versions and the tool behind each step are in
-`tools/`.
+Outside CI: `make synth` synthesizes the whole block and prints its worst paths,
+`make netlist-sim` runs one top-level test on that netlist from unknown register values,
+`make pnr` lays out the units named in `PNR_UNITS` and checks each routed netlist against its
+RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
+`make mutant-proofs` reruns the four equivalence proofs of the mutation table,
+`make formal-planted` runs the proofs against deliberate faults, and `make planted-tag` runs a
+top-level test on a copy of the RTL with a deliberate tag fault.
 
 ## Measured results
 
@@ -91,21 +96,17 @@ Each figure names the make target that measured it. Targets are the requirements
 | Throughput | 36 candidates a crossing, no bubble | 36 candidates in every crossing of two full orbits | `make top-latency` |
 | Decision agreement, model A, working points 0 to 3 | 99.9% or better | 99.983%, 99.986%, 99.972%, 99.950% | `make agreement` |
 | Decision agreement, model B, working points 0 to 3 | 99.9% or better | 99.980%, 99.984%, 99.973%, 99.933% | `make agreement` |
-| Decision agreement, model C on held-out candidates, working points 0 to 3 | 99.9% or better | 99.985%, 99.982%, 99.966%, 99.953% | `make agreement-heldout` |
-| Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,121 events | `make met-accuracy` |
-| Missing-ET phi | within one 8-bit step | worst 0.563 step | `make met-accuracy` |
+| Decision agreement, model C on held-out candidates, working points 0 to 3 | 99.9% or better | 99.985%, 99.982%, 99.966%, 99.953% (its first run gave the same figures) | `make agreement-heldout` |
+| Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,130 events | `make met-accuracy` |
+| Missing-ET phi | within one 8-bit step | worst 0.528 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
-| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,974,851 cells (ten of them 2048x39 memory macros), 200,519 registers, area 259,975 um^2 with the macros, clock met with 7 ps by the tool's layout estimate | `make synth` |
-| Mutation table | 30 faults, at most two waived | 42 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block): 38 killed, 4 proved equivalent, 0 waived | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 20, 3), aligner release bounded at 23 cycles from reset, every cover reached | `make formal` |
-| Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, netlist equal to RTL | met for mzg_control, mzg_sorter, mzg_out_framer, mzg_link_rx and mzg_energy_sums (worst WC setup slack 296.81 ps, worst hold 19.14 ps at BC, 0 DRC, equivalence passed) | `make pnr` |
-| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,959,087 cells, 201,498 registers, area 224,803 um^2, clock met with 4 ps by the tool's layout estimate (worst endpoint -571 ps before buffering, in the calibration product) | `make synth` |
-| Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset`: 1,261 frames compared, 12,702 checks passed, 0 failed, in about 3.5 minutes; `clean_a8` also passes | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 34 rows (30 drawn first, 4 more for the aligner and control block): 31 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.86% of lines, 98.79% of branches, 73 of 73 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter and register file proved by k-induction (depths 6, 4, 4), every cover reached | `make formal` |
+| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 1,992,450 cells (ten of them 2048x39 memory macros), 206,958 registers, area 262,824 um^2 with the macros, clock met with 5 ps by the tool's layout estimate (worst endpoint -604 ps before buffering) | `make synth` |
+| Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,263 frames compared, 12,711 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
+| Mutation table | 30 faults, at most two waived | 40 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived | `make mutants` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines, 98.55% of branches, 90 of 90 cover points hit | `make coverage` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 6, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 16.7 minutes (1,004 s), every target passed, with the tests, proofs and mutants side by side | `.ci/run` |
 
 Unit layouts, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps (times in ps, setup
 and output arrival at WC, hold at both corners, the output budget is 833 ps):
@@ -135,102 +136,48 @@ features. Every disagreement is printed with its distance to the deciding thresh
 node flips, and each flip with the quantization step that moved it. `make agreement-heldout`
 does the same for model C, trained with model A's settings and working-point rule from a
 training seed (303) and classifier seed (3) that no earlier run used, on 100,000 candidates
-of a new seed (30000). Its figures are those of its first run, and the seeds stay fixed. It
-takes about 70 s once the shared environment and harness are built, so it is part of
-`make test`.
+of a new seed (30000). Its first run gave 99.985%, 99.982%, 99.966% and 99.953%, and the
+seeds stay fixed.
 
 ## Known issues
 
-- Layout runs unit by unit, because the block is far past 40,000 cells. Five units are laid
-  out (`PNR_UNITS` in the Makefile). The aligner, calibration, cluster finder, feature
-  builder, model store, tree engines, counters, register file and the whole block are not,
-  the synthesized netlist has not run a top-level test, and no start-from-X reset check of a
-  netlist was run. Unit layouts time their ports against fixed budgets of the SDC, so paths
-  between units are not covered, and the reset is not timed.
-- Full-block synthesis meets the clock by 7 ps on the tool's estimate before layout, so the
-  slack after layout is unknown. The ten slot memory macros are not placed in any layout
-  yet.
-- The monitoring block (spy and playback memories) is not built. A test-enable command has
-  no effect, the spy addresses answer PSLVERR, and the review cases on spy anchoring and on
-  capture of a lost frame are covered only by rules in the specification and the
-  verification plan.
+Timing closure and layout:
+
 - Layout runs unit by unit, because the block is far past 40,000 cells, so the whole block is
   not laid out and its slack after layout is unknown. Paths between units hold only by the
   output rule of the design notes, and the reset is not timed.
-- Full-block synthesis meets the clock by 4 ps on the tool's layout estimate, which trades
-  spare time for area (the same run estimates some 945 ps to spare in a build for speed).
-  Before buffering, the calibration product (`s2_tower_q` to `s3_tower_q` in `mzg_calib`, a
-  multiply with rounding and saturation in one stage) misses by up to 571 ps, and the
-  estimate's latest path runs from the noise and HT threshold registers through the tower
-  compares into the partial sums of `mzg_energy_sums`. The first wants the product apart from
-  its rounding (calib_stages 4, L 51), the second the compares registered ahead of the
-  partial sums (sums_stages 25, L unchanged). Neither is done here.
-- The full-size tree engine missed in its one layout attempt, which was stopped after
-  15 minutes at a setup WNS of -1,233 ps in the repair after clock-tree synthesis (-1,174 ps
-  after placement, 228,394 cells). The die is sized for its 64,800 ports (950 um a side), and
-  synthesis merges the per-tree copies of the feature register, so each feature bit reaches
-  992 comparators spread over the die through some 20 buffers. No second attempt fitted in
-  the time. `PNR_UNITS` lays it out at 8 of 32 trees (`mzg_tree_engine_reduced` in
-  `syn/pnr`, which overrides `num_trees` only). A full-size layout needs the feature copies
-  kept apart and a smaller die with pins on more layers.
-- The full-size model store missed in its one layout attempt, which was stopped at a
-  10-minute cap after detailed placement with a setup WNS of -915 ps (235,151 cells, 65,155
-  of them registers). The worst path is the first step of the host read mux
-  (`port_addr_q` to `group_word_q`), whose 64-word groups are spread over the 950 um die that
-  the 64,500 ports need. No second attempt fitted in the time. `PNR_UNITS` lays it out at 8
-  of 32 trees (`mzg_model_store_reduced`). A full-size layout needs the read mux split by
-  region, or a smaller die with pins on more layers.
+- The full-size tree engine missed in its one layout attempt, stopped after 15 minutes at a
+  setup WNS of -1,233 ps in the repair after clock-tree synthesis (228,394 cells). The die
+  is sized for its 64,800 ports (950 um a side), and synthesis merges the per-tree copies of
+  the feature register, so each feature bit reaches 992 comparators across the die.
+  `PNR_UNITS` lays it out at 8 of 32 trees (`mzg_tree_engine_reduced` in `syn/pnr`, which
+  overrides `num_trees` only). A full-size layout needs the feature copies kept apart and a
+  smaller die with pins on more layers.
+- The full-size model store missed in its one layout attempt, stopped at a 10-minute cap
+  after detailed placement with a setup WNS of -915 ps (235,151 cells), in the first step of
+  the host read mux. `PNR_UNITS` lays it out at 8 of 32 trees (`mzg_model_store_reduced`).
 - The register file and the aligner fail the output rule, although their slack, DRC and
-  equivalence pass. In the register file `pready_o`, `pslverr_o` and `prdata_o` follow
-  `psel_i`, `penable_i` and the window responses without a register, and
-  `lane_counter_clear_o` follows the APB write (latest 1,052 ps). In the aligner `lock_o`,
-  `skew_o` and `skew_err_o` pass the receiver's outputs straight through, and `mask_o` takes
-  `lane_mask_i` in the phase-0 cycle (latest 1,051 ps). The fixes are a registered counter
-  clear, the lock and skew status wired from the receiver to the register file at the top,
-  and the mask in use registered a cycle ahead of phase 0.
+  equivalence pass: `pready_o`, `pslverr_o`, `prdata_o` and `lane_counter_clear_o` of the
+  register file (latest 1,052 ps) and `lock_o`, `skew_o`, `skew_err_o` and `mask_o` of the
+  aligner (latest 1,051 ps) do not leave from flops.
+- `mzg_calib`, `mzg_cluster` and `mzg_monitor` with its ten memory macros were not laid out.
+  `mzg_control`, `mzg_sorter`, `mzg_out_framer` and `mzg_energy_sums` keep the figures of an
+  earlier layout, without the output check and with the older 5% hold budget.
+- Full-block synthesis meets the clock by 5 ps on the tool's layout estimate. Before
+  buffering, the worst endpoint misses by 604 ps, and the calibration product (`s2_tower_q`
+  to `s3_tower_q` in `mzg_calib`) missed by up to 571 ps in the run before the monitor was in, and the estimate's latest path runs from the noise and HT threshold
+  registers into the partial sums of `mzg_energy_sums`. The first wants the product apart
+  from its rounding (calib_stages 4, L 51), the second the compares registered ahead of the
+  partial sums. Neither is done.
 - Unit inputs are timed for hold from 15% of the period, on the assumption that the driving
-  flops hang on the same clock tree with about the insertion delay of the receiving unit. A
-  unit beside one with a much shorter tree would have less hold margin on the chip than its
-  layout shows. The counters, register file and aligner were laid out before this change,
-  with 5%, which is stricter.
-- `mzg_control`, `mzg_sorter`, `mzg_out_framer` and `mzg_energy_sums` were not laid out again,
-  so their figures come from the earlier layout, without the output check and with the 5%
-  hold budget. By the RTL their outputs leave from flops, but no layout measured it.
-- `mzg_calib` and `mzg_cluster` were not laid out, because the layouts above took the time
-  there was. They are in `PNR_UNITS`, so `make pnr` runs them.
-- The receiver's first layout here, with two stages, failed the output rule: its word write
-  left through the flush input and the framing logic (`word_write_o`, 1,179 ps, 318 outputs
-  late). The third stage (rx_stages 3, R 4, L 50) registers the word and verdict outputs. The
-  second layout still had `frame_good_o` and `frame_locked_o` late (959 ps, 80 outputs),
-  through the one ALIGN_DEPTH register shared by 48 lanes, so the depth compare now rides in
-  each lane's verdict pipeline. The third layout passes, with its latest output
-  (`frame_good_o`) only 6.5 ps inside the budget. The whole-block synthesis and netlist test
-  above are of the RTL before that last change.
-- `make agreement`, `make coverage`, `make mutants` and `make formal` were not run again after
-  the tree engine, feature and receiver stages changed, so those rows come from the earlier
-  RTL. The model store proof (`make formal-model_store`) and the mutation rows of the tree
-  engine and model store (m07, m17, m26, m33, m34) were run again and pass as before. The
-  aligner and crossing proofs, their simulator forms and their planted rows were run again
-  on the current RTL, and the other proofs were not.
-- CI takes longer than its aim of ten minutes on a 2-core machine (half an hour once
-  coverage, proofs and mutants run). A full `.ci/run` from a clean clone with an empty HOME
-  took 29.5 minutes of wall time and 117 minutes of CPU on the 8-core machine, so a 2-core
-  machine will take well over an hour. The Verilator builds of the benches, with and
-  without coverage, take most of it.
-- Full-block synthesis meets the clock by 8 ps on the tool's estimate before layout, so the
-  slack after layout is unknown.
-- CI takes longer than its aim of ten minutes on a 2-core machine. A full `.ci/run` from a
-  clean clone with an empty HOME took 29.5 minutes of wall time and 117 minutes of CPU on the
-  8-core machine before each Verilator bench was built only once, and `.ci/run` has not been
-  timed as a whole since. `make test` from a cold build folder with the CI settings (NPROC 8,
-  four tests at a time) was timed on that machine while other jobs kept its load average
-  between 35 and 55: 71.0 minutes of wall time and 61.2 minutes of CPU with a plain and a
-  coverage build of each bench, 54.9 minutes and 54.2 minutes with one coverage build each.
-  Both runs lost tests to the 20-minute limit a test had then (before: `vl-top-swap`,
-  `agreement` and `coverage`; after: `vl-top-build`, whose build the next top-level test
-  finished, and `vl-unit-regmap`, so `coverage` failed on its missing data). A test now has
-  an hour, as a coverage run had. The top-level Verilator tests took 15 to 64 seconds each on
-  the optimized coverage build, against 180 to 793 seconds on the plain one.
+  flops sit on the same clock tree with about the insertion delay of the receiving unit.
+- The receiver's latest output (`frame_good_o`) is only 6.5 ps inside the output budget.
+
+Verification:
+
+- CI meets its half-hour aim on the 8-core machine, but not the ten minutes asked of a
+  2-core machine: the top-level Verilator build with coverage alone takes several minutes
+  of one core, and a 2-core machine will take well over half an hour for `.ci/run`.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
@@ -245,46 +192,36 @@ takes about 70 s once the shared environment and harness are built, so it is par
   and the hadronic fractions cannot reach 1.0, so those saturation points are left out too.
 - A seed threshold of 0 acting as 1 cannot be seen at the ports, because a zero tower is
   never a seed, so no test can tell it apart.
-- Six of the eight monitor tests take longer than a minute in Verilator (up to 260 s for
-  `make vl-top-mon_spy` on the loaded 8-core machine), because every word of every captured
-  slot is read back over APB, 2,304 transfers a slot. Their limits are listed in
-  `dv/top/README.rst`.
 - No port can mistag a crossing, so the tag checker (the frame's tag-error bit, STATUS bit
   0, TAG_ERR_COUNT and `irq_o`) is raised only by a deliberate test bug in a copy of the
   framer, run by `make planted-tag` outside CI.
 - Mutation rows m02, m17, m35 and m45 survive their tests because the faults do not change
   the ports. All four are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
   m35 and m45 with both aligners or both monitoring slots read without their concurrent
-  assertions. No row is waived. Four rows drawn on the monitoring slot set an enumerated
-  state to 0, which does not build, so they moved to `dv/mutants/removed.tsv` and four more
-  were drawn.
+  assertions. No row is waived. Rows m07 and m33 left the table because their tree-engine
+  lines changed when the engine began to register its candidates, and four rows drawn on the
+  monitoring slot did not build; all six are in `dv/mutants/removed.tsv` with the reason.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
-  and no flush. The sorter proof checks the list against the working point that the sorter
-  took at phase 0 of the crossing, so the carry of WP_SEL from phase 0 to slot 0 is checked
-  only by `make unit-sorter` and the sorter's tag assertion.
-- The rules for register writes in traffic, the calibration holding entry and frames across
-  a re-timing are checked by the unit benches (`make unit-calib`, `unit-cluster`,
-  `unit-energy_sums`, `unit-sorter` and `unit-framer`) and at the top level, where the
-  reference model predicts every output cycle (`make top-reg_writes`, `top-retime_depths`).
-  and no flush. The aligner is proved with two lanes (0 and 47) locked and the other 46
-  masked and silent, ORBIT_LEN 1 to 3, and the receiver's locked-lane timing taken as an
-  assumption, so the receiver itself is not proved. The crossing proof runs one tree of
-  depth 1 and three seeds per quadrant, takes a crossing at most every nine cycles with its
-  candidates in lockstep and its slot 0 at P(N) + ALIGN_DEPTH + 37 as in the full block,
-  and leaves the feature builder out.
-- The aligner's release is checked to a bound of 23 cycles from reset, which takes the
-  first crossing through its word 8 at every ALIGN_DEPTH with the release offset of 4, and
-  is not proved beyond it.
-  k-induction at depth 16 with the invariants in `dv/formal/aligner/fv_aligner.sv` still
-  fails from a start state that reset cannot reach (the owner a checker records for its
-  watched word disagrees with the lane's last write).
+  and no flush, and the sorter proof takes the working point the sorter sampled at phase 0,
+  so the carry of WP_SEL is checked by `make unit-sorter` only. The aligner is checked with
+  two lanes locked and the other 46 masked and silent, ORBIT_LEN 1 to 3, and the receiver's
+  timing taken as an assumption. The crossing proof runs one tree of depth 1 and three seeds
+  per quadrant and leaves the feature builder out. The monitoring proof keeps no memory
+  contents and takes its timing from a copy of the control block's rules.
+- The aligner's release is checked to a bound of 23 cycles from reset and is not proved
+  beyond it. k-induction at depth 16 still fails from a start state that reset cannot reach.
 - Two faults that make the tree engines take the store's bank select for every slot instead
-  of the one latched at slot 0 pass the crossing proof. The store moves its select only when
-  a crossing's first candidate enters, so with the store as it is the latch cannot change a
-  result, and those faults are not in the planted table.
-- A frame whose word-8 slot carries a `sof` is slipped on a locked or unlocked lane. The
-  unlocked case (an orbit-marker frame at skew 0 with ALIGN_DEPTH 8, and an ordinary frame)
-  is run only in `make unit-link_rx` (lane 15). No top-level test sends an early frame on an
-  unlocked lane, so the release of a word written over word 0 in that case is not checked at
-  the top level.
+  of the one latched at slot 0 pass the crossing proof, because the store moves its select
+  only when a crossing's first candidate enters. They are not in the planted table.
+- The rule that a frame whose word-8 slot carries a `sof` is slipped, on a locked or an
+  unlocked lane, is run on an unlocked lane only in `make unit-link_rx`. No top-level test
+  sends an early frame on an unlocked lane.
+- Seven of the eight monitor tests take longer than a minute in Verilator, because every
+  word of every captured slot is read back over APB, 2,304 transfers a slot.
+- A slot word that was never written since reset is unknown in simulation, so playing it
+  gives unknown tower words. The specification leaves such contents undefined, and the
+  tests play only words they wrote or captured.
+- The top-level model returns a calibration entry's new value as soon as its write completes,
+  while the block returns the old value until the holding register is applied. No test
+  reads the table during traffic.
