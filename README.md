@@ -177,7 +177,7 @@ Verification:
 
 - CI meets its half-hour aim on the 8-core machine, but not the ten minutes asked of a
   2-core machine: the top-level Verilator build with coverage alone takes several minutes
-  of one core, and a 2-core machine will take well over half an hour for `.ci/run`.
+  of one core. No 2-core machine was timed.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
