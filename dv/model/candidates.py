@@ -61,68 +61,31 @@ def sat16(x):
 
 
 # CANDIDATE GENERATION
-def generate(count, seed):
-    """Return (towers, eta, label): towers is a dict of int64 arrays of shape (count, 5, 5)."""
-    rng = np.random.default_rng(seed)
-    label = (rng.random(count) < 0.5).astype(np.int64)
-    eta = rng.integers(0, ETA_ROWS, count)
-    sig = label == 1
-
-    # Seed energy, log-uniform
-    lo = np.where(sig, np.log(8.0), np.log(4.0))
-    hi = np.where(sig, np.log(2500.0), np.log(1800.0))
-    seed_et = np.exp(lo + (hi - lo) * rng.random(count))
-
-    # Shape class: compact, wide or hadronic, with a share of look-alikes
-    em_like = np.where(sig, rng.random(count) < 0.9, rng.random(count) < 0.2)
+def _rings():
     offset = np.arange(WINDOW) - 2
     d_eta, d_phi = np.meshgrid(offset, offset, indexing="ij")
     ring = np.maximum(np.abs(d_eta), np.abs(d_phi))
-    inner = ring == 1
-    outer = ring == 2
+    return ring == 1, ring == 2
 
-    frac = np.zeros((count, WINDOW, WINDOW))
-    core = rng.exponential(0.07, (count, WINDOW, WINDOW))
-    wide = rng.uniform(0.05, 0.9, (count, WINDOW, WINDOW))
-    frac += np.where(em_like[:, None, None], core, wide) * inner
-    frac += np.where(em_like[:, None, None], 0.2 * core, 0.5 * wide) * outer
-    # One shared neighbour for electrons that hit a tower edge
-    partner = rng.integers(0, 8, count)
-    neighbour_eta = np.array([1, 1, 1, 2, 2, 3, 3, 3])
-    neighbour_phi = np.array([1, 2, 3, 1, 3, 1, 2, 3])
-    share = rng.uniform(0.0, 0.6, count) * (rng.random(count) < 0.4)
-    frac[np.arange(count), neighbour_eta[partner], neighbour_phi[partner]] += share
-    frac[:, 2, 2] = 1.0
-    et = seed_et[:, None, None] * frac
 
-    # Pileup noise, heavier for background
-    noise_rate = np.where(sig, 0.25, 0.5) + 0.3 * (rng.random(count) < 0.15)
-    noise_mean = np.where(sig, 2.5, 5.0)
-    noise = rng.exponential(1.0, (count, WINDOW, WINDOW)) * noise_mean[:, None, None]
-    noise *= rng.random((count, WINDOW, WINDOW)) < noise_rate[:, None, None]
-    et = np.rint(et + noise).astype(np.int64)
-
-    # Saturated towers
+def _saturate_and_clip(rng, et):
+    """Saturated towers, the tower range, and a seed that stays a local maximum of at least one count."""
+    count = et.shape[0]
+    inner, outer = _rings()
     saturated = rng.random(count) < 0.01
     et[saturated, 2, 2] = ET_MAX
     spill = saturated[:, None, None] & inner[None] & (rng.random((count, WINDOW, WINDOW)) < 0.3)
     et[spill] = ET_MAX
 
-    # The seed stays a local maximum of at least one count
     et = np.clip(et, 0, ET_MAX)
     et[:, 2, 2] = np.maximum(et[:, 2, 2], 1)
     centre = et[:, 2, 2][:, None, None]
-    et = np.where(inner[None] | outer[None], np.minimum(et, centre), et)
+    return np.where(inner[None] | outer[None], np.minimum(et, centre), et)
 
-    # Hadronic code: low for EM showers, spread for hadronic ones
-    had_em = rng.choice(8, (count, WINDOW, WINDOW), p=[0.62, 0.2, 0.1, 0.04, 0.02, 0.01, 0.005, 0.005])
-    had_jet = rng.choice(8, (count, WINDOW, WINDOW), p=[0.1, 0.1, 0.15, 0.15, 0.15, 0.15, 0.1, 0.1])
-    hadronic = np.where(sig, rng.random(count) < 0.05, ~em_like | (rng.random(count) < 0.5))
-    had = np.where(hadronic[:, None, None], had_jet, had_em).astype(np.int64)
 
-    fine_prob = np.where(em_like, 0.8, 0.3)
-    fine = ((rng.random((count, WINDOW, WINDOW)) < fine_prob[:, None, None]) & (et > 20)).astype(np.int64)
-
+def _quality_and_edges(rng, eta, et, had, fine):
+    """Quality codes, a gated lane pair and the rows outside the grid, as the tower dict."""
+    count = et.shape[0]
     quality = rng.choice(3, (count, WINDOW, WINDOW), p=[0.97, 0.02, 0.01]).astype(np.int64)
 
     # Gated lane: an aligned eta pair away from the seed reads zero with quality 3
@@ -145,8 +108,156 @@ def generate(count, seed):
         fine[out, row, :] = 0
         quality[out, row, :] = 0
 
-    towers = {"et": et, "had": had, "fine": fine, "quality": quality}
+    return {"et": et, "had": had, "fine": fine, "quality": quality}
+
+
+def generate(count, seed):
+    """Return (towers, eta, label): towers is a dict of int64 arrays of shape (count, 5, 5)."""
+    rng = np.random.default_rng(seed)
+    label = (rng.random(count) < 0.5).astype(np.int64)
+    eta = rng.integers(0, ETA_ROWS, count)
+    sig = label == 1
+
+    # Seed energy, log-uniform
+    lo = np.where(sig, np.log(8.0), np.log(4.0))
+    hi = np.where(sig, np.log(2500.0), np.log(1800.0))
+    seed_et = np.exp(lo + (hi - lo) * rng.random(count))
+
+    # Shape class: compact, wide or hadronic, with a share of look-alikes
+    em_like = np.where(sig, rng.random(count) < 0.9, rng.random(count) < 0.2)
+    inner, outer = _rings()
+
+    frac = np.zeros((count, WINDOW, WINDOW))
+    core = rng.exponential(0.07, (count, WINDOW, WINDOW))
+    wide = rng.uniform(0.05, 0.9, (count, WINDOW, WINDOW))
+    frac += np.where(em_like[:, None, None], core, wide) * inner
+    frac += np.where(em_like[:, None, None], 0.2 * core, 0.5 * wide) * outer
+    # One shared neighbour for electrons that hit a tower edge
+    partner = rng.integers(0, 8, count)
+    neighbour_eta = np.array([1, 1, 1, 2, 2, 3, 3, 3])
+    neighbour_phi = np.array([1, 2, 3, 1, 3, 1, 2, 3])
+    share = rng.uniform(0.0, 0.6, count) * (rng.random(count) < 0.4)
+    frac[np.arange(count), neighbour_eta[partner], neighbour_phi[partner]] += share
+    frac[:, 2, 2] = 1.0
+    et = seed_et[:, None, None] * frac
+
+    # Pileup noise, heavier for background
+    noise_rate = np.where(sig, 0.25, 0.5) + 0.3 * (rng.random(count) < 0.15)
+    noise_mean = np.where(sig, 2.5, 5.0)
+    noise = rng.exponential(1.0, (count, WINDOW, WINDOW)) * noise_mean[:, None, None]
+    noise *= rng.random((count, WINDOW, WINDOW)) < noise_rate[:, None, None]
+    et = np.rint(et + noise).astype(np.int64)
+
+    et = _saturate_and_clip(rng, et)
+
+    # Hadronic code: low for EM showers, spread for hadronic ones
+    had_em = rng.choice(8, (count, WINDOW, WINDOW), p=[0.62, 0.2, 0.1, 0.04, 0.02, 0.01, 0.005, 0.005])
+    had_jet = rng.choice(8, (count, WINDOW, WINDOW), p=[0.1, 0.1, 0.15, 0.15, 0.15, 0.15, 0.1, 0.1])
+    hadronic = np.where(sig, rng.random(count) < 0.05, ~em_like | (rng.random(count) < 0.5))
+    had = np.where(hadronic[:, None, None], had_jet, had_em).astype(np.int64)
+
+    fine_prob = np.where(em_like, 0.8, 0.3)
+    fine = ((rng.random((count, WINDOW, WINDOW)) < fine_prob[:, None, None]) & (et > 20)).astype(np.int64)
+
+    towers = _quality_and_edges(rng, eta, et, had, fine)
     return towers, eta.astype(np.int64), label
+
+
+# TAUS AND PHOTONS
+# Populations of the mixed set, which holds the candidates of generate() as its rest
+REST = 0
+TAU = 1
+PHOTON = 2
+MIX = (0.5, 0.25, 0.25)
+
+NEIGHBOUR_ETA = np.array([1, 1, 1, 2, 2, 3, 3, 3])
+NEIGHBOUR_PHI = np.array([1, 2, 3, 1, 3, 1, 2, 3])
+
+
+def _generate_taus(rng, eta):
+    """Narrow hadronic showers: the seed and up to two hot neighbours, with high hadronic codes."""
+    count = eta.shape[0]
+    inner, outer = _rings()
+    seed_et = np.exp(np.log(10.0) + (np.log(1500.0) - np.log(10.0)) * rng.random(count))
+
+    frac = np.zeros((count, WINDOW, WINDOW))
+    frac += rng.exponential(0.04, (count, WINDOW, WINDOW)) * inner
+    frac += rng.exponential(0.01, (count, WINDOW, WINDOW)) * outer
+    rows = np.arange(count)
+    prongs = rng.choice(3, count, p=[0.45, 0.35, 0.2])
+    order = np.argsort(rng.random((count, 8)), axis=1)
+    hot = np.zeros((count, WINDOW, WINDOW), dtype=bool)
+    for extra in range(2):
+        chosen = extra < prongs
+        position = order[:, extra]
+        frac[rows[chosen], NEIGHBOUR_ETA[position[chosen]], NEIGHBOUR_PHI[position[chosen]]] = rng.uniform(
+            0.25, 0.9, int(chosen.sum())
+        )
+        hot[rows[chosen], NEIGHBOUR_ETA[position[chosen]], NEIGHBOUR_PHI[position[chosen]]] = True
+    frac[:, 2, 2] = 1.0
+    hot[:, 2, 2] = True
+    et = seed_et[:, None, None] * frac
+
+    noise = rng.exponential(3.5, (count, WINDOW, WINDOW)) * (rng.random((count, WINDOW, WINDOW)) < 0.35)
+    et = _saturate_and_clip(rng, np.rint(et + noise).astype(np.int64))
+
+    # A neutral pion share keeps the hadronic code of some hot towers low
+    had_hot = rng.choice(8, (count, WINDOW, WINDOW), p=[0.04, 0.06, 0.1, 0.15, 0.2, 0.2, 0.15, 0.1])
+    had_soft = rng.choice(8, (count, WINDOW, WINDOW), p=[0.3, 0.2, 0.15, 0.1, 0.1, 0.05, 0.05, 0.05])
+    neutral = hot & (rng.random((count, WINDOW, WINDOW)) < 0.2)
+    had = np.where(hot & ~neutral, had_hot, had_soft).astype(np.int64)
+
+    fine = ((rng.random((count, WINDOW, WINDOW)) < 0.25) & (et > 20)).astype(np.int64)
+    return _quality_and_edges(rng, eta, et, had, fine)
+
+
+def _generate_photons(rng, eta):
+    """Compact isolated EM showers with little hadronic energy, a share of them converted."""
+    count = eta.shape[0]
+    inner, outer = _rings()
+    seed_et = np.exp(np.log(8.0) + (np.log(2500.0) - np.log(8.0)) * rng.random(count))
+
+    frac = np.zeros((count, WINDOW, WINDOW))
+    core = rng.exponential(0.04, (count, WINDOW, WINDOW))
+    frac += core * inner + 0.1 * core * outer
+    # Converted photons open up in phi like an electron pair
+    converted = rng.random(count) < 0.2
+    side = np.where(rng.random(count) < 0.5, 1, 3)
+    frac[converted, 2, side[converted]] += rng.uniform(0.1, 0.5, int(converted.sum()))
+    frac[:, 2, 2] = 1.0
+    et = seed_et[:, None, None] * frac
+
+    noise = rng.exponential(2.0, (count, WINDOW, WINDOW)) * (rng.random((count, WINDOW, WINDOW)) < 0.2)
+    et = _saturate_and_clip(rng, np.rint(et + noise).astype(np.int64))
+
+    had = rng.choice(8, (count, WINDOW, WINDOW), p=[0.8, 0.12, 0.05, 0.02, 0.01, 0.0, 0.0, 0.0]).astype(np.int64)
+    fine = ((rng.random((count, WINDOW, WINDOW)) < 0.9) & (et > 20)).astype(np.int64)
+    return _quality_and_edges(rng, eta, et, had, fine)
+
+
+def generate_mixed(count, seed):
+    """Return (towers, eta, kind): the candidates of generate() beside taus and photons.
+
+    kind is REST (the electrons and jets of generate), TAU or PHOTON. generate() itself is left
+    as it was, so the candidate sets of ensemble 0 do not change.
+    """
+    rng = np.random.default_rng(seed)
+    kind = rng.choice(len(MIX), count, p=MIX).astype(np.int64)
+    eta = rng.integers(0, ETA_ROWS, count).astype(np.int64)
+    rest_seed = int(rng.integers(1 << 31))
+    towers = {k: np.zeros((count, WINDOW, WINDOW), dtype=np.int64) for k in ("et", "had", "fine", "quality")}
+
+    rest, rest_eta, _ = generate(int((kind == REST).sum()), rest_seed)
+    eta[kind == REST] = rest_eta
+    parts = {
+        REST: rest,
+        TAU: _generate_taus(rng, eta[kind == TAU]),
+        PHOTON: _generate_photons(rng, eta[kind == PHOTON]),
+    }
+    for population, part in parts.items():
+        for key in towers:
+            towers[key][kind == population] = part[key]
+    return towers, eta, kind
 
 
 # WINDOW SUMS
