@@ -16,6 +16,9 @@ LEAF_MAX = (1 << 11) - 1
 WP_MIN = -(1 << 16)
 WP_MAX = (1 << 16) - 1
 THRESH_NEVER = 0xFFFF
+NUM_CLASSES = 2
+CLASS_BIT = 20
+SELECT_BIT = 17
 IMAGE_WORDS = NUM_TREES * NODES + NUM_WP + NUM_TREES * LEAVES
 
 # Word addresses inside the model window
@@ -25,7 +28,7 @@ LEAF_BASE = 0x400
 
 
 # ONNX ENSEMBLE
-def read_ensemble(model):
+def read_ensemble(model, num_trees=NUM_TREES):
     """Trees of the TreeEnsembleClassifier node as nested dicts, plus the base score."""
     node = next(n for n in model.graph.node if n.op_type == "TreeEnsembleClassifier")
     attr = {}
@@ -65,8 +68,8 @@ def read_ensemble(model):
         if weight_class[i] == wanted:
             trees[int(weight_tree[i])][int(weight_node[i])]["value"] = np.float32(weights[i])
     base_score = float(base[-1])
-    if len(trees) != NUM_TREES:
-        raise ValueError(f"ensemble has {len(trees)} trees, the bank holds {NUM_TREES}")
+    if len(trees) != num_trees:
+        raise ValueError(f"ensemble has {len(trees)} trees, expected {num_trees}")
     return [trees[t] for t in sorted(trees)], base_score
 
 
@@ -98,45 +101,75 @@ def pad_tree(tree):
 
 
 # QUANTIZATION
-def quantize(model, wp_raw):
-    """Bank fields from an ONNX ensemble and four raw-score working points."""
-    trees, base = read_ensemble(model)
-    padded = [pad_tree(t) for t in trees]
-    leaf_peak = max(abs(float(v)) for _, leaves in padded for v in leaves)
-    scale = LEAF_MAX / leaf_peak
+def quantize(parts):
+    """Bank fields from one ONNX ensemble per score class and the raw-score working points of each.
 
+    parts lists (model, working points) in class order. The trees of each class follow those of
+    the class before, and the working points are numbered in the same order, each selecting the
+    score of its own class. Every class has its own leaf scale and folds its own base score into
+    its working points, so a one-class bank is quantized exactly as before the second score.
+    """
+    if not 1 <= len(parts) <= NUM_CLASSES:
+        raise ValueError(f"{len(parts)} score classes, the bank holds 1 to {NUM_CLASSES}")
+    per_class = NUM_TREES // len(parts)
     feature = np.zeros((NUM_TREES, NODES), dtype=np.int64)
     threshold = np.zeros((NUM_TREES, NODES), dtype=np.int64)
     float_threshold = np.full((NUM_TREES, NODES), np.nan, dtype=np.float32)
     leaf = np.zeros((NUM_TREES, LEAVES), dtype=np.int64)
-    for t, (slots, leaves) in enumerate(padded):
-        for n, (index, thr) in enumerate(slots):
-            feature[t, n] = index
-            if thr is None:
-                threshold[t, n] = THRESH_NEVER
-            else:
-                float_threshold[t, n] = thr
-                threshold[t, n] = min(max(math.floor(float(thr)), 0), THRESH_NEVER)
-        for l, value in enumerate(leaves):
-            leaf[t, l] = int(np.rint(float(value) * scale))
-    wp = np.array([min(max(math.ceil((w - base) * scale), WP_MIN), WP_MAX) for w in wp_raw], dtype=np.int64)
+    tree_class = np.zeros(NUM_TREES, dtype=np.int64)
+    wp = []
+    wp_select = []
+    wp_raw = []
+    scales = []
+    bases = []
+
+    for cls, (model, class_wp_raw) in enumerate(parts):
+        trees, base = read_ensemble(model, per_class)
+        padded = [pad_tree(t) for t in trees]
+        leaf_peak = max(abs(float(v)) for _, leaves in padded for v in leaves)
+        scale = LEAF_MAX / leaf_peak
+        for local, (slots, leaves) in enumerate(padded):
+            t = cls * per_class + local
+            tree_class[t] = cls
+            for n, (index, thr) in enumerate(slots):
+                feature[t, n] = index
+                if thr is None:
+                    threshold[t, n] = THRESH_NEVER
+                else:
+                    float_threshold[t, n] = thr
+                    threshold[t, n] = min(max(math.floor(float(thr)), 0), THRESH_NEVER)
+            for l, value in enumerate(leaves):
+                leaf[t, l] = int(np.rint(float(value) * scale))
+        for w in class_wp_raw:
+            wp.append(min(max(math.ceil((w - base) * scale), WP_MIN), WP_MAX))
+            wp_select.append(cls)
+            wp_raw.append(w)
+        scales.append(scale)
+        bases.append(base)
+    if len(wp) != NUM_WP:
+        raise ValueError(f"{len(wp)} working points, the bank holds {NUM_WP}")
     return {
         "feature": feature,
         "threshold": threshold,
         "float_threshold": float_threshold,
         "leaf": leaf,
-        "wp": wp,
-        "scale": scale,
-        "base": base,
-        "wp_raw": np.asarray(wp_raw, dtype=np.float64),
+        "wp": np.array(wp, dtype=np.int64),
+        "tree_class": tree_class,
+        "wp_select": np.array(wp_select, dtype=np.int64),
+        "scale": np.array(scales, dtype=np.float64),
+        "base": np.array(bases, dtype=np.float64),
+        "wp_raw": np.array(wp_raw, dtype=np.float64),
     }
 
 
 # BANK IMAGE
 def image_words(bank):
     """The 2020 words in address order, each as its zero-extended register value."""
-    nodes = ((bank["feature"] << 16) | bank["threshold"]).reshape(-1)
-    wps = bank["wp"] & ((1 << 17) - 1)
+    # The class bit is a field of the root node word only
+    class_field = np.zeros((NUM_TREES, NODES), dtype=np.int64)
+    class_field[:, 0] = bank["tree_class"] << CLASS_BIT
+    nodes = (class_field | (bank["feature"] << 16) | bank["threshold"]).reshape(-1)
+    wps = (bank["wp"] & ((1 << 17) - 1)) | (bank["wp_select"] << SELECT_BIT)
     leaves = (bank["leaf"] & ((1 << 12) - 1)).reshape(-1)
     words = np.concatenate([nodes, wps, leaves]).astype(np.int64)
     assert len(words) == IMAGE_WORDS
@@ -191,23 +224,29 @@ def bank_from_words(words):
         "threshold": nodes & 0xFFFF,
         "leaf": sign12,
         "wp": sign17,
+        "tree_class": (nodes[:, 0] >> CLASS_BIT) & 1,
+        "wp_select": (wps >> SELECT_BIT) & 1,
     }
 
 
 # FIXED-POINT EVALUATION
 def evaluate_fixed(bank, features):
-    """Score and working-point bits of every candidate, as the tree engines form them."""
+    """Both scores and the working-point bits of every candidate, as the tree engines form them.
+
+    Score c is the sum of the leaf values of the trees with class bit c, and working point k
+    compares the score its select names.
+    """
     count = features.shape[0]
     rows = np.arange(count)
-    score = np.zeros(count, dtype=np.int64)
+    score = np.zeros((count, NUM_CLASSES), dtype=np.int64)
     for t in range(NUM_TREES):
         heap = np.zeros(count, dtype=np.int64)
         for _ in range(DEPTH):
             index = bank["feature"][t][heap]
             decision = features[rows, index] > bank["threshold"][t][heap]
             heap = 2 * heap + 1 + decision.astype(np.int64)
-        score += bank["leaf"][t][heap - NODES]
-    passes = np.stack([score >= bank["wp"][k] for k in range(NUM_WP)], axis=1)
+        score[:, bank["tree_class"][t]] += bank["leaf"][t][heap - NODES]
+    passes = np.stack([score[:, bank["wp_select"][k]] >= bank["wp"][k] for k in range(NUM_WP)], axis=1)
     return score, passes
 
 

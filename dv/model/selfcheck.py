@@ -80,6 +80,8 @@ def main():
         "threshold": np.full((32, 31), 0xFFFF),
         "leaf": np.tile(np.array([-2048, 2047] * 16), (32, 1)),
         "wp": np.array([-65536, -1, 0, 65535]),
+        "tree_class": np.zeros(32, dtype=np.int64),
+        "wp_select": np.zeros(4, dtype=np.int64),
     }
     words = bank.image_words(fields)
     back = bank.bank_from_words(words)
@@ -88,8 +90,58 @@ def main():
 
     # Padding nodes never pass, so every tree takes leaf 0
     score, passes = bank.evaluate_fixed(back, np.full((4, 16), 65535))
-    check(bool(np.all(score == -2048 * 32)), "padding node sends every candidate to leaf 0")
+    check(bool(np.all(score[:, 0] == -2048 * 32)), "padding node sends every candidate to leaf 0")
+    check(bool(np.all(score[:, 1] == 0)), "score 1 is zero without class bits")
     check(passes[0].tolist() == [True, False, False, False], "working point compare is at or above")
+
+    # Class bits sit on the root node word only, selects on bit 17 of the working-point word
+    split = dict(fields)
+    split["tree_class"] = np.repeat([0, 1], 16)
+    split["wp_select"] = np.array([0, 0, 1, 1])
+    split["leaf"] = fields["leaf"].copy()
+    split["leaf"][16:, 0] = 2047
+    split["wp"] = np.array([-32768, -32767, 32752, 32753])
+    split_words = bank.image_words(split)
+    roots = np.arange(32) * 31
+    check(bool(np.all((split_words[roots] >> 20) == split["tree_class"])), "class bit 20 of each root node word")
+    others = np.setdiff1d(np.arange(992), roots)
+    check(bool(np.all(split_words[others] >> 20 == 0)), "bit 20 clear on every other node word")
+    check(split_words[994] == 0x27FF0 and split_words[995] == 0x27FF1, "select bit 17 above the signed field")
+    check(bank.image_crc(split_words) != bank.image_crc(words), "CRC-32 covers the class bits and selects")
+    back = bank.bank_from_words(split_words)
+    check(all(np.array_equal(back[k], split[k]) for k in split), "image round trip of class bits and selects")
+    score, passes = bank.evaluate_fixed(back, np.full((4, 16), 65535))
+    check(bool(np.all(score == [-2048 * 16, 2047 * 16])), "each score sums the trees of its own class")
+    check(passes[0].tolist() == [True, False, True, False], "working point compares the score it selects")
+
+    # A bank without class bits or selects scores exactly as one sum
+    rng = np.random.default_rng(11)
+    plain = {
+        "feature": rng.integers(0, 16, (32, 31)),
+        "threshold": rng.integers(0, 1 << 16, (32, 31)),
+        "leaf": rng.integers(-2048, 2048, (32, 32)),
+        "wp": rng.integers(-4000, 4000, 4),
+        "tree_class": np.zeros(32, dtype=np.int64),
+        "wp_select": np.zeros(4, dtype=np.int64),
+    }
+    inputs = rng.integers(0, 1 << 16, (2000, 16))
+    score, passes = bank.evaluate_fixed(plain, inputs)
+    single = np.zeros(2000, dtype=np.int64)
+    rows = np.arange(2000)
+    for t in range(32):
+        heap = np.zeros(2000, dtype=np.int64)
+        for _ in range(5):
+            heap = 2 * heap + 1 + (inputs[rows, plain["feature"][t][heap]] > plain["threshold"][t][heap])
+        single += plain["leaf"][t][heap - 31]
+    check(bool(np.all(score[:, 0] == single) and np.all(score[:, 1] == 0)), "class-free bank is one score")
+    check(bool(np.all(passes == (single[:, None] >= plain["wp"][None]))), "class-free bank passes as one score")
+
+    # Mixed candidates: every population present and every feature inside 16 bits
+    towers, eta, kind = candidates.generate_mixed(20_000, 9)
+    counts = np.bincount(kind, minlength=3)
+    check(bool(np.all(counts > 4000)), f"mixed set populations: {counts.tolist()}")
+    mixed = candidates.features_fixed(towers, eta)
+    check(mixed.shape == (20_000, 16), "mixed set features")
 
     print(f"{results['passed']} passed, {results['failed']} failed")
     return 1 if results["failed"] else 0
