@@ -50,13 +50,14 @@ SVA_TESTS  := model_store sorter regfile aligner crossing monitor
 FORMAL_UNITS := model_store sorter regfile aligner crossing monitor
 
 # Measurements of the stated targets run as tests too
-MEASUREMENTS := met-accuracy agreement agreement-heldout coverage
+MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout coverage
 
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout met-accuracy synth pnr \
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout \
+        agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -178,6 +179,13 @@ agreement:
 # Model C and its candidates come from seeds no other run uses
 agreement-heldout:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) heldout
+
+# Ensemble 1: model D on the mixed candidates with taus and photons, and model E held out like model C
+agreement-ens1:
+	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1
+
+agreement-ens1-heldout:
+	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1-heldout
 
 mutants:
 	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh

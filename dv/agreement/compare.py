@@ -56,62 +56,71 @@ def flip_cause(feature, real, real32, fixed, threshold):
 
 
 def read_scores(path, count):
-    """Harness output: index, signed score, working-point bits in hex, one candidate a line."""
-    score = np.full(count, np.iinfo(np.int64).min, dtype=np.int64)
+    """Harness output: index, both signed scores, working-point bits in hex, one candidate a line."""
+    score = np.full((count, bank.NUM_CLASSES), np.iinfo(np.int64).min, dtype=np.int64)
     passes = np.zeros((count, bank.NUM_WP), dtype=bool)
     seen = np.zeros(count, dtype=bool)
     with open(path) as src:
         for number, line in enumerate(src, 1):
             parts = line.split()
-            if len(parts) != 3:
+            if len(parts) != 2 + bank.NUM_CLASSES:
                 raise ValueError(f"{path}:{number}: cannot parse '{line.rstrip()}'")
-            index, value, bits = int(parts[0]), int(parts[1]), int(parts[2], 16)
+            index, bits = int(parts[0]), int(parts[-1], 16)
             if not 0 <= index < count or seen[index]:
                 raise ValueError(f"{path}:{number}: index {index} out of range or repeated")
             seen[index] = True
-            score[index] = value
+            score[index] = [int(v) for v in parts[1:-1]]
             passes[index] = [(bits >> k) & 1 == 1 for k in range(bank.NUM_WP)]
     if not seen.all():
         raise ValueError(f"{path}: {int((~seen).sum())} candidates have no result")
     return score, passes
 
 
-def float_reference(model, features32):
-    """Float bank fields from the ONNX graph, padded the same way as the image."""
-    trees, base = bank.read_ensemble(model)
+def float_reference(models, features32):
+    """Float bank fields and the raw score of each class from the ONNX graphs, padded as the image."""
+    per_class = bank.NUM_TREES // len(models)
     float_threshold = np.full((bank.NUM_TREES, bank.NODES), np.nan, dtype=np.float32)
     float_feature = np.zeros((bank.NUM_TREES, bank.NODES), dtype=np.int64)
     float_leaf = np.zeros((bank.NUM_TREES, bank.LEAVES), dtype=np.float64)
-    for t, tree in enumerate(trees):
-        slots, leaves = bank.pad_tree(tree)
-        for n, (index, thr) in enumerate(slots):
-            float_feature[t, n] = index
-            if thr is not None:
-                float_threshold[t, n] = thr
-        float_leaf[t] = [float(v) for v in leaves]
-    fields = {"feature": float_feature, "float_threshold": float_threshold}
+    tree_class = np.zeros(bank.NUM_TREES, dtype=np.int64)
+    bases = []
+    for cls, model in enumerate(models):
+        trees, base = bank.read_ensemble(model, per_class)
+        bases.append(base)
+        for local, tree in enumerate(trees):
+            t = cls * per_class + local
+            tree_class[t] = cls
+            slots, leaves = bank.pad_tree(tree)
+            for n, (index, thr) in enumerate(slots):
+                float_feature[t, n] = index
+                if thr is not None:
+                    float_threshold[t, n] = thr
+            float_leaf[t] = [float(v) for v in leaves]
+    fields = {"feature": float_feature, "float_threshold": float_threshold, "tree_class": tree_class}
     decisions = bank.float_decisions(fields, features32)
     count = features32.shape[0]
     rows = np.arange(count)
-    score = np.full(count, base, dtype=np.float64)
+    score = np.tile(np.asarray(bases, dtype=np.float64), (count, 1))
     for t in range(bank.NUM_TREES):
         heap = np.zeros(count, dtype=np.int64)
         for _ in range(bank.DEPTH):
             heap = 2 * heap + 1 + decisions[rows, t, heap].astype(np.int64)
-        score += float_leaf[t][heap - bank.NODES]
-    return fields, decisions, score, base
+        score[:, tree_class[t]] += float_leaf[t][heap - bank.NODES]
+    return fields, decisions, score
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", default="build/model", help="folder written by the model flow")
-    parser.add_argument("--model", required=True, help="model letter, a or b")
+    parser.add_argument("--model", required=True, help="model letter, a to e")
     parser.add_argument("--image", required=True, help="bank image that the fixed-point side ran")
     parser.add_argument("--scores", help="RTL results; without it the Python fixed-point evaluation stands in")
     parser.add_argument("--limit", type=int, default=0, help="candidates to use, 0 for all")
     args = parser.parse_args()
 
-    model = onnx.load(os.path.join(args.data, f"model_{args.model}.onnx"))
+    fields = np.load(os.path.join(args.data, f"bank_{args.model}.npz"))
+    models = [onnx.load(os.path.join(args.data, str(name))) for name in fields["onnx"]]
+    wp_raw = fields["wp_raw"]
     fixed = np.load(os.path.join(args.data, "eval_fixed.npy"))
     real = np.load(os.path.join(args.data, "eval_float.npy"))
     if args.limit:
@@ -126,19 +135,21 @@ def main():
     if bank.image_crc(words) != crc:
         failures.append("image CRC-32 does not match its last line")
     image = bank.bank_from_words(words)
-    fields = np.load(os.path.join(args.data, f"bank_{args.model}.npz"))
-    wp_raw = fields["wp_raw"]
+    select = image["wp_select"]
+    checks += 1
+    if not (np.array_equal(image["tree_class"], fields["tree_class"]) and np.array_equal(select, fields["wp_select"])):
+        failures.append("class bits or working-point selects of the image differ from the model flow's")
 
     # Fixed-point side
     expect_score, expect_pass = bank.evaluate_fixed(image, fixed)
     if args.scores:
         checks += 1
         score, passes = read_scores(args.scores, count)
-        wrong = np.flatnonzero((score != expect_score) | np.any(passes != expect_pass, axis=1))
+        wrong = np.flatnonzero(np.any(score != expect_score, axis=1) | np.any(passes != expect_pass, axis=1))
         for i in wrong[:20]:
             print(
-                f"MISMATCH candidate {i}: RTL score {score[i]} bits {passes[i].astype(int).tolist()}, "
-                f"reference {expect_score[i]} bits {expect_pass[i].astype(int).tolist()}"
+                f"MISMATCH candidate {i}: RTL scores {score[i].tolist()} bits {passes[i].astype(int).tolist()}, "
+                f"reference {expect_score[i].tolist()} bits {expect_pass[i].astype(int).tolist()}"
             )
         if wrong.size:
             failures.append(f"{wrong.size} RTL results differ from the fixed-point reference")
@@ -148,15 +159,17 @@ def main():
         source = "Python fixed-point evaluation"
 
     # Float side
-    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
-    _, probabilities = session.run(None, {session.get_inputs()[0].name: real32})
-    onnx_raw = probabilities[:, 1].astype(np.float64)
-    float_fields, float_dec, rebuilt, _ = float_reference(model, real32)
+    onnx_raw = np.zeros((count, len(models)), dtype=np.float64)
+    for cls, model in enumerate(models):
+        session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+        _, probabilities = session.run(None, {session.get_inputs()[0].name: real32})
+        onnx_raw[:, cls] = probabilities[:, 1].astype(np.float64)
+    float_fields, float_dec, rebuilt = float_reference(models, real32)
     rebuilt_error = np.max(np.abs(rebuilt - onnx_raw))
     checks += 1
     if rebuilt_error > 1e-3:
         failures.append(f"padded float trees differ from onnxruntime by {rebuilt_error:.2e}")
-    onnx_pass = onnx_raw[:, None] >= wp_raw[None, :]
+    onnx_pass = np.stack([onnx_raw[:, select[k]] >= wp_raw[k] for k in range(bank.NUM_WP)], axis=1)
 
     # Node-level flips
     fixed_dec = bank.fixed_decisions(image, fixed)
@@ -177,10 +190,13 @@ def main():
     # Working points
     causes = {}
     for k in range(bank.NUM_WP):
+        cls = int(select[k])
+        # Only the trees of the score that the working point selects can move its decision
+        in_class = (image["tree_class"] == cls)[:, None]
         differ = np.flatnonzero(passes[:, k] != onnx_pass[:, k])
         agreement = 1.0 - differ.size / count
         for i in differ:
-            path_flips = list(zip(*np.nonzero(flipped[i] & on_path[i])))
+            path_flips = list(zip(*np.nonzero(flipped[i] & on_path[i] & in_class)))
             parts = []
             for t, n in path_flips:
                 f = int(image["feature"][t, n])
@@ -199,14 +215,14 @@ def main():
             detail = "; ".join(parts)
             print(
                 f"  wp{k} candidate {i}: fixed {'pass' if passes[i, k] else 'fail'}, onnx "
-                f"{'pass' if onnx_pass[i, k] else 'fail'}, raw {onnx_raw[i]:+.6f} - wp {wp_raw[k]:+.6f} = "
-                f"{onnx_raw[i] - wp_raw[k]:+.6f}, score {score[i]} - {int(image['wp'][k])} = "
-                f"{score[i] - int(image['wp'][k]):+d}, node flips [{detail}]"
+                f"{'pass' if onnx_pass[i, k] else 'fail'}, raw {onnx_raw[i, cls]:+.6f} - wp {wp_raw[k]:+.6f} = "
+                f"{onnx_raw[i, cls] - wp_raw[k]:+.6f}, score{cls} {score[i, cls]} - {int(image['wp'][k])} = "
+                f"{score[i, cls] - int(image['wp'][k]):+d}, node flips [{detail}]"
             )
         checks += 1
         verdict = "meets" if agreement >= TARGET else "MISSES"
         print(
-            f"wp{k}: {count - differ.size}/{count} agree = {100 * agreement:.3f}% "
+            f"wp{k} (score {cls}): {count - differ.size}/{count} agree = {100 * agreement:.3f}% "
             f"({differ.size} disagree), {verdict} the 99.9% target"
         )
         if agreement < TARGET:

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Decision agreement of the RTL tree engines with onnxruntime, for one candidate set and its models.
-# Usage: dv/agreement/run.sh [BUILD_DIR [SET]]   (run from the repository root; SET is main or heldout)
+# Usage: dv/agreement/run.sh [BUILD_DIR [SET]]   (run from the repository root; SET is main,
+# heldout, ens1 or ens1-heldout)
 set -euo pipefail
 
 BUILD=${1:-build}
@@ -8,6 +9,8 @@ SET=${2:-main}
 case $SET in
   main) MODELS="a b"; OUT=$BUILD/model ;;
   heldout) MODELS="c"; OUT=$BUILD/model_heldout ;;
+  ens1) MODELS="d"; OUT=$BUILD/model_ens1 ;;
+  ens1-heldout) MODELS="e"; OUT=$BUILD/model_ens1_heldout ;;
   *) echo "unknown candidate set $SET"; exit 1 ;;
 esac
 JOBS=${NPROC:-2}

@@ -17,6 +17,8 @@ import candidates  # noqa: E402
 EVAL_COUNT = 100_000
 TRAIN_COUNT = 60_000
 SIGNAL_EFFICIENCY = (0.98, 0.95, 0.90, 0.80)
+# Loose and tight working points of each ensemble-1 class
+CLASS_EFFICIENCY = (0.95, 0.85)
 
 # A leaf size floor keeps the largest leaf within a few times the typical one. Without it a
 # near-pure leaf set the leaf scale and the rounding of the other leaves alone moved about
@@ -28,6 +30,18 @@ SETTINGS_A = {
     "min_samples_leaf": 200,
 }
 
+# Each class of ensemble 1 fills half of the bank with model A's settings
+SETTINGS_CLASS = {**SETTINGS_A, "n_estimators": bank.NUM_TREES // bank.NUM_CLASSES}
+
+# Ensemble-0 models are one classifier of electron-like candidates against the rest. Ensemble-1
+# models are a tau classifier on score 0 and a photon classifier on score 1, both trained on the
+# mixed candidates.
+#
+# Ensemble-1 models learn on the integer features of the feature builder, not on the float
+# ones. Their split thresholds then fall halfway between two integers, which is where the
+# feature builder's rounding changes a decision. Trained on float features, model D's photon
+# classifier split the hadronic sums (features 3 and 4, steps of 1/8) between the rounding
+# points and reached 99.711% and 99.691% agreement at working points 2 and 3.
 MODELS = {
     "a": {
         "train_seed": 101,
@@ -51,12 +65,32 @@ MODELS = {
         "train_seed": 303,
         "params": {**SETTINGS_A, "random_state": 3},
     },
+    "d": {
+        "train_seed": 404,
+        "classes": {
+            "tau": {**SETTINGS_CLASS, "random_state": 41},
+            "photon": {**SETTINGS_CLASS, "random_state": 42},
+        },
+    },
+    # Held out like model C: model D's choices from seeds no other run uses
+    "e": {
+        "train_seed": 505,
+        "classes": {
+            "tau": {**SETTINGS_CLASS, "random_state": 51},
+            "photon": {**SETTINGS_CLASS, "random_state": 52},
+        },
+    },
 }
+
+# Score class of each ensemble-1 classifier, in class order
+CLASS_KIND = {"tau": candidates.TAU, "photon": candidates.PHOTON}
 
 # Candidate sets, each measured against its own models
 SETS = {
-    "main": {"eval_seed": 20000, "models": ("a", "b")},
-    "heldout": {"eval_seed": 30000, "models": ("c",)},
+    "main": {"eval_seed": 20000, "models": ("a", "b"), "mixed": False},
+    "heldout": {"eval_seed": 30000, "models": ("c",), "mixed": False},
+    "ens1": {"eval_seed": 40000, "models": ("d",), "mixed": True},
+    "ens1-heldout": {"eval_seed": 50000, "models": ("e",), "mixed": True},
 }
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -72,33 +106,58 @@ def session_of(model):
     return onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
 
 
-def train(name, out_dir):
-    spec = MODELS[name]
-    towers, eta, label = candidates.generate(TRAIN_COUNT, spec["train_seed"])
-    features = candidates.features_float(towers, eta)
-    clf = GradientBoostingClassifier(**spec["params"]).fit(features, label)
+def working_points(scores, signal_mask, efficiencies):
+    """Raw-score working points at the given signal efficiencies of the float model."""
+    signal = np.sort(scores[signal_mask])
+    levels = np.unique(signal)
+    wp_raw = []
+    for efficiency in efficiencies:
+        cut = signal[int(np.floor((1.0 - efficiency) * len(signal)))]
+        below = levels[levels < cut]
+        # An ensemble gives a finite set of scores. A working point placed on one of them is
+        # decided by the leaf rounding, so it goes halfway to the next lower score instead.
+        wp_raw.append(float((cut + below[-1]) / 2.0) if below.size else float(cut) - 1.0)
+    return wp_raw
 
+
+def fit(params, features, label, path):
+    """Train one classifier, write its ONNX file and return the ONNX model."""
+    clf = GradientBoostingClassifier(**params).fit(features, label)
     model = to_onnx(
         clf,
         features[:1].astype(np.float32),
         options={id(clf): {"zipmap": False, "raw_scores": True}},
         target_opset={"": 17, "ai.onnx.ml": 3},
     )
-    with open(os.path.join(out_dir, f"model_{name}.onnx"), "wb") as out:
+    with open(path, "wb") as out:
         out.write(model.SerializeToString())
+    return model
 
-    # Working points from the float model on the training signal
-    scores = raw_scores(session_of(model), features)
-    signal = np.sort(scores[label == 1])
-    levels = np.unique(signal)
-    wp_raw = []
-    for efficiency in SIGNAL_EFFICIENCY:
-        cut = signal[int(np.floor((1.0 - efficiency) * len(signal)))]
-        below = levels[levels < cut]
-        # An ensemble gives a finite set of scores. A working point placed on one of them is
-        # decided by the leaf rounding, so it goes halfway to the next lower score instead.
-        wp_raw.append(float((cut + below[-1]) / 2.0) if below.size else float(cut) - 1.0)
-    return model, bank.quantize(model, wp_raw)
+
+def train(name, out_dir):
+    """Bank fields of one model and the ONNX file of each of its score classes, in class order."""
+    spec = MODELS[name]
+    if "classes" not in spec:
+        towers, eta, label = candidates.generate(TRAIN_COUNT, spec["train_seed"])
+        features = candidates.features_float(towers, eta)
+        onnx_name = f"model_{name}.onnx"
+        model = fit(spec["params"], features, label, os.path.join(out_dir, onnx_name))
+        scores = raw_scores(session_of(model), features)
+        wp_raw = working_points(scores, label == 1, SIGNAL_EFFICIENCY)
+        return bank.quantize([(model, wp_raw)]), [onnx_name]
+
+    towers, eta, kind = candidates.generate_mixed(TRAIN_COUNT, spec["train_seed"])
+    features = candidates.features_fixed(towers, eta).astype(np.float64)
+    parts = []
+    onnx_names = []
+    for cls, params in spec["classes"].items():
+        label = (kind == CLASS_KIND[cls]).astype(np.int64)
+        onnx_name = f"model_{name}_{cls}.onnx"
+        model = fit(params, features, label, os.path.join(out_dir, onnx_name))
+        scores = raw_scores(session_of(model), features)
+        parts.append((model, working_points(scores, label == 1, CLASS_EFFICIENCY)))
+        onnx_names.append(onnx_name)
+    return bank.quantize(parts), onnx_names
 
 
 def main():
@@ -111,7 +170,10 @@ def main():
     chosen = SETS[args.set]
 
     # Evaluation candidates, shared by the models of the set
-    towers, eta, label = candidates.generate(EVAL_COUNT, chosen["eval_seed"])
+    if chosen["mixed"]:
+        towers, eta, label = candidates.generate_mixed(EVAL_COUNT, chosen["eval_seed"])
+    else:
+        towers, eta, label = candidates.generate(EVAL_COUNT, chosen["eval_seed"])
     fixed = candidates.features_fixed(towers, eta)
     real = candidates.features_float(towers, eta)
     np.save(os.path.join(args.out, "eval_fixed.npy"), fixed)
@@ -124,8 +186,8 @@ def main():
     status = 0
     print(f"candidate set {args.set}: {EVAL_COUNT} candidates from seed {chosen['eval_seed']}")
     for name in chosen["models"]:
-        model, fields = train(name, args.out)
-        np.savez(os.path.join(args.out, f"bank_{name}.npz"), **fields)
+        fields, onnx_names = train(name, args.out)
+        np.savez(os.path.join(args.out, f"bank_{name}.npz"), onnx=np.array(onnx_names), **fields)
         words = bank.image_words(fields)
         generator = f"dv/model/train.py --set {args.set} --write-cases"
         case = os.path.normpath(os.path.join(CASES, f"model_bank_{name}.hex"))
@@ -143,9 +205,12 @@ def main():
             status = 1
 
         pruned = int((fields["threshold"] == bank.THRESH_NEVER).sum())
+        scales = ", ".join(f"{v:.3f}" for v in fields["scale"])
+        bases = ", ".join(f"{v:+.5f}" for v in fields["base"])
         print(
-            f"model {name} (training seed {MODELS[name]['train_seed']}): crc32 {crc:08x}, scale {fields['scale']:.3f} per unit of raw score, "
-            f"base {fields['base']:+.5f}, padding nodes {pruned}, working points {fields['wp'].tolist()}"
+            f"model {name} (training seed {MODELS[name]['train_seed']}): crc32 {crc:08x}, "
+            f"scale {scales} per unit of raw score, base {bases}, padding nodes {pruned}, "
+            f"working points {fields['wp'].tolist()} on scores {fields['wp_select'].tolist()}"
         )
     return status
 
