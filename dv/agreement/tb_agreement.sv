@@ -5,6 +5,7 @@ module tb_agreement;
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int NUM_ENGINES = NUM_QUADS;
   localparam int NUM_BANKS = 2;
+  localparam int NUM_TREES = CFG.num_trees;
   localparam int NUM_NODES = num_nodes(CFG);
   localparam int NUM_LEAVES = num_leaves(CFG);
   localparam int LEAF_W = CFG.leaf_w;
@@ -23,7 +24,6 @@ module tb_agreement;
   localparam logic [13:0] REG_EXPECTED = 14'h801;
   localparam logic [13:0] REG_CHECK = 14'h802;
   localparam logic [13:0] REG_COMPUTED = 14'h803;
-  localparam logic [13:0] REG_SWAP = 14'h804;
 
   // MODEL_STATUS fields
   localparam int ST_ACTIVE_VALID = 1;
@@ -43,6 +43,11 @@ module tb_agreement;
   logic                                                           bank_valid;
   logic                                                           check_fail;
   logic                                                           swap_fired;
+  logic                                                           swap_arm;
+  logic                                                           swap_cancel;
+  logic         [      TAG_W-1:0]                                 swap_target;
+  logic                                                           swap_ready;
+  logic                                                           cancel_ready;
   mzg_cand_t    [NUM_ENGINES-1:0]                                 cand;
   mzg_score_t   [NUM_ENGINES-1:0]                                 score;
 
@@ -50,6 +55,8 @@ module tb_agreement;
   logic         [  NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
   logic         [  NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
   logic         [  NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic         [  NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class;
+  logic         [  NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select;
 
   mzg_model_store #(
       .CFG(CFG)
@@ -67,6 +74,13 @@ module tb_agreement;
       .node_threshold_o(node_threshold),
       .leaf_o          (leaf),
       .wp_o            (wp),
+      .tree_class_o    (tree_class),
+      .wp_select_o     (wp_select),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target),
+      .swap_ready_o    (swap_ready),
+      .cancel_ready_o  (cancel_ready),
       .check_fail_o    (check_fail),
       .swap_fired_o    (swap_fired)
   );
@@ -85,6 +99,8 @@ module tb_agreement;
         .node_threshold_i(node_threshold),
         .leaf_i          (leaf),
         .wp_i            (wp),
+        .tree_class_i    (tree_class),
+        .wp_select_i     (wp_select),
         .score_o         (score[q])
     );
   end
@@ -93,6 +109,7 @@ module tb_agreement;
   int cycle;
   int passed;
   int failed;
+  int swaps_fired;
 
   initial begin
     clk = 1'b0;
@@ -101,6 +118,7 @@ module tb_agreement;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (swap_fired) swaps_fired <= swaps_fired + 1;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles without finishing", cycle);
     end
@@ -169,7 +187,7 @@ module tb_agreement;
     // Results of this cycle
     for (int q = 0; q < NUM_ENGINES; q++) begin
       int index;
-      int value;
+      int value[NUM_SCORES];
       if (score[q].active) begin
         if (first_out_cycle < 0) first_out_cycle = cycle;
         index = (int'(score[q].tag) * FRAME_WORDS + int'(score[q].slot)) * NUM_ENGINES + q;
@@ -178,8 +196,8 @@ module tb_agreement;
           if (index >= count) begin
             out_of_order++;
           end else begin
-            value = int'(score[q].score);
-            $fwrite(scores_file, "%0d %0d %1h\n", index, value, score[q].wp_pass);
+            for (int c = 0; c < NUM_SCORES; c++) value[c] = int'($signed(score[q].score[c]));
+            $fwrite(scores_file, "%0d %0d %0d %1h\n", index, value[0], value[1], score[q].wp_pass);
             results++;
           end
         end else if (index < count) begin
@@ -266,6 +284,9 @@ module tb_agreement;
     cand = '0;
     xing_enter = 1'b0;
     xing_tag = '0;
+    swap_arm = 1'b0;
+    swap_cancel = 1'b0;
+    swap_target = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     step();
@@ -295,9 +316,17 @@ module tb_agreement;
           "computed CRC 0x%08h, image CRC 0x%08h", rdata, image[IMAGE_WORDS]));
     check(status[ST_SEALED] && status[ST_PASSED], $sformatf("status 0x%08h after check", status));
 
-    // Swap in at crossing 0, which the traffic starts with
-    bus_access(1'b1, REG_SWAP, 32'b0, rdata, err);
-    check(!err, "MODEL_SWAP refused");
+    // Swap in at crossing 0, which the traffic starts with. The swap register belongs to the
+    // register file, so its one-cycle arm is driven here directly.
+    check(swap_ready, "store not ready for a swap after its seal");
+    step();
+    swap_target = '0;
+    swap_arm = 1'b1;
+    step();
+    swap_arm = 1'b0;
+    step();
+    check(!swap_ready && cancel_ready, $sformatf(
+          "after the arm: swap ready %0b, cancel ready %0b", swap_ready, cancel_ready));
     do step(); while (crossing == 0);
     do step(); while (!(phase == 0 && crossing == 0));
     traffic_on = 1'b1;
@@ -307,6 +336,7 @@ module tb_agreement;
     repeat (STAGES + 2 * FRAME_WORDS) step();
     bus_access(1'b0, REG_STATUS, 32'b0, status, err);
     check(status[ST_ACTIVE_VALID], $sformatf("status 0x%08h after the run", status));
+    check(swaps_fired == 1, $sformatf("%0d swaps fired, expected 1", swaps_fired));
     check(results == count, $sformatf("%0d results for %0d candidates", results, count));
     check(out_of_order == 0, $sformatf("%0d results with an unexpected index or valid bit",
                                        out_of_order));
