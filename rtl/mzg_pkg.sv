@@ -50,6 +50,11 @@ package mzg_pkg;
   localparam int unsigned PASS_CNT_W   = 6;
   localparam int unsigned LATENCY_MAX  = 54;
 
+  // ENSEMBLES AND OBJECT SPLIT
+  localparam int unsigned NUM_ENSEMBLES = 2;
+  localparam int unsigned NUM_SCORES    = 2;   // score 0 over class-0 trees, score 1 over class-1
+  localparam int unsigned SPLIT_W       = 4;   // OBJ_SPLIT, 0 to NUM_OBJECTS
+
   // MONITORING SLOTS
   localparam int unsigned MON_IN_SLOTS   = 8;
   localparam int unsigned MON_OUT_SLOTS  = 2;
@@ -259,8 +264,8 @@ package mzg_pkg;
     logic [ETA_W-1:0]           eta;
     logic [PHI_W-1:0]           phi;
     logic [OBJ_ET_W-1:0]        et3;
-    logic                       quality;
-    logic signed [SCORE_W-1:0]  score;
+    logic                                quality;
+    logic [NUM_SCORES-1:0][SCORE_W-1:0]  score;    // two's complement each
     logic [NUM_WP-1:0]          wp_pass;
     logic                       bank;
     logic                       bank_invalid;
@@ -281,7 +286,8 @@ package mzg_pkg;
     logic [TAG_W-1:0]                     tag;
     mzg_object_t [NUM_OBJECTS-1:0]        objects;
     logic [PASS_CNT_W-1:0]                pass_count;
-    logic                                 overflow;
+    logic                                 overflow;     // pass count above slots
+    logic [SPLIT_W-1:0]                   slots;        // object slots of this list in force
     logic                                 bank;
     logic                                 bank_invalid;
   } mzg_sorted_t;

@@ -53,6 +53,8 @@ module mzg_top
   logic [  CAL_ET_W-1:0] reg_noise_thr;
   logic [  CAL_ET_W-1:0] reg_ht_thr;
   logic [  WP_SEL_W-1:0] reg_wp_sel;
+  logic [    NUM_WP-1:0] reg_wp_mask1;
+  logic [   SPLIT_W-1:0] reg_obj_split;
   logic                  lane_counter_clear;
 
   mzg_rbus_req_t calib_bus_req;
@@ -233,79 +235,132 @@ module mzg_top
       .sums_o     (energy_sums)
   );
 
-  // MODEL STORE
+  // MODEL STORES AND JOINT SWAP
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_NODES = num_nodes(CFG);
   localparam int unsigned NUM_LEAVES = num_leaves(CFG);
+  localparam int unsigned NUM_TREES = CFG.num_trees;
   localparam int unsigned LEAF_W = CFG.leaf_w;
 
-  logic                                                   crossing_enter;
-  logic                                                   bank_sel;
-  logic                                                   bank_valid;
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0]   node_feature;
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0]   node_threshold;
-  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0]   leaf_value;
-  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0]   working_point;
-  logic                                                   seal_fail;
-  logic                                                   swap_fired;
+  logic                                crossing_enter;
+  mzg_rbus_req_t                       store_bus_req   [NUM_ENSEMBLES];
+  mzg_rbus_rsp_t                       store_bus_rsp   [NUM_ENSEMBLES];
+  logic          [NUM_ENSEMBLES-1:0]   swap_ready;
+  logic          [NUM_ENSEMBLES-1:0]   cancel_ready;
+  logic          [NUM_ENSEMBLES-1:0]   swap_arm;
+  logic          [NUM_ENSEMBLES-1:0]   swap_cancel;
+  logic          [        TAG_W-1:0]   swap_target;
+  logic          [NUM_ENSEMBLES-1:0]   seal_fail;
+  logic          [NUM_ENSEMBLES-1:0]   swap_fired;
 
   // Every lane starts a crossing on the same cycle, so lane 0 names the entry
   assign crossing_enter = candidate[0].active && (candidate[0].slot == '0);
 
-  mzg_model_store #(
+  mzg_model_swap #(
       .CFG(CFG)
-  ) u_model_store (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .timing_i        (timing),
-      .rbus_req_i      (model_bus_req),
-      .rbus_rsp_o      (model_bus_rsp),
-      .xing_enter_i    (crossing_enter),
-      .xing_tag_i      (candidate[0].tag),
-      .bank_sel_o      (bank_sel),
-      .bank_valid_o    (bank_valid),
-      .node_feature_o  (node_feature),
-      .node_threshold_o(node_threshold),
-      .leaf_o          (leaf_value),
-      .wp_o            (working_point),
-      .check_fail_o    (seal_fail),
-      .swap_fired_o    (swap_fired)
+  ) u_model_swap (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .timing_i      (timing),
+      .rbus_req_i    (model_bus_req),
+      .rbus_rsp_o    (model_bus_rsp),
+      .store_req_o   (store_bus_req),
+      .store_rsp_i   (store_bus_rsp),
+      .swap_ready_i  (swap_ready),
+      .cancel_ready_i(cancel_ready),
+      .swap_arm_o    (swap_arm),
+      .swap_cancel_o (swap_cancel),
+      .swap_target_o (swap_target)
   );
 
-  // TREE ENGINES
-  mzg_score_t score[NUM_QUADS];
+  // ENSEMBLES
+  // Ensemble 0 is the release 1.0 classifier, ensemble 1 the tau and photon classifier. Feature
+  // lane q feeds engine q of both in the same cycle.
+  mzg_score_t score[NUM_ENSEMBLES][NUM_QUADS];
 
-  for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
-    mzg_tree_engine #(
+  for (genvar ensemble = 0; ensemble < NUM_ENSEMBLES; ensemble++) begin : g_ensemble
+    logic                                                 bank_sel;
+    logic                                                 bank_valid;
+    logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
+    logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
+    logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_value;
+    logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] working_point;
+    logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class;
+    logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select;
+
+    mzg_model_store #(
         .CFG(CFG)
-    ) u_tree_engine (
+    ) u_model_store (
         .clk             (clk),
         .rst_n           (rst_sync_n),
         .timing_i        (timing),
-        .cand_i          (candidate[engine]),
-        .bank_sel_i      (bank_sel),
-        .bank_valid_i    (bank_valid),
-        .node_feature_i  (node_feature),
-        .node_threshold_i(node_threshold),
-        .leaf_i          (leaf_value),
-        .wp_i            (working_point),
-        .score_o         (score[engine])
+        .rbus_req_i      (store_bus_req[ensemble]),
+        .rbus_rsp_o      (store_bus_rsp[ensemble]),
+        .xing_enter_i    (crossing_enter),
+        .xing_tag_i      (candidate[0].tag),
+        .swap_arm_i      (swap_arm[ensemble]),
+        .swap_cancel_i   (swap_cancel[ensemble]),
+        .swap_target_i   (swap_target),
+        .swap_ready_o    (swap_ready[ensemble]),
+        .cancel_ready_o  (cancel_ready[ensemble]),
+        .bank_sel_o      (bank_sel),
+        .bank_valid_o    (bank_valid),
+        .node_feature_o  (node_feature),
+        .node_threshold_o(node_threshold),
+        .leaf_o          (leaf_value),
+        .wp_o            (working_point),
+        .tree_class_o    (tree_class),
+        .wp_select_o     (wp_select),
+        .check_fail_o    (seal_fail[ensemble]),
+        .swap_fired_o    (swap_fired[ensemble])
     );
+
+    for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
+      mzg_tree_engine #(
+          .CFG(CFG)
+      ) u_tree_engine (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .timing_i        (timing),
+          .cand_i          (candidate[engine]),
+          .bank_sel_i      (bank_sel),
+          .bank_valid_i    (bank_valid),
+          .node_feature_i  (node_feature),
+          .node_threshold_i(node_threshold),
+          .leaf_i          (leaf_value),
+          .wp_i            (working_point),
+          .tree_class_i    (tree_class),
+          .wp_select_i     (wp_select),
+          .score_o         (score[ensemble][engine])
+      );
+    end
   end
 
-  // SORTER
-  mzg_sorted_t sorted_list;
+  // SORTERS
+  // List 0 takes the working point named by WP_SEL of ensemble 0, list 1 any ensemble-1 working
+  // point in WP_MASK1. The split gives list 0 the first 12-S object slots and list 1 the last S.
+  mzg_sorted_t                          sorted_list   [NUM_ENSEMBLES];
+  logic        [NUM_ENSEMBLES-1:0][NUM_WP-1:0] list_wp_mask;
+  logic        [NUM_ENSEMBLES-1:0][SPLIT_W-1:0] list_slots;
 
-  mzg_sorter #(
-      .CFG(CFG)
-  ) u_sorter (
-      .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .timing_i(timing),
-      .score_i (score),
-      .wp_sel_i(reg_wp_sel),
-      .sorted_o(sorted_list)
-  );
+  assign list_wp_mask[0] = NUM_WP'(1) << reg_wp_sel;
+  assign list_wp_mask[1] = reg_wp_mask1;
+  assign list_slots[0]   = SPLIT_W'(NUM_OBJECTS) - reg_obj_split;
+  assign list_slots[1]   = reg_obj_split;
+
+  for (genvar list = 0; list < NUM_ENSEMBLES; list++) begin : g_sorter
+    mzg_sorter #(
+        .CFG(CFG)
+    ) u_sorter (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .timing_i (timing),
+        .score_i  (score[list]),
+        .wp_mask_i(list_wp_mask[list]),
+        .slots_i  (list_slots[list]),
+        .sorted_o (sorted_list[list])
+    );
+  end
 
   // OUTPUT FRAMER
   mzg_out_framer #(
@@ -365,12 +420,14 @@ module mzg_top
   // REGISTER FILE
   logic flag_bad_frame;
   logic flag_cluster_overflow;
-  logic flag_sorter_overflow;
+  logic [NUM_ENSEMBLES-1:0] flag_sorter_overflow;
   logic flag_skew_err;
 
   assign flag_bad_frame        = energy_sums.valid && energy_sums.bad_frame;
   assign flag_cluster_overflow = energy_sums.valid && (|energy_sums.cluster_overflow);
-  assign flag_sorter_overflow  = sorted_list.valid && sorted_list.overflow;
+  for (genvar list = 0; list < NUM_ENSEMBLES; list++) begin : g_list_flag
+    assign flag_sorter_overflow[list] = sorted_list[list].valid && sorted_list[list].overflow;
+  end
   // STATUS wants an event, and the per-lane skew errors are levels held until resync
   logic [NUM_LANES-1:0] skew_err_seen_q;
 
@@ -407,6 +464,8 @@ module mzg_top
       .noise_thr_o         (reg_noise_thr),
       .ht_thr_o            (reg_ht_thr),
       .wp_sel_o            (reg_wp_sel),
+      .wp_mask1_o          (reg_wp_mask1),
+      .obj_split_o         (reg_obj_split),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i            (timing),
       .armed_i             (timing_armed),
@@ -446,6 +505,15 @@ module mzg_top
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o[0] == out_valid_o[1] && out_sof_o[0] == out_sof_o[1]);
 
   a_sums_meet_sorter :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) sorted_list.valid == energy_sums.valid);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) sorted_list[0].valid == energy_sums.valid);
+
+  a_lists_together :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      sorted_list[0].valid == sorted_list[1].valid &&
+      (!sorted_list[0].valid || sorted_list[0].tag == sorted_list[1].tag));
+
+  a_split_shared :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      sorted_list[0].valid |-> 32'(sorted_list[0].slots) + 32'(sorted_list[1].slots) == NUM_OBJECTS);
 
 endmodule
