@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 the plan. A second set of cases came later from a reading of the plan and the requirements,
 with nothing run. The monitoring block had a review of its own before it was built, from a
 reading of the requirements, the plan and the specification's monitoring, timing and
-register sections. Each row gives the failing case in the project's terms, its severity, the
+register sections. The second ensemble of release 1.1 had a review of its own, from a
+reading of the requirements, the plan and the specification of the built block. Each row gives the failing case in the project's terms, its severity, the
 fix that is now in the specification, and the test or run that covers it. A cover entry
 names a make target only where that target exists and runs the case.
 
@@ -259,3 +260,52 @@ Findings after the first release
        ``make unit-framer`` (word 0 at every cycle from F-9 to F+1) and
        ``make top-retime_depths`` (the re-timings from ALIGN_DEPTH 5 put a word 0 in the
        flush cycle)
+
+Review of the second ensemble
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - T1
+     - Two swap requests named for the same crossing, written one after the other, can
+       straddle the cycle in which that crossing enters the engines. Ensemble 0 then fires at
+       crossing 100 of this orbit and ensemble 1 an orbit later, while the old bank is
+       already unsealed.
+     - high
+     - One swap and cancel register (MODEL_SWAP) with an ensemble mask. A swap is accepted
+       only when every named store is sealed with no swap pending, and it arms all of them
+       in the same cycle. A cancel is all or nothing in the same way.
+     - ``make top-ens_joint_entry`` (a joint swap accepted in the entry cycle of its
+       crossing, a joint swap refused on one unsealed store, a joint cancel refused with one
+       store pending), ``make formal-model_swap`` and ``make formal-crossing``
+   * - T2
+     - The split was sent only on lane 1, so a CRC failure on lane 1 left lane 0's objects
+       undecodable.
+     - medium
+     - The split in force is carried on both lanes (lane 0 word 7 bits 27:24 and lane 1
+       word 7 bits 19:16).
+     - ``make top-ens_lane1_crc`` (lane 1 corrupted, lane 0 decoded alone), and every
+       frame's split fields compared on both lanes by the scoreboard
+   * - T3
+     - With OBJ_SPLIT 6 and eight passing candidates two are dropped, but an overflow
+       defined as more than 12 stays clear.
+     - medium
+     - Each list's overflow is its pass count above the slots the split gives it, 12-S for
+       list 0 and S for list 1, in the frame and in STATUS bits 5 and 14.
+     - ``make top-ens_overflow`` (each list at and one above its slots for several splits)
+       and ``make unit-sorter``
+   * - T4
+     - With OBJ_SPLIT 0 the invalid-bank flag of a never-loaded ensemble 1 made lane 1
+       word 7 non-zero, so the frame was not the release 1.0 frame.
+     - low
+     - Ensemble 1's frame fields and the split fields are zero while the split in force is
+       0.
+     - every release 1.0 top-level test, unchanged, with ensemble 1 never loaded, and the
+       scoreboard's check of the zero fields

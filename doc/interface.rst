@@ -3,9 +3,11 @@ Merzig-BDT interface specification
 
 Merzig-BDT is the decision stage of a level-one calorimeter trigger. Every 40 MHz bunch
 crossing it takes 48 link frames carrying 768 towers, finds up to 36 cluster candidates,
-classifies each with a 32-tree depth-5 boosted decision tree ensemble held in run-time
+classifies each with two 32-tree depth-5 boosted decision tree ensembles held in run-time
 registers, and sends the 12 highest passing objects and the energy sums on two output lanes.
-Every output frame leaves at one fixed latency after its crossing's last input word.
+Ensemble 0 is the release 1.0 classifier. Ensemble 1 runs beside it on the same candidates
+and is meant for taus and photons. Every output frame leaves at one fixed latency after its
+crossing's last input word.
 
 This document specifies what is seen at the ports and registers. It is written so that a
 testbench and a reference model can be built from it alone. Numbers given here bind the RTL.
@@ -50,8 +52,8 @@ shows the values in force.
 Register writes and the crossings that use them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, every
-CALIB_FACTOR entry and every BIN_EDGE entry. A write takes effect in cycle t. For a register
+The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL,
+WP_MASK1, OBJ_SPLIT, every CALIB_FACTOR entry and every BIN_EDGE entry. A write takes effect in cycle t. For a register
 of the register file, t is the access-phase cycle in which the write completes, with
 ``pready_o`` high and ``pslverr_o`` low. CALIB_FACTOR and BIN_EDGE sit behind the calibration
 window, whose unit answers one cycle before the write completes, so for them t is the cycle
@@ -486,27 +488,44 @@ agreement measurement apply the same clamp at 65535 in the same units.
 Trees
 ~~~~~
 
-The model has 32 trees of 31 nodes and 32 leaves. Node n (0 to 30) of tree t is model word
-t*31+n, with its threshold in bits 15:0 and its feature index in bits 19:16. Its decision is
-``feature > threshold`` (unsigned). A decision of 0 goes to child 2n+1 and a 1 to child 2n+2.
-The five decisions along the path, root first and most significant first, form the leaf
-index l, and the tree's value is leaf word t*32+l, a signed 12-bit number in bits 11:0. The
-score is the 17-bit signed sum of the 32 tree values. Working point k (0 to 3) is a signed
-17-bit value, and a candidate passes it when its score is at or above it. A pruned tree is
-loaded padded to depth 5 (a padding node has threshold 0xFFFF, and its leaf value is
-repeated), so latency never depends on the model.
+Each ensemble has 32 trees of 31 nodes and 32 leaves, and both follow the same rules on
+their own banks. Node n (0 to 30) of tree t is model word t*31+n, with its threshold in
+bits 15:0 and its feature index in bits 19:16. Bit 20 of the root node word (n = 0) is the
+tree's class bit. Its decision is ``feature > threshold`` (unsigned). A decision of 0 goes to
+child 2n+1 and a 1 to child 2n+2. The five decisions along the path, root first and most
+significant first, form the leaf index l, and the tree's value is leaf word t*32+l, a
+signed 12-bit number in bits 11:0. A pruned tree is loaded padded to depth 5 (a padding
+node has threshold 0xFFFF, and its leaf value is repeated), so latency never depends on the
+model.
 
-A crossing is classified by one bank, chosen when its first candidate enters the tree
-engines. If that bank is invalid, none of its candidates passes any working point.
+Every candidate gets two scores per ensemble. Score 0 is the 17-bit signed sum of the
+values of the trees whose class bit is 0, and score 1 the sum over the trees whose class bit
+is 1. Neither can overflow. Working point k (0 to 3) is a signed 17-bit value in bits 16:0
+of its word, and bit 17 is its score select. A candidate passes working point k when the
+score named by the select is at or above the working point. A bank whose class bits and
+selects are all 0 has score 1 at 0 and classifies exactly as in release 1.0.
+
+A crossing is classified in each ensemble by one bank of that ensemble, chosen when its
+first candidate enters the tree engines. Both ensembles take the candidate in the same cycle.
+If the chosen bank is invalid, none of the crossing's candidates passes any working point of
+that ensemble.
 
 Sorter
 ~~~~~~
 
-A candidate passes when it has a seed and passes the working point named by WP_SEL. The
-passing candidates are ordered by feature 1 (3x3 ET), larger first, with ties to the lower
-eta*32+phi, and the first 12 become objects 0 to 11. Unused objects are all zero. The pass
-count is the number of passing candidates (0 to 36), and the sorter overflow flag is set
-when it exceeds 12.
+There are two lists. A candidate enters list 0 when it has a seed and passes the ensemble-0
+working point named by WP_SEL. It enters list 1 when it has a seed and passes at least one
+ensemble-1 working point whose bit is set in WP_MASK1, so a WP_MASK1 of 0 leaves list 1
+empty. A candidate can be in both lists. Each list is ordered by feature 1 (3x3 ET), larger
+first, with ties to the lower eta*32+phi, and each has a pass count, the number of
+candidates in it (0 to 36).
+
+The split S (OBJ_SPLIT, 0 to 12) shares the 12 object slots between the lists. Objects 0 to
+11-S are the first 12-S entries of list 0, and objects 12-S to 11 are the first S entries of
+list 1. An object carries the four working-point pass bits of its own ensemble. Unused
+objects are all zero. List 0's overflow flag is set when its pass count exceeds 12-S, and
+list 1's when its pass count exceeds S, so no candidate is cut by the split without a flag.
+With S = 0 the objects and flags are those of release 1.0.
 
 An object's quality bit is set when feature 15 of its candidate is not zero.
 
@@ -557,8 +576,9 @@ configuration struct and the elaboration fails if it exceeds 54.
      - bits 15:0 total ET, bits 31:16 HT
      - crossing flags and pass count, below
    * - 7
-     - bits 15:0 missing-ET magnitude, bits 23:16 missing-ET phi, bits 31:24 zero
-     - zero
+     - bits 15:0 missing-ET magnitude, bits 23:16 missing-ET phi, bits 27:24 the split S in
+       force, bits 31:28 zero
+     - ensemble 1 and split, below
    * - 8
      - like input word 8, lane ID 0
      - like input word 8, lane ID 1
@@ -581,21 +601,48 @@ Lane 1 word 6:
    * - 5:2
      - cluster overflow of quadrants 3 to 0 (bit 2 is quadrant 0)
    * - 6
-     - sorter overflow
+     - list 0 overflow (its pass count exceeds 12-S)
    * - 7
-     - bank that classified the crossing
+     - ensemble-0 bank that classified the crossing
    * - 8
      - that bank was invalid
    * - 9
      - tag error of this frame
    * - 21:16
-     - pass count
+     - list 0 pass count
    * - others
      - zero
 
+Lane 1 word 7:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 5:0
+     - list 1 pass count
+   * - 6
+     - list 1 overflow (its pass count exceeds S)
+   * - 7
+     - ensemble-1 bank that classified the crossing
+   * - 8
+     - that bank was invalid
+   * - 19:16
+     - the split S in force
+   * - others
+     - zero
+
+The split in force is sent on both lanes, so the objects of either lane can be decoded from
+that lane alone when the other lane's frame fails its CRC. While the split in force is 0,
+lane 1 word 7 and bits 27:24 of lane 0 word 7 are zero whatever ensemble 1 holds, and the
+frame is exactly the release 1.0 frame.
+
 Word 8 carries the frame's CRC-16, computed as for input frames over the frame's own words
 and seeded with the crossing number of the output frame, the lane ID, the orbit marker for crossing 0, bit 8 zero, and the status byte
-``{4'b0, tag error, invalid model, bad frame, unlocked lane}``.
+``{4'b0, tag error, invalid model, bad frame, unlocked lane}``, where invalid model is the
+ensemble-0 bank flag of lane 1 word 6 bit 8.
 
 The tag checker in the control block keeps a second crossing counter that starts at the
 anchor D after phase 0 of crossing 0 of the established timing. Every output word 0 whose
@@ -605,34 +652,48 @@ frame's tag error bit, counts in TAG_ERR_COUNT and sets STATUS bit 0.
 Model load, seal and swap
 -------------------------
 
-The model store holds two banks. One is active and classifies crossings, the other is the
-shadow, which the host loads. Both are invalid after reset.
+Each ensemble has its own model store with two banks. In each store one bank is active and
+classifies crossings, and the other is the shadow, which the host loads. The two stores share
+no bank state. Each has its own window, check, seal, drain and status, with the same rules.
+Only the swap and cancel register is shared. The ensemble-0 registers are named MODEL_* and
+the ensemble-1 registers MODEL1_*. Every bank is invalid after reset.
 
-#. The host writes the shadow bank through the model window, in any order, and can read it
-   back. Every accepted write clears the shadow's sealed state.
-#. The host writes MODEL_EXPECTED_CRC and then MODEL_CHECK. The store scans the shadow bank
-   32 bits a cycle (2020 words). A match seals the bank. MODEL_STATUS shows busy, pass and
-   fail, and a failed check sets STATUS bit 7.
-#. The host writes MODEL_SWAP with a crossing number X. The request is accepted only when
-   the shadow is sealed, no swap is pending, and X is below the ORBIT_LEN in force. The swap
-   fires for the first crossing with tag X whose first candidate enters the engines after
-   the request was accepted, which can be up to an orbit later. That crossing and every
-   later one are classified by the new bank, and STATUS bit 8 is set.
-#. A pending swap can be cancelled with MODEL_CANCEL until it fires.
+#. The host writes the shadow bank through the store's model window, in any order, and can
+   read it back. Every accepted write clears the shadow's sealed state.
+#. The host writes the expected CRC (MODEL_EXPECTED_CRC or MODEL1_EXPECTED_CRC) and then the
+   store's check register. The store scans the shadow bank 32 bits a cycle (2020 words). A
+   match seals the bank. The store's status register shows busy, pass and fail, and a
+   failed check sets STATUS bit 7 (ensemble 0) or bit 12 (ensemble 1).
+#. The host writes MODEL_SWAP with a crossing number X and a mask of ensembles (bit 16
+   ensemble 0, bit 17 ensemble 1, and a mask of 0 names ensemble 0 alone, as release 1.0
+   software writes it). The request is accepted only when every named store is sealed and
+   has no swap pending, and X is below the ORBIT_LEN in force. It then arms every named
+   store in the same cycle with target X. Otherwise it is refused with PSLVERR and no store
+   is armed. A store fires for the first crossing with tag X whose first candidate enters
+   the engines after the request was accepted, which can be up to an orbit later. Both
+   stores see the same crossings enter in the same cycle, so the stores of a joint swap fire
+   for the same crossing. That crossing and every later one are classified by the new bank,
+   and STATUS bit 8 (ensemble 0) or bit 13 (ensemble 1) is set.
+#. A pending swap can be cancelled until it fires, by MODEL_SWAP with bit 31 set and the
+   same kind of mask (X is ignored). The cancel is accepted only when every named store has
+   a swap pending that does not fire in that cycle, and then cancels all of them in the same
+   cycle. Otherwise it is refused with PSLVERR and every pending swap stays. A write to
+   MODEL_CANCEL acts exactly as a MODEL_SWAP write with bit 31 set and the mask of its bits
+   17:16.
 #. After the swap the old bank is the shadow, and it is no longer sealed, so a swap back
    needs a new check. It stays write-locked for the drain time (17
    cycles in the default configuration, derived from the configuration struct) so that no
    crossing in the engines sees a changed model.
 
-After reset bank 0 is active and bank 1 is the shadow, and both are invalid, so MODEL_STATUS
-reads 0. Starting a check clears the sealed state, and the check compares against the
-MODEL_EXPECTED_CRC held when the last word is scanned. Host reads of the shadow bank are
-allowed during a check. MODEL_CHECK is accepted during the drain.
+After reset bank 0 of each store is active and bank 1 is the shadow, and both are invalid,
+so MODEL_STATUS and MODEL1_STATUS read 0. Starting a check clears the sealed state, and the
+check compares against the expected CRC held when the last word is scanned. Host reads of
+the shadow bank are allowed during a check. A check is accepted during the drain.
 
 The CRC-32 is the Ethernet CRC (as computed by zlib.crc32) over the bank image: the 2020
 words in address order (992 node words, 4 working points, 1024 leaves), each word taken as
-its zero-extended 32-bit register value in little-endian byte order. The CRC of an all-zero
-image is 0x26AA27F3.
+its zero-extended 32-bit register value in little-endian byte order, so the class bits and
+score selects are covered. The CRC of an all-zero image is 0x26AA27F3.
 
 Outcomes where requests meet
 ----------------------------
@@ -647,14 +708,27 @@ Outcomes where requests meet
      - refused with PSLVERR, the bank is unchanged and stays sealed
    * - MODEL_CHECK while a check runs or a swap is pending
      - refused with PSLVERR
-   * - MODEL_SWAP on an unsealed shadow, with a swap pending, or for X at or above ORBIT_LEN
-     - refused with PSLVERR, nothing changes
+   * - MODEL_SWAP naming a store whose shadow is unsealed or that has a swap pending, or for
+       X at or above ORBIT_LEN
+     - refused with PSLVERR, no store is armed, even a named store that was ready
+   * - joint MODEL_SWAP while one named store runs a check, or after a shadow write to it
+       since its seal
+     - refused with PSLVERR, no store is armed
    * - MODEL_SWAP accepted in the cycle that crossing X enters the engines
-     - the swap fires the next time crossing X enters, an orbit later
-   * - MODEL_CANCEL after the swap fired, or with nothing pending
+     - every named store fires the next time crossing X enters, an orbit later
+   * - MODEL_SWAP naming one store while the other has a swap pending
+     - accepted when the named store is ready, and the two swaps fire independently
+   * - MODEL_SWAP accepted during a named store's drain
+     - accepted when that store is sealed (a check may run and pass during the drain)
+   * - cancel after the swap fired, or with nothing pending
      - refused with PSLVERR
-   * - MODEL_CANCEL in the cycle the swap fires
-     - the swap fires and the cancel is refused
+   * - cancel naming both stores while only one has a swap pending
+     - refused with PSLVERR, the pending swap stays
+   * - cancel in the cycle a named store's swap fires
+     - the swaps fire and the cancel is refused, also for a named store that does not fire
+       in that cycle
+   * - check or shadow write of a store whose swap is pending
+     - refused with PSLVERR, as for each store alone
    * - counter increment in the cycle of its clear
      - the increment counts after the clear, so the counter reads 1
    * - STATUS bit written 1 in the cycle its event occurs
@@ -686,7 +760,11 @@ Outcomes where requests meet
        engines, counted from the re-timed counters if a re-timing happens
    * - swap named for the crossing in which a resync arrives
      - the same rule: if a re-timing flushes that crossing before it reaches the engines, the
-       swap fires the next time a crossing with that tag enters
+       swap fires the next time a crossing with that tag enters. The stores of a joint swap
+       still fire together
+   * - OBJ_SPLIT or WP_MASK1 written while crossings are in flight
+     - each crossing uses the values in force at its phase 0, so one crossing's objects come
+       from one split and one mask
    * - misplaced orbit marker while timing runs and no resync is pending
      - counted and flagged, counters unchanged
    * - orbit marker after resync that agrees with the running timing, no timing register
@@ -727,7 +805,9 @@ return zero. Registers of the register file itself answer without wait states. A
 the calibration, counter, model and monitor windows insert wait states until the unit answers,
 and one more, because the register file registers the unit's answer before it drives
 ``pready_o``, ``pslverr_o`` and ``prdata_o``. A window access takes effect in the cycle its unit
-answers, one cycle before ``pready_o`` is high.
+answers, one cycle before ``pready_o`` is high. The model window covers 0x4000 to 0x7FFF and
+0xA000 to 0xBFFF, and MODEL_SWAP and MODEL_CANCEL answer with the wait states of the model
+window.
 
 The C header ``sw/mzg_regs.h`` holds the same map for software.
 
@@ -748,8 +828,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - 31:16 major and 15:0 minor release number, 0x00010000 is release 1.0
+     - 0x00010001
+     - 31:16 major and 15:0 minor release number, 0x00010001 is release 1.1
    * - 0x008
      - LATENCY
      - RO
@@ -835,19 +915,20 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - WP_SEL
      - RW
      - 0
-     - 1:0 working point used by the sorter
+     - 1:0 ensemble-0 working point of list 0
    * - 0x080
      - STATUS
      - RW1C
      - 0
      - sticky: 0 tag error, 1 misplaced marker, 2 bad frame, 3 lane lock lost, 4 cluster
-       overflow, 5 sorter overflow, 6 skew error, 7 seal check failed, 8 swap fired, 9
-       capture ended, 10 playback ended, 11 test enable ignored
+       overflow, 5 list 0 overflow, 6 skew error, 7 ensemble-0 seal check failed, 8
+       ensemble-0 swap fired, 9 capture ended, 10 playback ended, 11 test enable ignored,
+       12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow
    * - 0x084
      - IRQ_ENABLE
      - RW
      - 0
-     - 11:0 enables for the STATUS bits
+     - 14:0 enables for the STATUS bits
    * - 0x088
      - TAG_ERR_COUNT
      - RO
@@ -867,7 +948,24 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RATE_COUNT0 to 3
      - RO
      - 0
-     - candidates passing working point k in the last full orbit, 32-bit saturating
+     - candidates passing ensemble-0 working point k in the last full orbit, 32-bit
+       saturating
+   * - 0x0B0 to 0x0BC
+     - RATE_COUNT4 to 7
+     - RO
+     - 0
+     - candidates passing ensemble-1 working point k (RATE_COUNT4+k) in the last full orbit,
+       32-bit saturating
+   * - 0x0C0
+     - WP_MASK1
+     - RW
+     - 0
+     - 3:0 ensemble-1 working points that admit a candidate to list 1
+   * - 0x0C4
+     - OBJ_SPLIT
+     - RW
+     - 0
+     - 3:0 split S, object slots of list 1, above 12 refused
    * - 0x1000 + 4*(16r+b)
      - CALIB_FACTOR
      - RW
@@ -888,17 +986,18 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - MODEL_NODE
      - RW
      - 0
-     - shadow bank node n of tree t: 15:0 threshold, 19:16 feature index
+     - ensemble-0 shadow bank node n of tree t: 15:0 threshold, 19:16 feature index, 20
+       class bit of tree t (root node n = 0 only)
    * - 0x4F80 + 4*k
      - MODEL_WP
      - RW
      - 0
-     - shadow bank working point k: 16:0 signed
+     - ensemble-0 shadow bank working point k: 16:0 signed, 17 score select
    * - 0x5000 + 4*(32t+l)
      - MODEL_LEAF
      - RW
      - 0
-     - shadow bank leaf l of tree t: 11:0 signed
+     - ensemble-0 shadow bank leaf l of tree t: 11:0 signed
    * - 0x6000
      - MODEL_STATUS
      - RO
@@ -925,12 +1024,34 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - MODEL_SWAP
      - WO
      - 
-     - 11:0 target crossing of a swap request
+     - 11:0 target crossing X, 16 names ensemble 0, 17 names ensemble 1 (0 in both names
+       ensemble 0), 31 cancel instead of swap
    * - 0x6014
      - MODEL_CANCEL
      - WO
      - 
-     - any write cancels the pending swap
+     - cancel of the pending swaps of the stores named in 17:16 (0 names ensemble 0), as a
+       MODEL_SWAP write with bit 31 set
+   * - 0x7000
+     - MODEL1_STATUS
+     - RO
+     - 0
+     - as MODEL_STATUS, for the ensemble-1 store
+   * - 0x7004
+     - MODEL1_EXPECTED_CRC
+     - RW
+     - 0
+     - CRC-32 the host expects for the ensemble-1 shadow bank
+   * - 0x7008
+     - MODEL1_CHECK
+     - WO
+     - 
+     - any write starts a check of the ensemble-1 shadow bank
+   * - 0x700C
+     - MODEL1_COMPUTED_CRC
+     - RO
+     - 0
+     - CRC-32 of the last ensemble-1 check
    * - 0x8000
      - MON_MODE
      - RW
@@ -966,6 +1087,21 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - slot s (0 to 9): 1:0 state (0 idle, 1 armed, 2 capturing, 3 playing), 2 done (the
        last capture or playback ended, cleared when the slot is armed again), 26:16 count
        (words written by a capture, crossings played by a playback)
+   * - 0xA000 + 4*(31t+n)
+     - MODEL1_NODE
+     - RW
+     - 0
+     - ensemble-1 shadow bank node n of tree t, fields as MODEL_NODE
+   * - 0xAF80 + 4*k
+     - MODEL1_WP
+     - RW
+     - 0
+     - ensemble-1 shadow bank working point k, fields as MODEL_WP
+   * - 0xB000 + 4*(32t+l)
+     - MODEL1_LEAF
+     - RW
+     - 0
+     - ensemble-1 shadow bank leaf l of tree t, fields as MODEL_LEAF
    * - 0xC000 + 8*a
      - MON_DATA
      - RW
@@ -978,9 +1114,10 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - word a of that slot: 0 valid, 1 sof
 
 Rate counters count candidates with a seed that pass each working point as they leave the
-engines. At the first candidate of crossing 0 the counts of the previous orbit are latched
+engines, four for each ensemble. At the first candidate of crossing 0 the counts of the previous orbit are latched
 into RATE_COUNT and the counting restarts. The first value after reset or a clear covers a
-partial orbit. COUNTER_CLEAR bit 2 clears both the running and the latched counts.
+partial orbit. COUNTER_CLEAR bit 2 clears both the running and the latched counts of all
+eight.
 
 Timing registers and thresholds in use
 --------------------------------------
@@ -993,7 +1130,7 @@ Timing registers and thresholds in use
      - Value used
    * - ORBIT_LEN, ALIGN_DEPTH
      - the value held when timing is established or re-timed, for the whole of that timing
-   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL
+   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, WP_MASK1, OBJ_SPLIT
      - for crossing N, the last value written by a write taking effect in a cycle t < P(N)
    * - CALIB_FACTOR, BIN_EDGE
      - for crossing N, the last value written by a write taking effect in a cycle t < P(N),
