@@ -10,7 +10,7 @@ module mzg_out_framer
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  mzg_timing_t                             timing_i,
-    input  req_t                                    sorted_i,
+    input  req_t                                    sorted_i   [NUM_ENSEMBLES],
     input  sums_t                                   sums_i,
     input  logic                                    tag_err_i,
     output logic        [OUT_LANES-1:0]             out_valid_o,
@@ -31,6 +31,9 @@ module mzg_out_framer
   localparam int unsigned TAG_ERR_BIT = 9;
   localparam int unsigned STATUS_W = 8;
   localparam int unsigned TRAILER_LOW_W = LANE_W - CRC16_W;
+  localparam int unsigned OBJECT_W = $bits(mzg_object_t);
+  localparam int unsigned SPLIT_LSB = 16;  // lane 1 word 7
+  localparam int unsigned MET_SPLIT_LSB = 24;  // lane 0 word 7
   localparam logic [WORD_IDX_W-1:0] TAG_CHECK_WORD = 1;  // tag checker answer arrives
 
   if (CFG.framer_stages < CORE_STAGES) begin : g_stage_check
@@ -47,10 +50,10 @@ module mzg_out_framer
 
   // INPUT PADDING
   logic  in_valid_q [PAD_STAGES+1];
-  req_t  in_sorted_q[PAD_STAGES+1];
+  req_t  in_sorted_q[PAD_STAGES+1] [NUM_ENSEMBLES];
   sums_t in_sums_q  [PAD_STAGES+1];
 
-  assign in_valid_q[0]  = sorted_i.valid;
+  assign in_valid_q[0]  = sorted_i[0].valid;
   assign in_sorted_q[0] = sorted_i;
   assign in_sums_q[0]   = sums_i;
 
@@ -70,12 +73,38 @@ module mzg_out_framer
   end
 
   req_t  sorted;
+  req_t  second_list;
   sums_t sums;
   logic  frame_in;
 
-  assign sorted   = in_sorted_q[PAD_STAGES];
-  assign sums     = in_sums_q[PAD_STAGES];
-  assign frame_in = in_valid_q[PAD_STAGES];
+  assign sorted      = in_sorted_q[PAD_STAGES][0];
+  assign second_list = in_sorted_q[PAD_STAGES][1];
+  assign sums        = in_sums_q[PAD_STAGES];
+  assign frame_in    = in_valid_q[PAD_STAGES];
+
+  // OBJECT SPLIT
+  // List 0 keeps slots 0 to 11-S and list 1 is moved up by 12-S slots into the rest. Both
+  // slot counts come from sorter flops, so the shift and the select fit before the frame
+  // register.
+  typedef mzg_object_t [NUM_OBJECTS-1:0] object_list_t;
+  typedef logic [NUM_OBJECTS*OBJECT_W-1:0] object_bits_t;
+
+  logic         [SPLIT_W-1:0] split;
+  logic         [SPLIT_W-1:0] first_slots;
+  object_list_t               second_moved;
+  object_list_t               objects;
+  object_bits_t               second_bits;
+
+  assign split = second_list.slots;
+  assign first_slots = sorted.slots;
+  assign second_bits = object_bits_t'(second_list.objects);
+  assign second_moved = object_list_t'(second_bits << (OBJECT_W * 32'(first_slots)));
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_OBJECTS; n++) begin
+      objects[n] = (SPLIT_W'(n) < first_slots) ? sorted.objects[n] : second_moved[n];
+    end
+  end
 
   // PAYLOAD WORDS
   logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_W-1:0] payload;
@@ -84,11 +113,12 @@ module mzg_out_framer
     payload = '0;
     for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
       for (int unsigned n = 0; n < OBJECTS_PER_LANE; n++) begin
-        payload[lane][n] = sorted.objects[lane*OBJECTS_PER_LANE+n];
+        payload[lane][n] = objects[lane*OBJECTS_PER_LANE+n];
       end
     end
     payload[0][SUMS_WORD] = {sums.ht, sums.total_et};
     payload[0][MET_WORD] = {8'b0, sums.met_phi, sums.met};
+    payload[0][MET_WORD][MET_SPLIT_LSB+:SPLIT_W] = split;
     payload[FLAGS_LANE][SUMS_WORD] = {
       10'b0,
       sorted.pass_count,
@@ -101,6 +131,18 @@ module mzg_out_framer
       sums.bad_frame,
       sums.unlocked
     };
+
+    // Second list flags, all zero without a split
+    if (split != '0) begin
+      payload[FLAGS_LANE][MET_WORD] = {
+        23'b0,
+        second_list.bank_invalid,
+        second_list.bank,
+        second_list.overflow,
+        second_list.pass_count
+      };
+      payload[FLAGS_LANE][MET_WORD][SPLIT_LSB+:SPLIT_W] = split;
+    end
   end
 
   // FRAME REGISTER
@@ -223,6 +265,10 @@ module mzg_out_framer
     end
   end
 
+  // The second list's tag is checked against the first by an assertion
+  logic unused_second_list;
+  assign unused_second_list = ^{second_list.valid, second_list.tag};
+
   logic unused_timing;
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
                            timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
@@ -230,7 +276,17 @@ module mzg_out_framer
 
   // ASSERTIONS
   a_sums_beside_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_i.valid == sorted_i.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sums_i.valid == sorted_i[0].valid);
+
+  a_lists_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sorted_i[1].valid == sorted_i[0].valid
+      && (!sorted_i[0].valid || sorted_i[1].tag == sorted_i[0].tag));
+
+  a_split_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sorted_i[0].valid |-> 32'(sorted_i[0].slots) + 32'(sorted_i[1].slots) == NUM_OBJECTS)
+  else $error("object slots of the two lists do not add up to twelve");
 
   a_sums_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,7 +294,7 @@ module mzg_out_framer
 
   a_one_crossing_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sorted_i.valid |=> !sorted_i.valid [* FRAME_WORDS - 1]);
+      sorted_i[0].valid |=> !sorted_i[0].valid [* FRAME_WORDS - 1]);
 
   a_new_frame_after_trailer :
   assert property (@(posedge clk) disable iff (!rst_n) frame_valid_q |-> !advance);

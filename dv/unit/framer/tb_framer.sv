@@ -31,7 +31,9 @@ module tb_framer
   logic clk;
   logic rst_n;
   mzg_timing_t timing;
-  mzg_sorted_t sorted;
+  mzg_sorted_t sorted;  // list 0
+  mzg_sorted_t second;  // list 1
+  mzg_sorted_t lists[NUM_ENSEMBLES];
   mzg_sums_t sums;
   logic tag_err;
   logic [OUT_LANES-1:0] out_valid;
@@ -45,7 +47,7 @@ module tb_framer
       .clk(clk),
       .rst_n(rst_n),
       .timing_i(timing),
-      .sorted_i(sorted),
+      .sorted_i(lists),
       .sums_i(sums),
       .tag_err_i(tag_err),
       .out_valid_o(out_valid),
@@ -53,6 +55,9 @@ module tb_framer
       .out_data_o(out_data),
       .out_tag_o(out_tag)
   );
+
+  assign lists[0] = sorted;
+  assign lists[1] = second;
 
   int cycle;
   int passed;
@@ -100,7 +105,8 @@ module tb_framer
     return crc16_bytes(message);
   endfunction
 
-  function automatic frame_t reference(mzg_sorted_t s, mzg_sums_t m, bit tag_error);
+  // Release 1.0 layout, one list and no split
+  function automatic frame_t reference_single(mzg_sorted_t s, mzg_sums_t m, bit tag_error);
     frame_t f;
     bit [31:0] words[FRAME_WORDS];
     bit [7:0] status;
@@ -138,19 +144,81 @@ module tb_framer
     return f;
   endfunction
 
+  function automatic bit [31:0] object_word(mzg_object_t o);
+    return {o.valid, o.quality, o.wp_pass, o.phi, o.eta, o.et3};
+  endfunction
+
+  // Release 1.1 layout: list 0 in objects 0 to 11-S, list 1 in objects 12-S to 11
+  function automatic frame_t reference(mzg_sorted_t s, mzg_sorted_t t, mzg_sums_t m,
+                                       bit tag_error);
+    frame_t f;
+    bit [31:0] words[FRAME_WORDS];
+    bit [7:0] status;
+    int split;
+    int index;
+    split  = int'(t.slots);
+    status = {4'b0, tag_error, s.bank_invalid, m.bad_frame, m.unlocked};
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      for (int w = 0; w < FRAME_WORDS; w++) f[lane][w] = '0;
+      for (int n = 0; n < 6; n++) begin
+        index = 6 * lane + n;
+        if (index < NUM_OBJECTS - split) f[lane][n] = object_word(s.objects[index]);
+        else f[lane][n] = object_word(t.objects[index-(NUM_OBJECTS-split)]);
+      end
+    end
+    f[0][6] = {m.ht, m.total_et};
+    f[0][7] = {8'h00, m.met_phi, m.met};
+    f[0][7][27:24] = 4'(split);
+    f[1][6][0] = m.unlocked;
+    f[1][6][1] = m.bad_frame;
+    f[1][6][5:2] = m.cluster_overflow;
+    f[1][6][6] = s.overflow;
+    f[1][6][7] = s.bank;
+    f[1][6][8] = s.bank_invalid;
+    f[1][6][9] = tag_error;
+    f[1][6][21:16] = s.pass_count;
+    if (split != 0) begin
+      f[1][7][5:0] = t.pass_count;
+      f[1][7][6] = t.overflow;
+      f[1][7][7] = t.bank;
+      f[1][7][8] = t.bank_invalid;
+      f[1][7][19:16] = 4'(split);
+    end
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      f[lane][8][15:10] = 6'(lane);
+      f[lane][8][9] = s.tag == 0;
+      f[lane][8][7:0] = status;
+      for (int w = 0; w < FRAME_WORDS; w++) words[w] = f[lane][w];
+      f[lane][8][31:16] = frame_crc(int'(s.tag), words);
+    end
+    return f;
+  endfunction
+
   // STIMULUS
-  task automatic random_inputs(int tag);
+  // Both lists carry twelve random entries, so the entries past each list's slots must be
+  // dropped
+  task automatic random_inputs(int tag, int split);
     sorted = '0;
+    second = '0;
     sums = '0;
     sorted.valid = 1'b1;
     sorted.tag = TAG_W'(tag);
     for (int i = 0; i < NUM_OBJECTS; i++) begin
       sorted.objects[i] = 32'($urandom);
+      second.objects[i] = 32'($urandom);
     end
     sorted.pass_count = PASS_CNT_W'($urandom_range(36));
     sorted.overflow = 1'($urandom);
     sorted.bank = 1'($urandom);
     sorted.bank_invalid = 1'($urandom);
+    sorted.slots = SPLIT_W'(NUM_OBJECTS - split);
+    second.valid = 1'b1;
+    second.tag = TAG_W'(tag);
+    second.pass_count = PASS_CNT_W'($urandom_range(36));
+    second.overflow = 1'($urandom);
+    second.bank = 1'($urandom);
+    second.bank_invalid = 1'($urandom);
+    second.slots = SPLIT_W'(split);
     sums.valid = 1'b1;
     sums.tag = TAG_W'(tag);
     sums.total_et = SUM_W'($urandom);
@@ -162,21 +230,32 @@ module tb_framer
     sums.bad_frame = 1'($urandom);
   endtask
 
-  // Presents one crossing for a cycle and records the frame it must produce
-  task automatic send(string name, int tag, bit tag_error);
+  // Presents one crossing for a cycle and records the frame it must produce. Without a split
+  // the frame must be the release 1.0 frame of list 0, whatever list 1 holds.
+  int single_checked = 0;
+
+  task automatic send(string name, int tag, bit tag_error, int split = 0);
     expect_t item;
     @(negedge clk);
     rst_n = 1'b1;
-    random_inputs(tag);
+    random_inputs(tag, split);
     item.start = cycle + LATENCY;
     item.cut = item.start + FRAME_WORDS;
     item.tag = tag;
     item.tag_err = tag_error;
-    item.words = reference(sorted, sums, tag_error);
+    item.words = reference(sorted, second, sums, tag_error);
     item.name = name;
+    if (split == 0) begin
+      single_checked++;
+      if (item.words != reference_single(sorted, sums, tag_error)) begin
+        failed++;
+        $error("%s: frame without a split differs from the release 1.0 frame", name);
+      end
+    end
     expected.push_back(item);
     @(negedge clk);
     sorted = '0;
+    second = '0;
     sums   = '0;
   endtask
 
@@ -236,6 +315,13 @@ module tb_framer
   end
 
   // COVER POINTS
+  cp_split_full :
+  cover property (@(posedge clk) lists[0].valid && lists[1].slots == SPLIT_W'(NUM_OBJECTS));
+
+  cp_split_partial :
+  cover property (@(posedge clk) lists[0].valid && lists[1].slots != '0
+      && lists[1].slots != SPLIT_W'(NUM_OBJECTS));
+
   cp_sof_at_flush :
   cover property (@(posedge clk) disable iff (!rst_n)
       timing.flush && out_sof[0] ##1 (out_valid[0] && !out_sof[0]) [* FRAME_WORDS - 1]);
@@ -250,6 +336,8 @@ module tb_framer
     rst_n = 1'b0;
     timing = '0;
     sorted = '0;
+    second = '0;
+    sorted.slots = SPLIT_W'(NUM_OBJECTS);
     sums = '0;
     tag_err = 1'b0;
 
@@ -334,10 +422,31 @@ module tb_framer
     send("second after reset", 82, 1'b1);
     wait_cycles(FRAME_WORDS + 4);
 
-    // Random traffic, mostly back-to-back
+    // Every split, back to back and with list 1 flags set and clear
+    tag = 1000;
+    for (int split = 0; split <= NUM_OBJECTS; split++) begin
+      for (int k = 0; k < 4; k++) begin
+        send($sformatf("split %0d, %0d", split, k), tag, 1'($urandom_range(3) == 0), split);
+        wait_cycles(FRAME_WORDS - 2);
+        tag = (tag + 1) % 3564;
+      end
+    end
+    wait_cycles(FRAME_WORDS + 4);
+
+    // Split across a flush
+    send("split 5 whole across a flush", 90, 1'b0, 5);
+    wait_cycles(LATENCY + 3);
+    flush_now();
+    wait_cycles(10);
+    send("split 7 flushed before word 0", 91, 1'b0, 7);
+    flush_now();
+    wait_cycles(10);
+
+    // Random traffic, mostly back-to-back, a third of it without a split
     tag = 100;
     for (int k = 0; k < 400; k++) begin
-      send($sformatf("random %0d", k), tag, 1'($urandom_range(4) == 0));
+      send($sformatf("random %0d", k), tag, 1'($urandom_range(4) == 0),
+           ($urandom_range(2) == 0) ? 0 : $urandom_range(NUM_OBJECTS));
       wait_cycles(FRAME_WORDS - 2 + (($urandom_range(5) == 0) ? $urandom_range(6) : 0));
       tag = (tag + 1) % 3564;
     end
@@ -347,6 +456,7 @@ module tb_framer
       failed++;
       $error("%0d frames never completed", expected.size());
     end
+    $display("%0d frames without a split matched the release 1.0 layout", single_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "framer test failed");
     $finish;
