@@ -36,6 +36,8 @@ module mzg_regfile
     output logic [  CAL_ET_W-1:0] noise_thr_o,
     output logic [  CAL_ET_W-1:0] ht_thr_o,
     output logic [  WP_SEL_W-1:0] wp_sel_o,
+    output logic [    NUM_WP-1:0] wp_mask1_o,
+    output logic [   SPLIT_W-1:0] obj_split_o,
     output logic                  lane_counter_clear_o,
 
     // Timing and lane status
@@ -47,21 +49,21 @@ module mzg_regfile
     input logic        [  NUM_LANES-1:0]              lane_skew_err_i,
 
     // Event pulses
-    input logic tag_err_i,
-    input logic misplaced_marker_i,
-    input logic bad_frame_i,
-    input logic lock_lost_i,
-    input logic cluster_overflow_i,
-    input logic sorter_overflow_i,
-    input logic skew_err_i,
-    input logic seal_fail_i,
-    input logic swap_fired_i,
-    input logic capture_done_i,
-    input logic playback_done_i,
-    input logic test_enable_ignored_i,
+    input logic                     tag_err_i,
+    input logic                     misplaced_marker_i,
+    input logic                     bad_frame_i,
+    input logic                     lock_lost_i,
+    input logic                     cluster_overflow_i,
+    input logic [NUM_ENSEMBLES-1:0] sorter_overflow_i,     // list 0, list 1
+    input logic                     skew_err_i,
+    input logic [NUM_ENSEMBLES-1:0] seal_fail_i,
+    input logic [NUM_ENSEMBLES-1:0] swap_fired_i,
+    input logic                     capture_done_i,
+    input logic                     playback_done_i,
+    input logic                     test_enable_ignored_i,
 
     // Engine outputs for the rate counters
-    input score_t score_i[NUM_QUADS],
+    input score_t score_i[NUM_ENSEMBLES][NUM_QUADS],
 
     // Unit windows
     output bus_req_t calib_req_o,
@@ -76,7 +78,7 @@ module mzg_regfile
 
   localparam int unsigned OWN_ADDR_W = 12;
   localparam int unsigned BUS_ADDR_W = $bits(calib_req_o.addr);
-  localparam int unsigned STATUS_W = 12;
+  localparam int unsigned STATUS_W = 15;
   localparam int unsigned EVENT_COUNT_W = 16;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned CLEAR_W = 3;
@@ -85,9 +87,10 @@ module mzg_regfile
   localparam int unsigned SKEW_PER_WORD = APB_DATA_W / PHASE_W;
   localparam int unsigned SKEW_WORDS = NUM_LANES / SKEW_PER_WORD;
   localparam int unsigned RATE_INC_W = $clog2(NUM_QUADS + 1);
+  localparam int unsigned NUM_RATES = NUM_ENSEMBLES * NUM_WP;
   localparam int unsigned LATENCY_W = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D5A_4742;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [LATENCY_W-1:0] LATENCY_VALUE = LATENCY_W'(latency(CFG));
   localparam logic [LATENCY_W-1:0] ANCHOR_BASE = LATENCY_W'(latency(CFG) + FRAME_WORDS - 1);
   localparam logic [TAG_W-1:0] ORBIT_LEN_INIT = TAG_W'(ORBIT_LEN_RESET);
@@ -119,6 +122,8 @@ module mzg_regfile
   localparam logic [OWN_ADDR_W-1:0] ADDR_MISPLACED_COUNT = 12'h08C;
   localparam logic [OWN_ADDR_W-1:0] ADDR_COUNTER_CLEAR = 12'h090;
   localparam logic [OWN_ADDR_W-1:0] ADDR_RATE_COUNT0 = 12'h0A0;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_WP_MASK1 = 12'h0C0;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_OBJ_SPLIT = 12'h0C4;
 
   // Window bases, upper address bits
   localparam int unsigned REGION_W = 4;
@@ -127,9 +132,11 @@ module mzg_regfile
   localparam logic [REGION_W-1:0] REGION_COUNTERS = 4'h2;
   localparam int unsigned MODEL_REGION_W = 2;
   localparam logic [MODEL_REGION_W-1:0] REGION_MODEL = 2'b01;  // 0x4000 to 0x7FFF
+  localparam int unsigned MODEL1_REGION_W = 3;
+  localparam logic [MODEL1_REGION_W-1:0] REGION_MODEL1 = 3'b101;  // 0xA000 to 0xBFFF
   localparam int unsigned BYTE_OFFSET_W = 2;
   localparam int unsigned SMALL_WINDOW_W = 10;
-  localparam int unsigned MODEL_WINDOW_W = 12;
+  localparam int unsigned MODEL_WINDOW_W = APB_ADDR_W - BYTE_OFFSET_W;  // whole byte address
   localparam int unsigned MONITOR_WINDOW_W = APB_ADDR_W - 1 - BYTE_OFFSET_W;  // 0x8000 to 0xFFFF
 
   // Field positions
@@ -168,12 +175,14 @@ module mzg_regfile
   logic [     CAL_ET_W-1:0]             noise_thr_q;
   logic [     CAL_ET_W-1:0]             ht_thr_q;
   logic [     WP_SEL_W-1:0]             wp_sel_q;
+  logic [       NUM_WP-1:0]             wp_mask1_q;
+  logic [      SPLIT_W-1:0]             obj_split_q;
   logic [     STATUS_W-1:0]             status_q;
   logic [     STATUS_W-1:0]             irq_enable_q;
   logic [EVENT_COUNT_W-1:0]             tag_err_count_q;
   logic [EVENT_COUNT_W-1:0]             misplaced_count_q;
-  logic [       NUM_WP-1:0][RATE_W-1:0] rate_run_q;
-  logic [       NUM_WP-1:0][RATE_W-1:0] rate_count_q;
+  logic [    NUM_RATES-1:0][RATE_W-1:0] rate_run_q;
+  logic [    NUM_RATES-1:0][RATE_W-1:0] rate_count_q;
 
   // READ DECODE
   logic [   APB_DATA_W-1:0]             read_value;
@@ -245,6 +254,15 @@ module mzg_regfile
         read_value[WP_SEL_W-1:0] = wp_sel_q;
         write_hit = 1'b1;
       end
+      ADDR_WP_MASK1: begin
+        read_value[NUM_WP-1:0] = wp_mask1_q;
+        write_hit = 1'b1;
+      end
+      ADDR_OBJ_SPLIT: begin
+        read_value[SPLIT_W-1:0] = obj_split_q;
+        write_hit = 1'b1;
+        value_ok = pwdata_i[SPLIT_W-1:0] <= SPLIT_W'(NUM_OBJECTS);
+      end
       ADDR_STATUS: begin
         read_value[STATUS_W-1:0] = status_q;
         write_hit = 1'b1;
@@ -266,7 +284,7 @@ module mzg_regfile
             read_hit = 1'b1;
           end
         end
-        for (int unsigned k = 0; k < NUM_WP; k++) begin
+        for (int unsigned k = 0; k < NUM_RATES; k++) begin
           if (paddr_i[OWN_ADDR_W-1:0] == ADDR_RATE_COUNT0 + OWN_ADDR_W'(4 * k)) begin
             read_value = rate_count_q[k];
             read_hit   = 1'b1;
@@ -283,6 +301,7 @@ module mzg_regfile
   logic                     own_hit;
   logic                     own_ok;
   logic                     window_hit;
+  logic                     model_hit;
   window_e                  window_sel;
   logic    [BUS_ADDR_W-1:0] window_addr;
 
@@ -291,21 +310,24 @@ module mzg_regfile
   assign strobe_ok = !pwrite_i || (pstrb_i == '1);
   assign own_hit = region == REGION_OWN;
   assign own_ok = aligned && strobe_ok && (pwrite_i ? (write_hit && value_ok) : read_hit);
+  assign model_hit = (paddr_i[APB_ADDR_W-1-:MODEL_REGION_W] == REGION_MODEL)
+      || (paddr_i[APB_ADDR_W-1-:MODEL1_REGION_W] == REGION_MODEL1);
 
+  // The model window gets the whole word address, because the swap decodes both ensembles
   always_comb begin
     window_hit  = aligned && strobe_ok;
     window_sel  = WIN_CALIB;
     window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:SMALL_WINDOW_W]);
-    if (paddr_i[APB_ADDR_W-1]) begin
+    if (model_hit) begin
+      window_sel  = WIN_MODEL;
+      window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:MODEL_WINDOW_W]);
+    end else if (paddr_i[APB_ADDR_W-1]) begin
       window_sel  = WIN_MONITOR;
       window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:MONITOR_WINDOW_W]);
     end else if (region == REGION_CALIB) begin
       window_sel = WIN_CALIB;
     end else if (region == REGION_COUNTERS) begin
       window_sel = WIN_COUNTERS;
-    end else if (paddr_i[APB_ADDR_W-1-:MODEL_REGION_W] == REGION_MODEL) begin
-      window_sel  = WIN_MODEL;
-      window_addr = BUS_ADDR_W'(paddr_i[BYTE_OFFSET_W+:MODEL_WINDOW_W]);
     end else begin
       window_hit = 1'b0;
     end
@@ -449,6 +471,8 @@ module mzg_regfile
       noise_thr_q <= '0;
       ht_thr_q <= '0;
       wp_sel_q <= '0;
+      wp_mask1_q <= '0;
+      obj_split_q <= '0;
       irq_enable_q <= '0;
     end else if (own_commit) begin
       case (offset_q)
@@ -460,6 +484,8 @@ module mzg_regfile
         ADDR_NOISE_THR: noise_thr_q <= wdata_q[CAL_ET_W-1:0];
         ADDR_HT_THR: ht_thr_q <= wdata_q[CAL_ET_W-1:0];
         ADDR_WP_SEL: wp_sel_q <= wdata_q[WP_SEL_W-1:0];
+        ADDR_WP_MASK1: wp_mask1_q <= wdata_q[NUM_WP-1:0];
+        ADDR_OBJ_SPLIT: obj_split_q <= wdata_q[SPLIT_W-1:0];
         ADDR_IRQ_ENABLE: irq_enable_q <= wdata_q[STATUS_W-1:0];
         default: ;
       endcase
@@ -480,13 +506,16 @@ module mzg_regfile
   logic [STATUS_W-1:0] status_clear;
 
   assign status_event = {
+    sorter_overflow_i[1],
+    swap_fired_i[1],
+    seal_fail_i[1],
     test_enable_ignored_i,
     playback_done_i,
     capture_done_i,
-    swap_fired_i,
-    seal_fail_i,
+    swap_fired_i[0],
+    seal_fail_i[0],
     skew_err_i,
-    sorter_overflow_i,
+    sorter_overflow_i[0],
     cluster_overflow_i,
     lock_lost_i,
     bad_frame_i,
@@ -526,19 +555,26 @@ module mzg_regfile
   end
 
   // RATE COUNTERS
-  logic                              orbit_start;
-  logic [NUM_WP-1:0][RATE_INC_W-1:0] rate_inc;
-  logic [NUM_WP-1:0][      RATE_W:0] rate_sum;
+  // Counter k counts working point k mod 4 of ensemble k/4. Both ensembles see the same
+  // crossings in the same cycles, so ensemble 0's engine 0 marks the orbit start for all.
+  logic                                 orbit_start;
+  logic [NUM_RATES-1:0][RATE_INC_W-1:0] rate_inc;
+  logic [NUM_RATES-1:0][      RATE_W:0] rate_sum;
 
-  assign orbit_start = score_i[0].active && (score_i[0].slot == '0) && (score_i[0].tag == '0);
+  assign orbit_start = score_i[0][0].active && (score_i[0][0].slot == '0)
+      && (score_i[0][0].tag == '0);
 
   always_comb begin
-    for (int unsigned k = 0; k < NUM_WP; k++) begin
-      rate_inc[k] = '0;
-      for (int unsigned q = 0; q < NUM_QUADS; q++) begin
-        rate_inc[k] = rate_inc[k] + RATE_INC_W'(score_i[q].active && score_i[q].valid
-            && !score_i[q].bank_invalid && score_i[q].wp_pass[k]);
+    for (int unsigned e = 0; e < NUM_ENSEMBLES; e++) begin
+      for (int unsigned w = 0; w < NUM_WP; w++) begin
+        rate_inc[NUM_WP*e+w] = '0;
+        for (int unsigned q = 0; q < NUM_QUADS; q++) begin
+          rate_inc[NUM_WP*e+w] = rate_inc[NUM_WP*e+w] + RATE_INC_W'(score_i[e][q].active
+              && score_i[e][q].valid && !score_i[e][q].bank_invalid && score_i[e][q].wp_pass[w]);
+        end
       end
+    end
+    for (int unsigned k = 0; k < NUM_RATES; k++) begin
       rate_sum[k] = {1'b0, rate_run_q[k]} + (RATE_W + 1)'(rate_inc[k]);
     end
   end
@@ -548,7 +584,7 @@ module mzg_regfile
       rate_run_q   <= '0;
       rate_count_q <= '0;
     end else begin
-      for (int unsigned k = 0; k < NUM_WP; k++) begin
+      for (int unsigned k = 0; k < NUM_RATES; k++) begin
         if (clear[CLEAR_RATES]) begin
           rate_run_q[k]   <= RATE_W'(rate_inc[k]);
           rate_count_q[k] <= '0;
@@ -570,6 +606,8 @@ module mzg_regfile
   assign noise_thr_o = noise_thr_q;
   assign ht_thr_o = ht_thr_q;
   assign wp_sel_o = wp_sel_q;
+  assign wp_mask1_o = wp_mask1_q;
+  assign obj_split_o = obj_split_q;
   assign lane_counter_clear_o = clear[CLEAR_LANE];
 
   logic unused_timing;
@@ -665,6 +703,10 @@ module mzg_regfile
   ) && $stable(
       wp_sel_q
   ) && $stable(
+      wp_mask1_q
+  ) && $stable(
+      obj_split_q
+  ) && $stable(
       irq_enable_q
   ));
 
@@ -678,6 +720,7 @@ module mzg_regfile
 
   a_timing_registers_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (orbit_len_q != '0) && (align_depth_q <= WORD_IDX_W'(MAX_SKEW)));
+      (orbit_len_q != '0) && (align_depth_q <= WORD_IDX_W'(MAX_SKEW))
+      && (obj_split_q <= SPLIT_W'(NUM_OBJECTS)));
 
 endmodule

@@ -17,6 +17,8 @@ bind mzg_regfile mzg_regfile_sva u_regfile_sva (
     .noise_thr_i   (noise_thr_o),
     .ht_thr_i      (ht_thr_o),
     .wp_sel_i      (wp_sel_o),
+    .wp_mask1_i    (wp_mask1_o),
+    .obj_split_i   (obj_split_o),
     .status_i      (status_q),
     .status_event_i(status_event),
     .irq_enable_i  (irq_enable_q)

@@ -19,8 +19,9 @@ module fv_regfile
     input logic          [  NUM_LANES-1:0]              lane_lock,
     input logic          [  NUM_LANES-1:0][PHASE_W-1:0] lane_skew,
     input logic          [  NUM_LANES-1:0]              lane_skew_err,
-    input logic          [           11:0]              events,
+    input logic          [           14:0]              events,
     input mzg_score_t    [  NUM_QUADS-1:0]              score,
+    input mzg_score_t    [  NUM_QUADS-1:0]              score1,
     input mzg_rbus_rsp_t                                calib_rsp,
     input mzg_rbus_rsp_t                                counters_rsp,
     input mzg_rbus_rsp_t                                model_rsp,
@@ -38,16 +39,19 @@ module fv_regfile
   logic          [  CAL_ET_W-1:0] noise_thr;
   logic          [  CAL_ET_W-1:0] ht_thr;
   logic          [  WP_SEL_W-1:0] wp_sel;
+  logic          [    NUM_WP-1:0] wp_mask1;
+  logic          [   SPLIT_W-1:0] obj_split;
   logic                           lane_counter_clear;
   mzg_rbus_req_t                  calib_req;
   mzg_rbus_req_t                  counters_req;
   mzg_rbus_req_t                  model_req;
   mzg_rbus_req_t                  monitor_req;
-  mzg_score_t                     score_in           [NUM_QUADS];
+  mzg_score_t                     score_in           [NUM_ENSEMBLES][NUM_QUADS];
 
   always_comb begin
     for (int q = 0; q < NUM_QUADS; q++) begin
-      score_in[q] = score[q];
+      score_in[0][q] = score[q];
+      score_in[1][q] = score1[q];
     end
   end
 
@@ -72,6 +76,8 @@ module fv_regfile
       .noise_thr_o          (noise_thr),
       .ht_thr_o             (ht_thr),
       .wp_sel_o             (wp_sel),
+      .wp_mask1_o           (wp_mask1),
+      .obj_split_o          (obj_split),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (armed),
@@ -84,10 +90,10 @@ module fv_regfile
       .bad_frame_i          (events[2]),
       .lock_lost_i          (events[3]),
       .cluster_overflow_i   (events[4]),
-      .sorter_overflow_i    (events[5]),
+      .sorter_overflow_i    ({events[14], events[5]}),
       .skew_err_i           (events[6]),
-      .seal_fail_i          (events[7]),
-      .swap_fired_i         (events[8]),
+      .seal_fail_i          ({events[12], events[7]}),
+      .swap_fired_i         ({events[13], events[8]}),
       .capture_done_i       (events[9]),
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
@@ -120,6 +126,8 @@ module fv_regfile
       .noise_thr_i   (noise_thr),
       .ht_thr_i      (ht_thr),
       .wp_sel_i      (wp_sel),
+      .wp_mask1_i    (wp_mask1),
+      .obj_split_i   (obj_split),
       .status_i      (dut.status_q),
       .status_event_i(dut.status_event),
       .irq_enable_i  (dut.irq_enable_q)
@@ -175,12 +183,14 @@ module fv_regfile
   end
 
   // INDUCTION HELPERS
-  // A transfer taken by the register file is the one the master still holds. The state codes
-  // follow the order of the register file's state enumeration.
+  // A transfer taken by the register file is the one the master still holds. The state and
+  // window codes follow the order of the register file's enumerations.
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_OWN = 2'd1;
   localparam logic [1:0] STATE_WINDOW = 2'd2;
   localparam logic [1:0] STATE_ANSWER = 2'd3;
+  localparam logic [1:0] WINDOW_MODEL = 2'd2;
+  localparam logic [1:0] WINDOW_MONITOR = 2'd3;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -204,6 +214,14 @@ module fv_regfile
       if (!dut.ready_q) begin
         assert (!dut.err_q && (dut.clear_arm_q == '0));
       end
+      // Both model regions reach the model window with the whole word address, and nothing
+      // else does
+      if (dut.req_valid_q) begin
+        assert ((dut.window_q == WINDOW_MODEL) == ((paddr[15:14] == 2'b01)
+                                                   || (paddr[15:13] == 3'b101)));
+        assert ((dut.window_q != WINDOW_MODEL) || (dut.req_addr_q == paddr[15:2]));
+        assert ((dut.window_q != WINDOW_MONITOR) || (paddr[15] && (paddr[15:13] != 3'b101)));
+      end
       if (dut.state_q != STATE_IDLE) begin
         assert (dut.offset_q == paddr[11:0]);
         assert (dut.write_q == pwrite);
@@ -220,6 +238,8 @@ module fv_regfile
       cover (pready && pslverr && pwrite);
       cover (pready && !pslverr && pwrite && (paddr == 16'h0010));
       cover (pready && $past(model_rsp.ready));
+      cover (pready && $past(model_rsp.ready) && (paddr[15:13] == 3'b101));
+      cover (pready && !pslverr && pwrite && (paddr == 16'h00C4) && (pwdata[3:0] == 4'd12));
       cover (pready && $past(monitor_rsp.ready));
       cover (pready && u_sva.past_ok_q && !$past(rst_n, 2));
     end

@@ -8,7 +8,7 @@ module tb_regfile_sva
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = TRANSFERS * 20 + 1000;
   localparam int unsigned NUM_WINDOWS = 4;
-  localparam int unsigned NUM_EVENTS = 12;
+  localparam int unsigned NUM_EVENTS = 15;
 
   logic                            clk;
   logic                            rst_n;
@@ -29,10 +29,12 @@ module tb_regfile_sva
   logic          [   CAL_ET_W-1:0] noise_thr;
   logic          [   CAL_ET_W-1:0] ht_thr;
   logic          [   WP_SEL_W-1:0] wp_sel;
+  logic          [     NUM_WP-1:0] wp_mask1;
+  logic          [    SPLIT_W-1:0] obj_split;
   logic                            lane_counter_clear;
   mzg_timing_t                     timing;
   logic          [ NUM_EVENTS-1:0] events;
-  mzg_score_t                      score              [NUM_QUADS];
+  mzg_score_t                      score              [NUM_ENSEMBLES][NUM_QUADS];
   mzg_rbus_req_t [NUM_WINDOWS-1:0] window_req;
   mzg_rbus_rsp_t [NUM_WINDOWS-1:0] window_rsp;
 
@@ -57,6 +59,8 @@ module tb_regfile_sva
       .noise_thr_o          (noise_thr),
       .ht_thr_o             (ht_thr),
       .wp_sel_o             (wp_sel),
+      .wp_mask1_o           (wp_mask1),
+      .obj_split_o          (obj_split),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (1'b0),
@@ -69,10 +73,10 @@ module tb_regfile_sva
       .bad_frame_i          (events[2]),
       .lock_lost_i          (events[3]),
       .cluster_overflow_i   (events[4]),
-      .sorter_overflow_i    (events[5]),
+      .sorter_overflow_i    ({events[14], events[5]}),
       .skew_err_i           (events[6]),
-      .seal_fail_i          (events[7]),
-      .swap_fired_i         (events[8]),
+      .seal_fail_i          ({events[12], events[7]}),
+      .swap_fired_i         ({events[13], events[8]}),
       .capture_done_i       (events[9]),
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
@@ -105,6 +109,8 @@ module tb_regfile_sva
       .noise_thr_i   (noise_thr),
       .ht_thr_i      (ht_thr),
       .wp_sel_i      (wp_sel),
+      .wp_mask1_i    (wp_mask1),
+      .obj_split_i   (obj_split),
       .status_i      (dut.status_q),
       .status_event_i(dut.status_event),
       .irq_enable_i  (dut.irq_enable_q)
@@ -155,13 +161,15 @@ module tb_regfile_sva
   // EVENTS
   always @(posedge clk) begin
     events <= ($urandom_range(3) == 0) ? NUM_EVENTS'($urandom) : '0;
-    for (int q = 0; q < NUM_QUADS; q++) begin
-      score[q] <= '0;
+    for (int e = 0; e < NUM_ENSEMBLES; e++) begin
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        score[e][q] <= '0;
+      end
     end
   end
 
   // APB MASTER
-  localparam logic [15:0] OWN_ADDRESSES[16] = '{
+  localparam logic [15:0] OWN_ADDRESSES[18] = '{
       16'h0000,
       16'h0008,
       16'h0010,
@@ -177,17 +185,20 @@ module tb_regfile_sva
       16'h0084,
       16'h0088,
       16'h0090,
-      16'h00A0
+      16'h00A0,
+      16'h00C0,
+      16'h00C4
   };
 
   function automatic logic [15:0] random_address();
     int unsigned pick;
     pick = $urandom_range(99);
-    if (pick < 60) return OWN_ADDRESSES[$urandom_range(15)];
+    if (pick < 60) return OWN_ADDRESSES[$urandom_range(17)];
     if (pick < 70) return 16'h1000 + 16'(4 * $urandom_range(383));
     if (pick < 75) return 16'h2000 + 16'(4 * $urandom_range(383));
     if (pick < 82) return 16'h4000 + 16'(4 * $urandom_range(6000));
     if (pick < 85) return 16'h8000 + 16'(4 * $urandom_range(16'h1FFF));
+    if (pick < 88) return 16'hA000 + 16'(4 * $urandom_range(16'h7FF));
     if (pick < 90) return 16'h0010 + 16'($urandom_range(1, 3));
     return 16'($urandom);
   endfunction
@@ -195,6 +206,7 @@ module tb_regfile_sva
   function automatic logic [31:0] random_data(logic [15:0] addr);
     if ((addr == 16'h0010) && ($urandom_range(3) == 0)) return 32'h0000_F000;
     if ((addr == 16'h0014) && ($urandom_range(1) == 0)) return 32'($urandom_range(15));
+    if ((addr == 16'h00C4) && ($urandom_range(1) == 0)) return 32'($urandom_range(15));
     return $urandom;
   endfunction
 

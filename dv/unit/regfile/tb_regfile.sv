@@ -33,11 +33,15 @@ module tb_regfile;
   localparam int MISPLACED_MARKER_COUNT = 'h08C;
   localparam int COUNTER_CLEAR = 'h090;
   localparam int RATE_COUNT0 = 'h0A0;
+  localparam int WP_MASK1 = 'h0C0;
+  localparam int OBJ_SPLIT = 'h0C4;
   localparam int CALIB_BASE = 'h1000;
   localparam int COUNTER_BASE = 'h2000;
   localparam int MODEL_BASE = 'h4000;
+  localparam int MODEL1_BASE = 'hA000;
   localparam int MONITOR_BASE = 'h8000;
-  localparam int NUM_EVENTS = 12;
+  localparam int NUM_EVENTS = 15;
+  localparam int NUM_RATES = NUM_ENSEMBLES * NUM_WP;
 
   logic clk;
   logic rst_n;
@@ -63,6 +67,8 @@ module tb_regfile;
   logic [CAL_ET_W-1:0] noise_thr;
   logic [CAL_ET_W-1:0] ht_thr;
   logic [1:0] wp_sel;
+  logic [NUM_WP-1:0] wp_mask1;
+  logic [SPLIT_W-1:0] obj_split;
   logic lane_counter_clear;
 
   // Status and events
@@ -73,7 +79,7 @@ module tb_regfile;
   logic [NUM_LANES-1:0][PHASE_W-1:0] lane_skew;
   logic [NUM_LANES-1:0] lane_skew_err;
   logic [NUM_EVENTS-1:0] events;
-  mzg_score_t score[NUM_QUADS];
+  mzg_score_t score[NUM_ENSEMBLES][NUM_QUADS];
   logic [NUM_LANES-1:0][NUM_CLASSES-1:0] class_pulse;
 
   // Windows
@@ -109,6 +115,8 @@ module tb_regfile;
       .noise_thr_o(noise_thr),
       .ht_thr_o(ht_thr),
       .wp_sel_o(wp_sel),
+      .wp_mask1_o(wp_mask1),
+      .obj_split_o(obj_split),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i(timing),
       .armed_i(armed),
@@ -121,10 +129,10 @@ module tb_regfile;
       .bad_frame_i(events[2]),
       .lock_lost_i(events[3]),
       .cluster_overflow_i(events[4]),
-      .sorter_overflow_i(events[5]),
+      .sorter_overflow_i({events[14], events[5]}),
       .skew_err_i(events[6]),
-      .seal_fail_i(events[7]),
-      .swap_fired_i(events[8]),
+      .seal_fail_i({events[12], events[7]}),
+      .swap_fired_i({events[13], events[8]}),
       .capture_done_i(events[9]),
       .playback_done_i(events[10]),
       .test_enable_ignored_i(events[11]),
@@ -230,8 +238,13 @@ module tb_regfile;
     return calib_mem.exists(addr) ? calib_mem[addr] : calib_reset_value(addr);
   endfunction
 
+  // The model window sees the APB word address. Ensemble 0's words 0x1000 to 0x17FF and
+  // ensemble 1's 0x2800 to 0x2FFF read and write, 0x1800 is read-only.
+  int model_last_addr;
+
   function automatic bit model_mapped(int addr, bit write);
-    return addr < 'h800 || (addr == 'h800 && !write);
+    return (addr >= 'h1000 && addr < 'h1800) || (addr == 'h1800 && !write) ||
+        (addr >= 'h2800 && addr < 'h3000);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,6 +289,7 @@ module tb_regfile;
       if (model_busy) begin
         if (model_wait == 0) begin
           addr = int'(model_req.addr);
+          model_last_addr = addr;
           model_busy = 1'b0;
           model_rsp.ready <= 1'b1;
           if (!model_mapped(addr, model_req.write)) begin
@@ -284,7 +298,7 @@ module tb_regfile;
             model_mem[addr] = model_req.wdata;
           end else begin
             model_rsp.rdata <= model_mem.exists(addr) ?
-                model_mem[addr] : (addr == 'h800 ? 32'h0000_0ABC : 32'h0);
+                model_mem[addr] : (addr == 'h1800 ? 32'h0000_0ABC : 32'h0);
           end
         end else begin
           model_wait--;
@@ -432,7 +446,7 @@ module tb_regfile;
     events = '0;
     access_events = '0;
     class_pulse = '0;
-    for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+    score = '{default: '0};
   endtask
 
   task automatic randomize_status();
@@ -453,7 +467,7 @@ module tb_regfile;
 
   task automatic check_reset_values(string when);
     read_expect(ID, 32'h4D5A4742);
-    read_expect(VERSION, 32'h00010000);
+    read_expect(VERSION, 32'h00010001);
     read_expect(ORBIT_LEN, 3564);
     read_expect(ALIGN_DEPTH, 8);
     read_expect(LANE_MASK0, 0);
@@ -462,46 +476,56 @@ module tb_regfile;
     read_expect(NOISE_THR, 0);
     read_expect(HT_THR, 0);
     read_expect(WP_SEL, 0);
+    read_expect(WP_MASK1, 0);
+    read_expect(OBJ_SPLIT, 0);
     read_expect(STATUS, 0);
     read_expect(IRQ_ENABLE, 0);
     read_expect(TAG_ERR_COUNT, 0);
     read_expect(MISPLACED_MARKER_COUNT, 0);
     read_expect(COUNTER_CLEAR, 0);
-    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+    for (int k = 0; k < NUM_RATES; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
     check(
         orbit_len == 3564 && align_depth == 8 && lane_mask == 0 && seed_thr == 1
-          && noise_thr == 0 && ht_thr == 0 && wp_sel == 0 && !irq,
+          && noise_thr == 0 && ht_thr == 0 && wp_sel == 0 && wp_mask1 == 0 && obj_split == 0
+          && !irq,
         {"register outputs not at reset values ", when});
   endtask
 
-  // Drives one crossing of candidates into the rate counters and returns the passes per
-  // working point
-  task automatic rate_crossing(int tag, output int passes[NUM_WP]);
-    for (int k = 0; k < NUM_WP; k++) passes[k] = 0;
+  // Drives one crossing of candidates of both ensembles into the rate counters and returns the
+  // passes per counter, ensemble 1's in counters 4 to 7. Now and then a bank is invalid.
+  task automatic rate_crossing(int tag, output int passes[NUM_RATES]);
+    bit bank_invalid[NUM_ENSEMBLES];
+    for (int k = 0; k < NUM_RATES; k++) passes[k] = 0;
+    for (int e = 0; e < NUM_ENSEMBLES; e++) bank_invalid[e] = $urandom_range(7) == 0;
     for (int n = 0; n < CFG.seeds_per_quad; n++) begin
       @(negedge clk);
-      for (int q = 0; q < NUM_QUADS; q++) begin
-        score[q] = '0;
-        score[q].active = 1'b1;
-        score[q].slot = SLOT_W'(n);
-        score[q].tag = TAG_W'(tag);
-        score[q].valid = $urandom_range(3) != 0;
-        score[q].wp_pass = NUM_WP'($urandom);
-        for (int k = 0; k < NUM_WP; k++) begin
-          if (score[q].valid && score[q].wp_pass[k]) passes[k]++;
+      for (int e = 0; e < NUM_ENSEMBLES; e++) begin
+        for (int q = 0; q < NUM_QUADS; q++) begin
+          score[e][q] = '0;
+          score[e][q].active = 1'b1;
+          score[e][q].slot = SLOT_W'(n);
+          score[e][q].tag = TAG_W'(tag);
+          score[e][q].valid = $urandom_range(3) != 0;
+          score[e][q].wp_pass = NUM_WP'($urandom);
+          score[e][q].bank_invalid = bank_invalid[e];
+          for (int k = 0; k < NUM_WP; k++) begin
+            if (score[e][q].valid && !bank_invalid[e] && score[e][q].wp_pass[k]) begin
+              passes[NUM_WP*e+k]++;
+            end
+          end
         end
       end
     end
     @(negedge clk);
-    for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+    score = '{default: '0};
   endtask
 
   // TESTS
   initial begin
     bit [31:0] value;
     bit [31:0] expect_value;
-    int passes[NUM_WP];
-    int orbit_passes[NUM_WP];
+    int passes[NUM_RATES];
+    int orbit_passes[NUM_RATES];
     int count_expect[NUM_LANES][NUM_CLASSES];
     int lane;
     int klass;
@@ -559,6 +583,17 @@ module tb_regfile;
     read_expect(WP_SEL, 32'h3);
     check(seed_thr == 12'hABC && noise_thr == 12'h123 && ht_thr == 12'hFFF && wp_sel == 3,
           "threshold outputs");
+    write_ok(WP_MASK1, 32'hFFFF_FFF5);
+    read_expect(WP_MASK1, 32'h5);
+    check(wp_mask1 == 4'h5, "wp_mask1 output");
+    for (int split = 0; split <= NUM_OBJECTS; split++) begin
+      write_ok(OBJ_SPLIT, 32'(split));
+      read_expect(OBJ_SPLIT, 32'(split));
+      check(obj_split == SPLIT_W'(split), $sformatf("obj_split output %0d", split));
+    end
+    write_ok(OBJ_SPLIT, 32'hFFFF_FFF0);
+    read_expect(OBJ_SPLIT, 0);
+    write_ok(OBJ_SPLIT, 32'h0000_0007);
 
     // Status inputs
     for (int k = 0; k < 4; k++) begin
@@ -588,15 +623,22 @@ module tb_regfile;
     write_refused(SEED_THR, 32'h0555, 4'h7, "partial strobe");
     write_refused(SEED_THR, 32'h0555, 4'h0, "no strobe");
     read_expect(SEED_THR, 32'hABC);
+    for (int split = NUM_OBJECTS + 1; split < 16; split++) begin
+      write_refused(OBJ_SPLIT, 32'(split), 4'hF, $sformatf("OBJ_SPLIT %0d", split));
+    end
+    write_refused(OBJ_SPLIT, 32'h0000_0003, 4'h3, "partial strobe");
+    read_expect(OBJ_SPLIT, 7);
+    check(obj_split == 7, "obj_split changed by a refused write");
     write_refused(ID, 0, 4'hF, "read-only ID");
     write_refused(LATENCY, 0, 4'hF, "read-only LATENCY");
     write_refused(TAG_ERR_COUNT, 0, 4'hF, "read-only count");
     write_refused(LANE_LOCK0, 0, 4'hF, "read-only lock");
     write_refused(RATE_COUNT0 + 12, 0, 4'hF, "read-only rate");
+    write_refused(RATE_COUNT0 + 28, 0, 4'hF, "read-only rate");
     write_refused(LANE_SKEW0 + 20, 0, 4'hF, "read-only skew");
     for (int i = 0; i < 8; i++) begin
       int addresses[8];
-      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0B0, 'hFFC};
+      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0C8, 'hFFC};
       read_refused(addresses[i], "unmapped own address");
       write_refused(addresses[i], 32'h1, 4'hF, "unmapped own address");
     end
@@ -623,6 +665,20 @@ module tb_regfile;
     write_refused(CALIB_BASE + 4 * 'h20F, 1, 4'hF, "calibration past the last edge");
     write_refused(MODEL_BASE + 4 * 'h800, 1, 4'hF, "model read-only word");
     read_refused(MODEL_BASE + 4 * 'h900, "model unmapped word");
+    check(model_last_addr == 'h1900, $sformatf(
+          "model word address %h for 0x6400, expected 1900", model_last_addr));
+    monitor_before = monitor_requests;
+    read_refused('h7FFC, "model region end");
+    check(model_last_addr == 'h1FFF, $sformatf(
+          "model word address %h for 0x7FFC, expected 1FFF", model_last_addr));
+    read_refused('h9FFC, "monitor hole below the ensemble-1 model window");
+    check(monitor_last_addr == 'h7FF, $sformatf(
+          "monitor word address %h for 0x9FFC, expected 7FF", monitor_last_addr));
+    monitor_before = monitor_requests;
+    write_ok('hC000 - 4, 1);
+    check(model_last_addr == 'h2FFF, $sformatf(
+          "model word address %h for 0xBFFC, expected 2FFF", model_last_addr));
+    check(monitor_requests == monitor_before, "0xA000 to 0xBFFF reached the monitor");
     write_refused(COUNTER_BASE, 1, 4'hF, "counter write");
     read_refused(MONITOR_BASE + 4 * 'h4, "monitor register hole");
     read_refused(MONITOR_BASE + 4 * 'h1A, "monitor register hole");
@@ -661,6 +717,19 @@ module tb_regfile;
         if (last_waits > max_waits) max_waits = last_waits;
       end
       read_expect(MODEL_BASE + 4 * 'h800, 32'h0ABC);
+      for (int k = 0; k < 40; k++) begin
+        int addr;
+        bit [31:0] data;
+        addr = $urandom_range('h7FF);
+        if (k == 0) addr = 0;
+        if (k == 1) addr = 'h7FF;
+        data = $urandom;
+        write_ok(MODEL1_BASE + 4 * addr, data);
+        check(model_last_addr == 'h2800 + addr, $sformatf(
+              "ensemble-1 model word address %h, expected %h", model_last_addr, 'h2800 + addr));
+        read_expect(MODEL1_BASE + 4 * addr, data);
+        if (last_waits > max_waits) max_waits = last_waits;
+      end
       check(max_waits >= model_max_wait, "model wait states not exercised");
       max_waits = 0;
       for (int k = 0; k < 60; k++) begin
@@ -712,7 +781,7 @@ module tb_regfile;
 
     // Sticky status, write one to clear, interrupt
     write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
-    read_expect(IRQ_ENABLE, 32'hFFF);
+    read_expect(IRQ_ENABLE, 32'h7FFF);
     write_ok(IRQ_ENABLE, 0);
     for (int b = 0; b < NUM_EVENTS; b++) begin
       @(negedge clk);
@@ -731,19 +800,19 @@ module tb_regfile;
       read_expect(STATUS, 0);
       write_ok(IRQ_ENABLE, 0);
     end
-    write_ok(IRQ_ENABLE, 32'hFFF);
+    write_ok(IRQ_ENABLE, 32'h7FFF);
     @(negedge clk);
-    events = 12'hFFF;
+    events = '1;
     @(negedge clk);
     events = '0;
     check(irq, "irq with all bits");
-    read_expect(STATUS, 32'hFFF);
-    // Clear all while bits 2, 7 and 10 fire in the ACCESS cycle of the clear
-    access_events = 12'h484;
-    write_ok(STATUS, 32'hFFF);
-    read_expect(STATUS, 32'h484);
+    read_expect(STATUS, 32'h7FFF);
+    // Clear all while bits 2, 7, 10 and 13 fire in the ACCESS cycle of the clear
+    access_events = 15'h2484;
+    write_ok(STATUS, 32'h7FFF);
+    read_expect(STATUS, 32'h2484);
     check(irq, "irq after clear with new events");
-    write_ok(STATUS, 32'h484);
+    write_ok(STATUS, 32'h2484);
     read_expect(STATUS, 0);
     check(!irq, "irq after full clear");
     write_ok(IRQ_ENABLE, 0);
@@ -777,7 +846,7 @@ module tb_regfile;
     read_expect(TAG_ERR_COUNT, 16'hFFFF);
     read_expect(MISPLACED_MARKER_COUNT, 16'hFFFF);
     write_ok(COUNTER_CLEAR, 32'h2);
-    write_ok(STATUS, 32'hFFF);
+    write_ok(STATUS, 32'h7FFF);
 
     // Lane error counters
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -820,19 +889,21 @@ module tb_regfile;
         @(negedge clk);
         class_pulse[13][2] = 1'b1;
         class_pulse[40][0] = 1'b1;
-        for (int q = 0; q < NUM_QUADS; q++) begin
-          score[q] = '0;
-          score[q].active = 1'b1;
-          score[q].slot = 4;
-          score[q].tag = 7;
-          score[q].valid = 1'b1;
-          score[q].wp_pass = 4'b0101;
+        for (int e = 0; e < NUM_ENSEMBLES; e++) begin
+          for (int q = 0; q < NUM_QUADS; q++) begin
+            score[e][q] = '0;
+            score[e][q].active = 1'b1;
+            score[e][q].slot = 4;
+            score[e][q].tag = 7;
+            score[e][q].valid = 1'b1;
+            score[e][q].wp_pass = (e == 0) ? 4'b0101 : 4'b1010;
+          end
         end
         @(posedge clk);
         check(lane_counter_clear, "lane counter clear not in the ACCESS cycle of its write");
         @(negedge clk);
         class_pulse = '0;
-        for (int q = 0; q < NUM_QUADS; q++) score[q] = '0;
+        score = '{default: '0};
       end
     join
     read_expect(COUNTER_BASE + 4 * (8 * 13 + 2), 1);
@@ -840,29 +911,29 @@ module tb_regfile;
     read_expect(COUNTER_BASE + 4 * (8 * 40 + 1), 0);
     read_expect(TAG_ERR_COUNT, 1);
     read_expect(MISPLACED_MARKER_COUNT, 1);
-    write_ok(STATUS, 32'hFFF);
+    write_ok(STATUS, 32'h7FFF);
 
-    // Rate counters latch at crossing 0 and restart there
+    // Rate counters latch at crossing 0 and restart there, both ensembles alike
     rate_crossing(0, passes);
-    for (int k = 0; k < NUM_WP; k++) begin
-      read_expect(RATE_COUNT0 + 4 * k, (k % 2 == 0) ? NUM_QUADS : 0);
+    for (int k = 0; k < NUM_RATES; k++) begin
+      read_expect(RATE_COUNT0 + 4 * k, ((k < NUM_WP) == (k % 2 == 0)) ? NUM_QUADS : 0);
       orbit_passes[k] = passes[k];
     end
     for (int t = 1; t < 20; t++) begin
       rate_crossing(t, passes);
-      for (int k = 0; k < NUM_WP; k++) orbit_passes[k] += passes[k];
+      for (int k = 0; k < NUM_RATES; k++) orbit_passes[k] += passes[k];
     end
     rate_crossing(0, passes);
-    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
-    for (int k = 0; k < NUM_WP; k++) orbit_passes[k] = passes[k];
+    for (int k = 0; k < NUM_RATES; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
+    for (int k = 0; k < NUM_RATES; k++) orbit_passes[k] = passes[k];
     rate_crossing(1, passes);
-    for (int k = 0; k < NUM_WP; k++) orbit_passes[k] += passes[k];
+    for (int k = 0; k < NUM_RATES; k++) orbit_passes[k] += passes[k];
     rate_crossing(0, passes);
-    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
+    for (int k = 0; k < NUM_RATES; k++) read_expect(RATE_COUNT0 + 4 * k, orbit_passes[k]);
     write_ok(COUNTER_CLEAR, 32'h4);
-    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+    for (int k = 0; k < NUM_RATES; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
     rate_crossing(0, passes);
-    for (int k = 0; k < NUM_WP; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
+    for (int k = 0; k < NUM_RATES; k++) read_expect(RATE_COUNT0 + 4 * k, 0);
 
     // Reset in mid-traffic: a slow window read is cut by reset and completes after it
     model_max_wait = 12;
@@ -883,7 +954,8 @@ module tb_regfile;
       @(posedge clk);
       check(!pready, "pready during reset");
     end
-    check(!irq && seed_thr == 1 && orbit_len == 3564, "outputs during reset");
+    check(!irq && seed_thr == 1 && orbit_len == 3564 && obj_split == 0 && wp_mask1 == 0,
+          "outputs during reset");
     check(!calib_req.valid && !counters_req.valid && !model_req.valid && !monitor_req.valid,
           "window request in reset");
     @(negedge clk);
@@ -937,7 +1009,7 @@ module tb_regfile;
   // A refusal is classified from the transfer it ends, which APB holds stable through ACCESS
   function automatic bit cover_read_only(int addr);
     if (addr >= LANE_SKEW0 && addr < LANE_SKEW0 + 4 * (NUM_LANES * PHASE_W / 32)) return 1'b1;
-    if (addr >= RATE_COUNT0 && addr < RATE_COUNT0 + 4 * NUM_WP) return 1'b1;
+    if (addr >= RATE_COUNT0 && addr < RATE_COUNT0 + 4 * NUM_RATES) return 1'b1;
     return addr inside {ID, VERSION, LATENCY, TIMING_STATUS, CROSSING, ORBIT_COUNT, LANE_LOCK0,
         LANE_LOCK1, LANE_SKEW_ERR0, LANE_SKEW_ERR1, TAG_ERR_COUNT, MISPLACED_MARKER_COUNT};
   endfunction
@@ -959,8 +1031,9 @@ module tb_regfile;
   assign cover_own = paddr < CALIB_BASE;
   assign cover_calib = paddr >= CALIB_BASE && paddr < COUNTER_BASE;
   assign cover_counters = paddr >= COUNTER_BASE && paddr < COUNTER_BASE + 'h1000;
-  assign cover_model = paddr >= MODEL_BASE && paddr < 2 * MODEL_BASE;
-  assign cover_monitor = paddr >= MONITOR_BASE;
+  assign cover_model = (paddr >= MODEL_BASE && paddr < 2 * MODEL_BASE) ||
+      (paddr >= MODEL1_BASE && paddr < 'hC000);
+  assign cover_monitor = paddr >= MONITOR_BASE && !cover_model;
 
   cp_registers_err_unaligned: cover property (@(posedge clk) cover_refused && !cover_aligned);
   cp_registers_err_own_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
@@ -971,6 +1044,10 @@ module tb_regfile;
       cover_own && pwrite && pstrb == 4'hF && cover_read_only(int'(paddr)));
   cp_registers_err_value: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && (paddr == ORBIT_LEN || paddr == ALIGN_DEPTH));
+  cp_registers_err_split: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      pwrite && pstrb == 4'hF && paddr == OBJ_SPLIT);
+  cp_registers_ensemble1_model: cover property (@(posedge clk) psel && penable && pready &&
+      !pslverr && paddr >= MODEL1_BASE && paddr < 'hC000);
   cp_registers_err_own_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_own && !pwrite);
   cp_registers_err_region_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
