@@ -8,7 +8,7 @@
 #define MZG_ID                      0x0000u
 #define MZG_ID_VALUE                0x4D5A4742u
 #define MZG_VERSION                 0x0004u
-#define MZG_VERSION_VALUE           0x00010000u
+#define MZG_VERSION_VALUE           0x00010001u
 #define MZG_VERSION_MAJOR_SHIFT     16u
 #define MZG_VERSION_MINOR_MASK      0x0000FFFFu
 #define MZG_LATENCY                 0x0008u
@@ -46,6 +46,13 @@
 #define MZG_HT_THR                  0x0078u
 #define MZG_WP_SEL                  0x007Cu
 
+/* SECOND LIST AND OBJECT SPLIT */
+#define MZG_WP_MASK1                0x00C0u
+#define MZG_WP_MASK1_MASK           0x0000000Fu
+#define MZG_OBJ_SPLIT               0x00C4u
+#define MZG_OBJ_SPLIT_MASK          0x0000000Fu
+#define MZG_OBJ_SPLIT_MAX           12u
+
 /* STATUS AND INTERRUPTS */
 #define MZG_STATUS                  0x0080u
 #define MZG_IRQ_ENABLE              0x0084u
@@ -61,14 +68,19 @@
 #define MZG_STATUS_CAPTURE_DONE     (1u << 9)
 #define MZG_STATUS_PLAYBACK_DONE    (1u << 10)
 #define MZG_STATUS_TEST_ENABLE_IGNORED (1u << 11)
-#define MZG_STATUS_ALL              0x00000FFFu
+#define MZG_STATUS_SEAL_FAIL1       (1u << 12)
+#define MZG_STATUS_SWAP_FIRED1      (1u << 13)
+#define MZG_STATUS_SORTER_OVERFLOW1 (1u << 14)
+#define MZG_STATUS_ALL              0x00007FFFu
 #define MZG_TAG_ERR_COUNT           0x0088u
 #define MZG_MISPLACED_MARKER_COUNT  0x008Cu
 #define MZG_COUNTER_CLEAR           0x0090u
 #define MZG_COUNTER_CLEAR_LANE      (1u << 0)
 #define MZG_COUNTER_CLEAR_TAG       (1u << 1)
 #define MZG_COUNTER_CLEAR_RATE      (1u << 2)
+#define MZG_RATE_COUNTS             8u
 #define MZG_RATE_COUNT(k)           (0x00A0u + 4u * (uint32_t)(k))
+#define MZG_RATE_COUNT1(k)          MZG_RATE_COUNT(4u + (uint32_t)(k))
 
 /* CALIBRATION WINDOW */
 #define MZG_CALIB_FACTOR(ring, bin) (0x1000u + 4u * (16u * (uint32_t)(ring) + (uint32_t)(bin)))
@@ -104,7 +116,23 @@
 #define MZG_MODEL_CHECK             0x6008u
 #define MZG_MODEL_COMPUTED_CRC      0x600Cu
 #define MZG_MODEL_SWAP              0x6010u
+#define MZG_MODEL_SWAP_CROSSING_MASK  0x00000FFFu
+#define MZG_MODEL_SWAP_ENSEMBLE0      (1u << 16)
+#define MZG_MODEL_SWAP_ENSEMBLE1      (1u << 17)
+#define MZG_MODEL_SWAP_CANCEL         (1u << 31)
 #define MZG_MODEL_CANCEL            0x6014u
+#define MZG_NODE_CLASS              (1u << 20)
+#define MZG_WP_THRESHOLD_MASK       0x0001FFFFu
+#define MZG_WP_SCORE_SELECT         (1u << 17)
+
+/* ENSEMBLE-1 MODEL WINDOW, same fields as ensemble 0 */
+#define MZG_MODEL1_NODE(t, n)       (0xA000u + 4u * (31u * (uint32_t)(t) + (uint32_t)(n)))
+#define MZG_MODEL1_WP(k)            (0xAF80u + 4u * (uint32_t)(k))
+#define MZG_MODEL1_LEAF(t, l)       (0xB000u + 4u * (32u * (uint32_t)(t) + (uint32_t)(l)))
+#define MZG_MODEL1_STATUS           0x7000u
+#define MZG_MODEL1_EXPECTED_CRC     0x7004u
+#define MZG_MODEL1_CHECK            0x7008u
+#define MZG_MODEL1_COMPUTED_CRC     0x700Cu
 
 /* MONITOR WINDOW */
 #define MZG_MON_BASE                0x8000u
