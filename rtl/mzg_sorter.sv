@@ -4,15 +4,15 @@ module mzg_sorter
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type req_t = mzg_score_t,
-    parameter type rsp_t = mzg_sorted_t,
-    localparam int unsigned WP_SEL_W = $clog2(NUM_WP)
+    parameter type rsp_t = mzg_sorted_t
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  mzg_timing_t                timing_i,
-    input  req_t                       score_i [NUM_QUADS],
-    input  logic        [WP_SEL_W-1:0] wp_sel_i,
-    output rsp_t                       sorted_o
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  mzg_timing_t               timing_i,
+    input  req_t                      score_i  [NUM_QUADS],
+    input  logic        [ NUM_WP-1:0] wp_mask_i,
+    input  logic        [SPLIT_W-1:0] slots_i,
+    output rsp_t                      sorted_o
 );
 
   localparam int unsigned CORE_STAGES = 3;
@@ -49,43 +49,51 @@ module mzg_sorter
     return valid ? {1'b1, et3, ~{eta, phi}} : '0;
   endfunction
 
-  // WORKING POINT OF THE CROSSING
+  // SELECTION OF THE CROSSING
   // Slot 0 of crossing N arrives ARRIVAL_OFFSET cycles after P(N) + ALIGN_DEPTH.
-  logic [WP_SEL_W-1:0] crossing_wp_sel;
-  logic [   TAG_W-1:0] wp_sel_crossing;
+  typedef struct packed {
+    logic [NUM_WP-1:0]  wp_mask;
+    logic [SPLIT_W-1:0] slots;
+  } select_t;
+
+  select_t             select_in;
+  select_t             crossing_select;
+  logic    [TAG_W-1:0] select_crossing;
+
+  assign select_in = '{wp_mask: wp_mask_i, slots: slots_i};
 
   mzg_crossing_sample #(
-      .value_t(logic [WP_SEL_W-1:0]),
+      .value_t(select_t),
       .OFFSET (ARRIVAL_OFFSET)
-  ) u_wp_sel (
+  ) u_select (
       .clk       (clk),
       .rst_n     (rst_n),
       .timing_i  (timing_i),
-      .value_i   (wp_sel_i),
-      .value_o   (crossing_wp_sel),
-      .crossing_o(wp_sel_crossing)
+      .value_i   (select_in),
+      .value_o   (crossing_select),
+      .crossing_o(select_crossing)
   );
 
   // INPUT SAMPLING
-  logic                first_slot;
-  logic [  SLOT_W-1:0] arrival_slot;
-  logic                last_slot;
-  logic                arrival_active;
-  logic                in_crossing_q;
-  logic [WP_SEL_W-1:0] wp_sel_q;
-  logic [WP_SEL_W-1:0] wp_sel_now;
+  logic                 first_slot;
+  logic    [SLOT_W-1:0] arrival_slot;
+  logic                 last_slot;
+  logic                 arrival_active;
+  logic                 in_crossing_q;
+  select_t              select_q;
+  select_t              select_now;
 
   assign arrival_active = score_i[0].active;
   assign arrival_slot = score_i[0].slot;
   assign first_slot = arrival_active && (score_i[0].slot == '0);
   assign last_slot = arrival_active && (score_i[0].slot == LAST_SLOT);
-  assign wp_sel_now = first_slot ? crossing_wp_sel : wp_sel_q;
+  assign select_now = first_slot ? crossing_select : select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wp_sel_q <= '0;
+      select_q <= '0;
     end else if (first_slot) begin
-      wp_sel_q <= crossing_wp_sel;
+      select_q <= crossing_select;
     end
   end
 
@@ -113,7 +121,7 @@ module mzg_sorter
   always_comb begin
     for (int unsigned j = 0; j < ARRIVALS; j++) begin
       arrival_pass[j] = arrival_take && score_i[j].valid && !score_i[j].bank_invalid
-          && score_i[j].wp_pass[wp_sel_now];
+          && ((score_i[j].wp_pass & select_now.wp_mask) != '0);
       arrival[j].valid = arrival_pass[j];
       arrival[j].quality = arrival_pass[j] && score_i[j].quality;
       arrival[j].wp_pass = arrival_pass[j] ? score_i[j].wp_pass : '0;
@@ -162,6 +170,7 @@ module mzg_sorter
   logic        [        TAG_W-1:0] pre_tag_q;
   logic                            pre_bank_q;
   logic                            pre_bank_invalid_q;
+  logic        [      SPLIT_W-1:0] pre_slots_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +194,7 @@ module mzg_sorter
     pre_tag_q <= score_i[0].tag;
     pre_bank_q <= score_i[0].bank;
     pre_bank_invalid_q <= score_i[0].bank_invalid;
+    pre_slots_q <= select_now.slots;
   end
 
   // MERGE INTO THE HELD LIST
@@ -201,6 +211,7 @@ module mzg_sorter
   logic        [     TAG_W-1:0]                   list_tag_q;
   logic                                           list_bank_q;
   logic                                           list_bank_invalid_q;
+  logic        [   SPLIT_W-1:0]                   list_slots_q;
 
   always_comb begin
     held = list_q;
@@ -269,6 +280,7 @@ module mzg_sorter
       list_tag_q <= pre_tag_q;
       list_bank_q <= pre_bank_q;
       list_bank_invalid_q <= pre_bank_invalid_q;
+      list_slots_q <= pre_slots_q;
     end
   end
 
@@ -290,7 +302,8 @@ module mzg_sorter
       out_payload_q[0].tag <= list_tag_q;
       out_payload_q[0].objects <= list_q;
       out_payload_q[0].pass_count <= count_q;
-      out_payload_q[0].overflow <= count_q > PASS_CNT_W'(LIST_LEN);
+      out_payload_q[0].overflow <= count_q > PASS_CNT_W'(list_slots_q);
+      out_payload_q[0].slots <= list_slots_q;
       out_payload_q[0].bank <= list_bank_q;
       out_payload_q[0].bank_invalid <= list_bank_invalid_q;
     end
@@ -345,10 +358,10 @@ module mzg_sorter
                                    && score_i[q].bank == score_i[0].bank)));
   end
 
-  a_wp_sel_crossing :
+  a_select_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_slot && !timing_i.flush |-> wp_sel_crossing == score_i[0].tag)
-  else $error("working point taken for another crossing than the arriving one");
+      first_slot && !timing_i.flush |-> select_crossing == score_i[0].tag)
+  else $error("working point mask and slots taken for another crossing than the arriving one");
 
   a_slots_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

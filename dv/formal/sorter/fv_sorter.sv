@@ -2,14 +2,14 @@
 module fv_sorter
   import mzg_pkg::*;
 #(
-    localparam int unsigned WP_SEL_W   = $clog2(NUM_WP),
     localparam int unsigned ET3_FREE_W = 3
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input mzg_timing_t                 timing,
     input mzg_score_t  [NUM_QUADS-1:0] score,
-    input logic        [ WP_SEL_W-1:0] wp_sel,
+    input logic        [   NUM_WP-1:0] wp_mask,
+    input logic        [  SPLIT_W-1:0] slots,
     input logic        [    ETA_W-1:0] watch_eta,
     input logic        [    PHI_W-1:0] watch_phi,
     input logic        [ OBJ_ET_W-1:0] watch_et3
@@ -41,7 +41,8 @@ module fv_sorter
       .rst_n   (rst_n),
       .timing_i(timing),
       .score_i (score_in),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i (slots),
       .sorted_o(sorted)
   );
 
@@ -52,7 +53,8 @@ module fv_sorter
       .rst_n      (rst_n),
       .flush_i    (timing.flush),
       .score_i    (score_in),
-      .wp_sel_i   (dut.crossing_wp_sel),
+      .wp_mask_i  (dut.crossing_select.wp_mask),
+      .slots_i    (dut.crossing_select.slots),
       .sorted_i   (sorted),
       .watch_eta_i(watch_eta),
       .watch_phi_i(watch_phi),
@@ -129,7 +131,8 @@ module fv_sorter
   logic        [ COUNT_W-1:0] ahead_d;
   logic                       seen_d;
   mzg_object_t                object_d;
-  logic        [WP_SEL_W-1:0] sel_d;
+  logic        [  NUM_WP-1:0] mask_d;
+  logic        [ SPLIT_W-1:0] slots_d;
   logic        [   ETA_W-1:0] watch_eta_d;
   logic        [   PHI_W-1:0] watch_phi_d;
   logic        [OBJ_ET_W-1:0] watch_et3_d;
@@ -152,7 +155,8 @@ module fv_sorter
     ahead_d        <= u_sva.ahead_q;
     seen_d         <= u_sva.seen_q;
     object_d       <= u_sva.object_q;
-    sel_d          <= u_sva.sel_q;
+    mask_d         <= u_sva.mask_q;
+    slots_d        <= u_sva.slots_q;
     watch_eta_d    <= u_sva.watch_eta_q;
     watch_phi_d    <= u_sva.watch_phi_q;
     watch_et3_d    <= u_sva.watch_et3_q;
@@ -204,7 +208,7 @@ module fv_sorter
                 (u_sva.object_q.et3 == u_sva.watch_et3_q));
         assert (u_sva.object_q.et3[OBJ_ET_W-1:ET3_FREE_W] == '0);
         assert (u_sva.object_q.eta[SLOT_W-1:0] <= arrival_slot_q);
-        assert (u_sva.object_q.wp_pass[u_sva.sel_q]);
+        assert ((u_sva.object_q.wp_pass & u_sva.mask_q) != '0);
       end else begin
         assert (u_sva.object_q == '0);
       end
@@ -212,18 +216,20 @@ module fv_sorter
         assert (u_sva.watch_eta_q == watch_eta_d);
         assert (u_sva.watch_phi_q == watch_phi_d);
         assert (u_sva.watch_et3_q == watch_et3_d);
-        assert (u_sva.sel_q == sel_d);
+        assert (u_sva.mask_q == mask_d);
+        assert (u_sva.slots_q == slots_d);
         assert (pre_hit || (u_sva.object_q == object_d));
       end
       if (dut.pre_valid_q) begin
         assert (dut.pre_first_q || started_d);
         assert (32'(dut.pre_count_q) == 32'(pre_valid_count));
+        assert (dut.pre_slots_q == u_sva.slots_q);
         assert (u_sva.count_q == base_count + COUNT_W'(dut.pre_count_q));
         assert (u_sva.ahead_q == base_ahead + pre_beat);
         assert (u_sva.seen_q == (base_seen || pre_hit));
         for (int j = 0; j < NUM_QUADS; j++) begin
           assert (dut.pre_q[j].valid || (dut.pre_q[j] == '0));
-          assert (!dut.pre_q[j].valid || dut.pre_q[j].wp_pass[u_sva.sel_q]);
+          assert (!dut.pre_q[j].valid || ((dut.pre_q[j].wp_pass & u_sva.mask_q) != '0));
           assert (!dut.pre_q[j].valid || (dut.pre_q[j].eta[SLOT_W-1:0] == arrival_slot_q));
           assert (!(dut.pre_q[j].valid && (dut.pre_q[j].eta == u_sva.watch_eta_q) &&
                     (dut.pre_q[j].phi == u_sva.watch_phi_q) &&
@@ -260,11 +266,13 @@ module fv_sorter
     if (rst_n) begin
       assert (dut.in_crossing_q == (active_q && (slot_q != LAST_SLOT)));
       assert (!dut.pre_valid_q || started_q);
-      assert (dut.wp_sel_q == u_sva.sel_q);
+      assert (dut.select_q.wp_mask == u_sva.mask_q);
+      assert (dut.select_q.slots == u_sva.slots_q);
       assert (!u_sva.aborted_q);
       assert (32'(u_sva.ahead_q) + 32'(u_sva.seen_q) <= 32'(u_sva.count_q));
       assert (!dut.pre_first_q || (dut.pre_tag_q == u_sva.tag_q));
       assert (dut.pre_first_q || !started_d || (dut.list_tag_q == u_sva.tag_q));
+      assert (dut.pre_first_q || !started_d || (dut.list_slots_q == u_sva.slots_q));
       assert (!started_d || started_q);
       assert (u_sva.due_q[0] == dut.pre_last_q);
       assert (u_sva.due_q[1] == dut.list_last_q);
@@ -275,7 +283,8 @@ module fv_sorter
         assert (u_sva.exp_ahead_q == ahead_d);
         assert (u_sva.exp_seen_q == seen_d);
         assert (u_sva.exp_object_q == object_d);
-        assert (u_sva.exp_sel_q == sel_d);
+        assert (u_sva.exp_mask_q == mask_d);
+        assert (u_sva.exp_slots_q == slots_d);
         assert (u_sva.exp_eta_q == watch_eta_d);
         assert (u_sva.exp_phi_q == watch_phi_d);
         assert (u_sva.exp_et3_q == watch_et3_d);
@@ -286,7 +295,7 @@ module fv_sorter
         for (int i = 0; i < NUM_OBJECTS; i++) begin
           assert (dut.list_q[i].valid == (32'(count_d) > i));
           assert (dut.list_q[i].valid || (dut.list_q[i] == '0));
-          assert (!dut.list_q[i].valid || dut.list_q[i].wp_pass[sel_d]);
+          assert (!dut.list_q[i].valid || ((dut.list_q[i].wp_pass & mask_d) != '0));
           assert (!dut.list_q[i].valid || (dut.list_q[i].eta[SLOT_W-1:0] <= arrival_slot_d));
           assert (dut.list_q[i].et3[OBJ_ET_W-1:ET3_FREE_W] == '0);
           for (int j = i + 1; j < NUM_OBJECTS; j++) begin
@@ -318,6 +327,8 @@ module fv_sorter
       cover (sorted.valid && sorted.overflow);
       cover (sorted.valid && u_sva.exp_seen_q && (u_sva.exp_ahead_q == 7'd3));
       cover (sorted.valid && (sorted.pass_count == 6'd5) && !sorted.overflow);
+      cover (sorted.valid && sorted.overflow && (sorted.pass_count == 6'd5));
+      cover (sorted.valid && (sorted.slots == '0) && !sorted.overflow);
     end
   end
 

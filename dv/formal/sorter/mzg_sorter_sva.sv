@@ -1,15 +1,15 @@
-// Order, working point, pass count and top-twelve properties of the sorter output.
+// Order, working-point mask, pass count and top-twelve properties of the sorter output.
 module mzg_sorter_sva
   import mzg_pkg::*;
 #(
-    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
-    localparam int unsigned WP_SEL_W = $clog2(NUM_WP)
+    parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT
 ) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       flush_i,
     input mzg_score_t                 score_i    [NUM_QUADS],
-    input logic        [WP_SEL_W-1:0] wp_sel_i,
+    input logic        [  NUM_WP-1:0] wp_mask_i,               // sampled at slot 0
+    input logic        [ SPLIT_W-1:0] slots_i,                 // sampled at slot 0
     input mzg_sorted_t                sorted_i,
     input logic        [   ETA_W-1:0] watch_eta_i,             // sampled at slot 0
     input logic        [   PHI_W-1:0] watch_phi_i,             // sampled at slot 0
@@ -30,8 +30,10 @@ module mzg_sorter_sva
   // CROSSING OBSERVER
   logic                        first;
   logic                        last;
-  logic        [ WP_SEL_W-1:0] sel;
-  logic        [ WP_SEL_W-1:0] sel_q;
+  logic        [   NUM_WP-1:0] mask;
+  logic        [   NUM_WP-1:0] mask_q;
+  logic        [  SPLIT_W-1:0] slots;
+  logic        [  SPLIT_W-1:0] slots_q;
   logic        [    ETA_W-1:0] watch_eta;
   logic        [    PHI_W-1:0] watch_phi;
   logic        [ OBJ_ET_W-1:0] watch_et3;
@@ -54,7 +56,8 @@ module mzg_sorter_sva
 
   assign first = score_i[0].active && (score_i[0].slot == '0);
   assign last = score_i[0].active && (score_i[0].slot == LAST_SLOT);
-  assign sel = first ? wp_sel_i : sel_q;
+  assign mask = first ? wp_mask_i : mask_q;
+  assign slots = first ? slots_i : slots_q;
   assign watch_eta = first ? watch_eta_i : watch_eta_q;
   assign watch_phi = first ? watch_phi_i : watch_phi_q;
   assign watch_et3 = first ? watch_et3_i : watch_et3_q;
@@ -67,7 +70,7 @@ module mzg_sorter_sva
     object_now = first ? '0 : object_q;
     for (int j = 0; j < NUM_QUADS; j++) begin
       pass[j] = score_i[j].active && score_i[j].valid && !score_i[j].bank_invalid &&
-          score_i[j].wp_pass[sel];
+          ((score_i[j].wp_pass & mask) != '0);
       hit[j] = pass[j] && (score_i[j].eta == watch_eta) && (score_i[j].phi == watch_phi) &&
           (score_i[j].et3 == watch_et3);
       ahead[j] = pass[j] && (key(score_i[j].et3, score_i[j].eta, score_i[j].phi) > watch_key);
@@ -87,7 +90,8 @@ module mzg_sorter_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_q       <= '0;
+      mask_q      <= '0;
+      slots_q     <= '0;
       watch_eta_q <= '0;
       watch_phi_q <= '0;
       watch_et3_q <= '0;
@@ -97,7 +101,8 @@ module mzg_sorter_sva
       object_q    <= '0;
       tag_q       <= '0;
     end else if (score_i[0].active) begin
-      sel_q       <= sel;
+      mask_q      <= mask;
+      slots_q     <= slots;
       watch_eta_q <= watch_eta;
       watch_phi_q <= watch_phi;
       watch_et3_q <= watch_et3;
@@ -132,7 +137,8 @@ module mzg_sorter_sva
   logic        [ COUNT_W-1:0] exp_ahead_q;
   logic                       exp_seen_q;
   mzg_object_t                exp_object_q;
-  logic        [WP_SEL_W-1:0] exp_sel_q;
+  logic        [  NUM_WP-1:0] exp_mask_q;
+  logic        [ SPLIT_W-1:0] exp_slots_q;
   logic        [   ETA_W-1:0] exp_eta_q;
   logic        [   PHI_W-1:0] exp_phi_q;
   logic        [OBJ_ET_W-1:0] exp_et3_q;
@@ -145,7 +151,8 @@ module mzg_sorter_sva
       exp_ahead_q  <= '0;
       exp_seen_q   <= 1'b0;
       exp_object_q <= '0;
-      exp_sel_q    <= '0;
+      exp_mask_q   <= '0;
+      exp_slots_q  <= '0;
       exp_eta_q    <= '0;
       exp_phi_q    <= '0;
       exp_et3_q    <= '0;
@@ -157,7 +164,8 @@ module mzg_sorter_sva
         exp_ahead_q  <= ahead_now;
         exp_seen_q   <= seen_now;
         exp_object_q <= object_now;
-        exp_sel_q    <= sel;
+        exp_mask_q   <= mask;
+        exp_slots_q  <= slots;
         exp_eta_q    <= watch_eta;
         exp_phi_q    <= watch_phi;
         exp_et3_q    <= watch_et3;
@@ -190,7 +198,7 @@ module mzg_sorter_sva
       out_key[i] = key(sorted_i.objects[i].et3, sorted_i.objects[i].eta, sorted_i.objects[i].phi);
       filled[i] = sorted_i.objects[i].valid == (32'(exp_count_q) > i);
       clean[i] = sorted_i.objects[i].valid || (sorted_i.objects[i] == '0);
-      wp_ok[i] = !sorted_i.objects[i].valid || sorted_i.objects[i].wp_pass[exp_sel_q];
+      wp_ok[i] = !sorted_i.objects[i].valid || ((sorted_i.objects[i].wp_pass & exp_mask_q) != '0);
       at_watch[i] = sorted_i.objects[i].valid && (sorted_i.objects[i].eta == exp_eta_q) &&
           (sorted_i.objects[i].phi == exp_phi_q);
       is_watched[i] = at_watch[i] && (sorted_i.objects[i].et3 == exp_et3_q);
@@ -202,7 +210,8 @@ module mzg_sorter_sva
     end
     ordered[NUM_OBJECTS-1] = 1'b1;
     count_ok = (32'(sorted_i.pass_count) == 32'(exp_count_q)) &&
-        (sorted_i.overflow == (32'(exp_count_q) > NUM_OBJECTS));
+        (sorted_i.overflow == (32'(exp_count_q) > 32'(exp_slots_q))) &&
+        (sorted_i.slots == exp_slots_q);
     placed_ok = !exp_seen_q || (32'(exp_ahead_q) >= NUM_OBJECTS) ||
         (sorted_i.objects[exp_ahead_q[3:0]] == exp_object_q);
     absent_ok = exp_seen_q || (is_watched == '0);

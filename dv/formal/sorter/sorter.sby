@@ -4,7 +4,9 @@ prove
 
 [options]
 cover: mode cover
-cover: depth 12
+# The reset clears the mask history, so the first list with a passing candidate leaves after
+# about 14 steps
+cover: depth 16
 prove: mode prove
 prove: depth 4
 

@@ -7,7 +7,6 @@ module tb_sorter_sva
 
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int unsigned SLOTS = CFG.seeds_per_quad;
-  localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = CROSSINGS * 40 + 1000;
   localparam int unsigned ALIGN_DEPTH = 5;
   localparam int unsigned ARRIVAL_OFFSET = ALIGN_DEPTH + FRAME_WORDS - 1 + cluster_event_delay(CFG)
@@ -17,7 +16,8 @@ module tb_sorter_sva
   logic                       rst_n;
   mzg_timing_t                timing;
   mzg_score_t                 score     [NUM_QUADS];
-  logic        [WP_SEL_W-1:0] wp_sel;
+  logic        [  NUM_WP-1:0] wp_mask;
+  logic        [ SPLIT_W-1:0] slots;
   mzg_sorted_t                sorted;
   logic        [   ETA_W-1:0] watch_eta;
   logic        [   PHI_W-1:0] watch_phi;
@@ -30,7 +30,8 @@ module tb_sorter_sva
       .rst_n   (rst_n),
       .timing_i(timing),
       .score_i (score),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i (slots),
       .sorted_o(sorted)
   );
 
@@ -41,7 +42,8 @@ module tb_sorter_sva
       .rst_n      (rst_n),
       .flush_i    (timing.flush),
       .score_i    (score),
-      .wp_sel_i   (dut.crossing_wp_sel),
+      .wp_mask_i  (dut.crossing_select.wp_mask),
+      .slots_i    (dut.crossing_select.slots),
       .sorted_i   (sorted),
       .watch_eta_i(watch_eta),
       .watch_phi_i(watch_phi),
@@ -132,7 +134,8 @@ module tb_sorter_sva
     for (int q = 0; q < NUM_QUADS; q++) begin
       score[q] <= '0;
     end
-    wp_sel <= WP_SEL_W'($urandom);
+    wp_mask <= NUM_WP'($urandom);
+    slots <= SPLIT_W'($urandom_range(NUM_OBJECTS));
   endtask
 
   task automatic send_crossing();
@@ -151,7 +154,8 @@ module tb_sorter_sva
       for (int q = 0; q < NUM_QUADS; q++) begin
         score[q] <= plan[s][q];
       end
-      wp_sel <= WP_SEL_W'($urandom);
+      wp_mask <= NUM_WP'($urandom);
+    slots <= SPLIT_W'($urandom_range(NUM_OBJECTS));
       if (s == 0) begin
         // Watch a planned candidate, or now and then a tower nobody sent
         watch_eta <= plan[watch_slot][watch_quad].eta;
@@ -177,7 +181,8 @@ module tb_sorter_sva
     rst_n = 1'b0;
     timing = '0;
     timing.orbit_len = TAG_W'(ORBIT_LEN_RESET);
-    wp_sel = '0;
+    wp_mask = '0;
+    slots = '0;
     watch_eta = '0;
     watch_phi = '0;
     watch_et3 = '0;

@@ -1,14 +1,13 @@
 // Sorter beside a copy with mutation row m02 applied, with the invariants of an unbounded proof.
 module m02_miter
   import mzg_pkg::*;
-#(
-    localparam int unsigned WP_SEL_W = $clog2(NUM_WP)
-) (
+(
     input logic                                  clk,
     input logic                                  rst_n,
     input mzg_timing_t                           timing,
     input mzg_score_t  [NUM_QUADS-1:0]           score,
-    input logic        [ WP_SEL_W-1:0]           wp_sel
+    input logic        [   NUM_WP-1:0]           wp_mask,
+    input logic        [  SPLIT_W-1:0]           slots
 );
 
   mzg_score_t  score_in[NUM_QUADS];
@@ -26,7 +25,8 @@ module m02_miter
       .rst_n   (rst_n),
       .timing_i(timing),
       .score_i (score_in),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i (slots),
       .sorted_o(sorted_gold)
   );
 
@@ -35,7 +35,8 @@ module m02_miter
       .rst_n   (rst_n),
       .timing_i(timing),
       .score_i (score_in),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i (slots),
       .sorted_o(sorted_mutant)
   );
 
@@ -72,16 +73,16 @@ module m02_miter
   assign crossing_loaded = (u_gold.in_crossing_q && !u_gold.pre_first_q) || u_gold.pre_last_q
       || u_gold.list_last_q;
 
-  // Both copies take WP_SEL from the same phase-0 history, as deep as the sorter's.
+  // Both copies take the mask and slots from the same phase-0 history, as deep as the sorter's.
   localparam int unsigned ARRIVAL_OFFSET = FRAME_WORDS - 1 + cluster_event_delay(MZG_CFG_DEFAULT)
       + MZG_CFG_DEFAULT.feature_stages + MZG_CFG_DEFAULT.tree_stages;
   localparam int unsigned HISTORY_DEPTH = (MAX_SKEW + ARRIVAL_OFFSET - 2) / FRAME_WORDS + 1;
 
   always_comb begin
     if (!init_q) begin
-      assert (u_gold.u_wp_sel.out_q == u_mutant.u_wp_sel.out_q);
+      assert (u_gold.u_select.out_q == u_mutant.u_select.out_q);
       for (int k = 0; k < HISTORY_DEPTH; k++) begin
-        assert (u_gold.u_wp_sel.history_q[k] == u_mutant.u_wp_sel.history_q[k]);
+        assert (u_gold.u_select.history_q[k] == u_mutant.u_select.history_q[k]);
       end
     end
   end
@@ -96,7 +97,7 @@ module m02_miter
       assert (!u_gold.pre_first_q || (u_gold.pre_valid_q && u_mutant.pre_valid_q));
       assert (!u_gold.pre_last_q || u_gold.pre_valid_q);
       assert (u_gold.in_crossing_q == u_mutant.in_crossing_q);
-      assert (u_gold.wp_sel_q == u_mutant.wp_sel_q);
+      assert (u_gold.select_q == u_mutant.select_q);
       assert (u_gold.pre_first_q == u_mutant.pre_first_q);
       assert (u_gold.pre_last_q == u_mutant.pre_last_q);
       assert (u_gold.pre_q == u_mutant.pre_q);
@@ -104,12 +105,14 @@ module m02_miter
       assert (u_gold.pre_tag_q == u_mutant.pre_tag_q);
       assert (u_gold.pre_bank_q == u_mutant.pre_bank_q);
       assert (u_gold.pre_bank_invalid_q == u_mutant.pre_bank_invalid_q);
+      assert (u_gold.pre_slots_q == u_mutant.pre_slots_q);
       assert (u_gold.list_last_q == u_mutant.list_last_q);
       assert (u_gold.out_valid_q[0] == u_mutant.out_valid_q[0]);
       if (crossing_loaded) begin
         assert (u_gold.list_tag_q == u_mutant.list_tag_q);
         assert (u_gold.list_bank_q == u_mutant.list_bank_q);
         assert (u_gold.list_bank_invalid_q == u_mutant.list_bank_invalid_q);
+        assert (u_gold.list_slots_q == u_mutant.list_slots_q);
       end
       if (u_gold.out_valid_q[0]) assert (u_gold.out_payload_q[0] == u_mutant.out_payload_q[0]);
     end

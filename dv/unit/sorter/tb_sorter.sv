@@ -40,7 +40,8 @@ module tb_sorter
   logic rst_n;
   mzg_timing_t timing;
   mzg_score_t score[NUM_QUADS];
-  logic [1:0] wp_sel;
+  logic [NUM_WP-1:0] wp_mask;
+  logic [SPLIT_W-1:0] slots;
   mzg_sorted_t sorted;
 
   mzg_sorter #(
@@ -50,7 +51,8 @@ module tb_sorter
       .rst_n(rst_n),
       .timing_i(timing),
       .score_i(score),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i(slots),
       .sorted_o(sorted)
   );
 
@@ -75,7 +77,8 @@ module tb_sorter
       .rst_n(rst_n),
       .timing_i(timing),
       .score_i(score),
-      .wp_sel_i(wp_sel),
+      .wp_mask_i(wp_mask),
+      .slots_i(slots),
       .sorted_o(sorted_padded)
   );
 
@@ -104,7 +107,8 @@ module tb_sorter
     return (a.eta * 32 + a.phi) < (b.eta * 32 + b.phi);
   endfunction
 
-  function automatic mzg_sorted_t reference(int tag, bit bank, bit bank_invalid, int sel);
+  function automatic mzg_sorted_t reference(int tag, bit bank, bit bank_invalid,
+                                            bit [NUM_WP-1:0] mask, int list_slots);
     mzg_sorted_t result;
     cand_t passing[$];
     cand_t tmp;
@@ -113,9 +117,10 @@ module tb_sorter
     result.tag = TAG_W'(tag);
     result.bank = bank;
     result.bank_invalid = bank_invalid;
+    result.slots = SPLIT_W'(list_slots);
     for (int q = 0; q < NUM_QUADS; q++) begin
       for (int n = 0; n < SLOTS; n++) begin
-        if (cands[q][n].valid && !bank_invalid && cands[q][n].wp_pass[sel]) begin
+        if (cands[q][n].valid && !bank_invalid && (cands[q][n].wp_pass & mask) != '0) begin
           passing.push_back(cands[q][n]);
         end
       end
@@ -130,7 +135,7 @@ module tb_sorter
       end
     end
     result.pass_count = PASS_CNT_W'(passing.size());
-    result.overflow   = passing.size() > NUM_OBJECTS;
+    result.overflow   = passing.size() > list_slots;
     for (int i = 0; i < NUM_OBJECTS && i < passing.size(); i++) begin
       result.objects[i].valid = 1'b1;
       result.objects[i].quality = passing[i].quality;
@@ -150,8 +155,10 @@ module tb_sorter
     FILL_EXTREMES
   } fill_e;
 
-  // pass_rate in percent applies to the bit of working point sel
-  task automatic make_crossing(fill_e fill, int valid_rate, int pass_rate, int sel);
+  // A candidate passes with pass_rate in percent and then carries a random nonzero part of
+  // mask, otherwise none of it
+  task automatic make_crossing(fill_e fill, int valid_rate, int pass_rate, bit [NUM_WP-1:0] mask);
+    bit [NUM_WP-1:0] part;
     bit used[ETA_ROWS][PHI_COLS];
     int eta;
     int phi;
@@ -166,8 +173,11 @@ module tb_sorter
         cands[q][n].eta = eta;
         cands[q][n].phi = phi;
         cands[q][n].valid = $urandom_range(99) < valid_rate;
-        cands[q][n].wp_pass = 4'($urandom);
-        cands[q][n].wp_pass[sel] = $urandom_range(99) < pass_rate;
+        cands[q][n].wp_pass = NUM_WP'($urandom) & ~mask;
+        if (mask != '0 && $urandom_range(99) < pass_rate) begin
+          do part = NUM_WP'($urandom) & mask; while (part == '0);
+          cands[q][n].wp_pass |= part;
+        end
         cands[q][n].quality = 1'($urandom);
         unique case (fill)
           FILL_ALL_EQUAL: cands[q][n].et3 = 777;
@@ -218,16 +228,22 @@ module tb_sorter
   end
 
   // DRIVER
-  // At phase 0 of each crossing the next queued crossing is taken. WP_SEL takes its value in the
-  // cycle named by sel_at and is noise in other cycles unless wp_sel_noise is clear. Slot n
-  // arrives in cycle P(N) + ALIGN_DEPTH + ARRIVAL_OFFSET + n, as behind the tree engines.
+  // At phase 0 of each crossing the next queued crossing is taken. The mask and slots take their
+  // values in the cycle named by sel_at and are noise in other cycles unless select_noise is
+  // clear. Slot n arrives in cycle P(N) + ALIGN_DEPTH + ARRIVAL_OFFSET + n, as behind the tree
+  // engines.
+  typedef struct packed {
+    bit [NUM_WP-1:0]  mask;
+    bit [SPLIT_W-1:0] slots;
+  } select_t;
+
   typedef struct {
-    cand_t cands[NUM_QUADS][SLOTS];
-    string name;
-    bit    bank;
-    bit    bank_invalid;
-    int    sel;
-    int    sel_at;      // cycle after phase 0 in which WP_SEL takes sel
+    cand_t   cands[NUM_QUADS][SLOTS];
+    string   name;
+    bit      bank;
+    bit      bank_invalid;
+    select_t sel;
+    int      sel_at;      // cycle after phase 0 in which the mask and slots take sel
     int    flush_slot;  // a re-timing flush in this cycle counted from slot 0, or -1
     int    reset_slot;  // a reset in this cycle counted from slot 0, or -1
   } crossing_t;
@@ -236,12 +252,12 @@ module tb_sorter
 
   crossing_t pending[$];
   slot_scores_t slot_at[int];
-  int sel_change[int];
+  select_t sel_change[int];
   bit marker_at[int];
   bit reset_at[int];
   int reset_release = -1;
   int reset_noise = 0;  // cycles of slots offered while reset is held
-  bit wp_sel_noise = 1'b1;
+  bit select_noise = 1'b1;
   bit reset_next_edge = 1'b0;
 
   // The reset comes with a rising edge, so every check at the falling edges sees it settled.
@@ -268,8 +284,14 @@ module tb_sorter
         marker_request = 1'b1;
         reset_release = -1;
       end
-      if (wp_sel_noise) wp_sel = 2'($urandom);
-      if (sel_change.exists(cycle)) wp_sel = 2'(sel_change[cycle]);
+      if (select_noise) begin
+        wp_mask = NUM_WP'($urandom);
+        slots = SPLIT_W'($urandom_range(NUM_OBJECTS));
+      end
+      if (sel_change.exists(cycle)) begin
+        wp_mask = sel_change[cycle].mask;
+        slots = sel_change[cycle].slots;
+      end
       if (timing.flush) begin
         foreach (slot_at[c]) if (c >= cycle) slot_at.delete(c);
         for (int i = expected.size() - 1; i >= 0; i--) begin
@@ -279,8 +301,12 @@ module tb_sorter
       if (rst_n && timing.running && timing.crossing_start && pending.size() != 0) begin
         x = pending.pop_front();
         slot0 = cycle + int'(timing.align_depth) + ARRIVAL_OFFSET;
-        if (x.sel_at == 0) wp_sel = 2'(x.sel);
-        else sel_change[cycle+x.sel_at] = x.sel;
+        if (x.sel_at == 0) begin
+          wp_mask = x.sel.mask;
+          slots = x.sel.slots;
+        end else begin
+          sel_change[cycle+x.sel_at] = x.sel;
+        end
         cands = x.cands;
         for (int n = 0; n < SLOTS; n++) begin
           for (int q = 0; q < NUM_QUADS; q++) begin
@@ -302,7 +328,8 @@ module tb_sorter
         if (x.flush_slot >= 0) marker_at[slot0+x.flush_slot-1] = 1'b1;
         if (x.reset_slot >= 0) reset_at[slot0+x.reset_slot] = 1'b1;
         item.cycle  = slot0 + SLOTS - 1 + LATENCY;
-        item.sorted = reference(int'(timing.crossing), x.bank, x.bank_invalid, int'(wp_sel));
+        item.sorted = reference(int'(timing.crossing), x.bank, x.bank_invalid, wp_mask,
+                                int'(slots));
         item.name   = x.name;
         expected.push_back(item);
       end
@@ -329,14 +356,15 @@ module tb_sorter
   end
 
   // Queues the crossing in cands and returns at once
-  task automatic queue_crossing(string name, bit bank, bit bank_invalid, int sel, int sel_at = 0,
-                                int flush_slot = -1, int reset_slot = -1);
+  task automatic queue_crossing(string name, bit bank, bit bank_invalid, bit [NUM_WP-1:0] mask,
+                                int sel_at = 0, int flush_slot = -1, int reset_slot = -1,
+                                int list_slots = NUM_OBJECTS);
     crossing_t x;
     x.cands = cands;
     x.name = name;
     x.bank = bank;
     x.bank_invalid = bank_invalid;
-    x.sel = sel;
+    x.sel = '{mask: mask, slots: SPLIT_W'(list_slots)};
     x.sel_at = sel_at;
     x.flush_slot = flush_slot;
     x.reset_slot = reset_slot;
@@ -359,9 +387,10 @@ module tb_sorter
   function automatic string show(mzg_sorted_t s);
     string text;
     text = $sformatf(
-        "tag %0d count %0d ovf %0d bank %0d inv %0d",
+        "tag %0d count %0d slots %0d ovf %0d bank %0d inv %0d",
         s.tag,
         s.pass_count,
+        s.slots,
         s.overflow,
         s.bank,
         s.bank_invalid
@@ -464,29 +493,86 @@ module tb_sorter
   end
 
   // TESTS
-  task automatic directed(string name, fill_e fill, int valid_rate, int pass_rate, int sel,
-                          bit bank_invalid);
-    make_crossing(fill, valid_rate, pass_rate, sel);
-    queue_crossing(name, 1'($urandom), bank_invalid, sel);
+  task automatic directed(string name, fill_e fill, int valid_rate, int pass_rate,
+                          bit [NUM_WP-1:0] mask, bit bank_invalid, int list_slots = NUM_OBJECTS);
+    make_crossing(fill, valid_rate, pass_rate, mask);
+    queue_crossing(name, 1'($urandom), bank_invalid, mask, 0, -1, -1, list_slots);
   endtask
 
-  // WP_SEL seen in cycle P(N) is the one crossing N uses. Setting it in P(N) stands for a write
-  // completing in P(N)-1, setting it k cycles later for a write completing in P(N)+k-1, which
-  // the next crossing sees.
-  task automatic test_wp_sel_carry();
+  // Exactly count candidates with a seed, each passing mask, at random places
+  task automatic make_count(int count, bit [NUM_WP-1:0] mask);
+    int q;
+    int n;
+    make_crossing(FILL_RANDOM, 0, 100, mask);
+    for (int k = 0; k < count; k++) begin
+      do begin
+        q = $urandom_range(NUM_QUADS - 1);
+        n = $urandom_range(SLOTS - 1);
+      end while (cands[q][n].valid);
+      cands[q][n].valid = 1'b1;
+    end
+  endtask
+
+  // Every mask with candidates that pass on single bits, on several bits and outside the mask
+  task automatic test_masks();
+    bit [NUM_WP-1:0] mask;
+    for (int m = 0; m < (1 << NUM_WP); m++) begin
+      mask = NUM_WP'(m);
+      directed($sformatf("mask %04b", mask), FILL_RANDOM, 100, 50, mask, 1'b0);
+      make_crossing(FILL_RANDOM, 100, 0, mask);
+      queue_crossing($sformatf("mask %04b, passes outside it", mask), 1'b1, 1'b0, mask);
+      make_crossing(FILL_RANDOM, 100, 100, ~mask);
+      queue_crossing($sformatf("mask %04b, complement passes", mask), 1'b0, 1'b0, mask);
+    end
+    for (int k = 0; k < NUM_WP; k++) begin
+      make_crossing(FILL_RANDOM, 100, 0, '1);
+      for (int q = 0; q < NUM_QUADS; q++) begin
+        for (int n = 0; n < SLOTS; n++) begin
+          cands[q][n].wp_pass = NUM_WP'(1) << ((q + n) % NUM_WP);
+        end
+      end
+      queue_crossing($sformatf("single bits, mask bit %0d", k), 1'b0, 1'b0, NUM_WP'(1) << k);
+    end
+    drain();
+  endtask
+
+  // Pass counts of slots-1, slots and slots+1 for every slot count
+  task automatic test_slots();
+    bit [NUM_WP-1:0] mask;
+    for (int list_slots = 0; list_slots <= NUM_OBJECTS; list_slots++) begin
+      for (int delta = -1; delta <= 1; delta++) begin
+        if (list_slots + delta >= 0) begin
+          mask = NUM_WP'($urandom_range(1, (1 << NUM_WP) - 1));
+          make_count(list_slots + delta, mask);
+          queue_crossing($sformatf("slots %0d, %0d passing", list_slots, list_slots + delta),
+                         1'($urandom), 1'b0, mask, 0, -1, -1, list_slots);
+        end
+      end
+    end
+    directed("slots 0, all 36", FILL_RANDOM, 100, 100, '1, 1'b0, 0);
+    directed("slots 12, all 36", FILL_RANDOM, 100, 100, '1, 1'b0, 12);
+    drain();
+  endtask
+
+  // The mask and slots seen in cycle P(N) are the ones crossing N uses. Setting them in P(N)
+  // stands for a write completing in P(N)-1, setting them k cycles later for a write completing
+  // in P(N)+k-1, which the next crossing sees.
+  task automatic test_select_carry();
+    bit [NUM_WP-1:0] mask;
     for (int depth = 0; depth <= MAX_SKEW; depth += 4) begin
       drain();
       marker_depth = depth;
       marker_request = 1'b1;
       @(negedge clk);
-      wp_sel_noise = 1'b0;
+      select_noise = 1'b0;
       for (int k = 0; k < 3 * FRAME_WORDS; k++) begin
-        make_crossing(FILL_RANDOM, 100, 50, k % NUM_WP);
-        queue_crossing($sformatf("wp_sel set %0d after phase 0", k % FRAME_WORDS), 1'b1, 1'b0,
-                       (k + k / FRAME_WORDS) % NUM_WP, k % FRAME_WORDS);
+        mask = NUM_WP'(1 + (k * 5 + k / FRAME_WORDS) % ((1 << NUM_WP) - 1));
+        make_crossing(FILL_RANDOM, 100, 50, NUM_WP'(1) << (k % NUM_WP));
+        queue_crossing($sformatf("mask and slots set %0d after phase 0", k % FRAME_WORDS), 1'b1,
+                       1'b0, mask, k % FRAME_WORDS, -1, -1, (k * 7) % (NUM_OBJECTS + 1));
       end
       drain();
-      wp_sel_noise = 1'b1;
+      select_noise = 1'b1;
     end
   endtask
 
@@ -496,7 +582,8 @@ module tb_sorter
     failed = 0;
     rst_n = 1'b0;
     timing = '0;
-    wp_sel = '0;
+    wp_mask = '0;
+    slots = '0;
     idle_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -504,81 +591,84 @@ module tb_sorter
     repeat (LATENCY + PAD_EXTRA + SLOTS) @(negedge clk);
 
     // Ties on 3x3 ET resolve by position
-    directed("all equal", FILL_ALL_EQUAL, 100, 100, 0, 1'b0);
-    directed("three values", FILL_FEW_VALUES, 100, 100, 1, 1'b0);
-    directed("extremes", FILL_EXTREMES, 100, 100, 2, 1'b0);
+    directed("all equal", FILL_ALL_EQUAL, 100, 100, 4'b0001, 1'b0);
+    directed("three values", FILL_FEW_VALUES, 100, 100, 4'b0010, 1'b0);
+    directed("extremes", FILL_EXTREMES, 100, 100, 4'b0100, 1'b0);
 
     // Pass counts
-    directed("fewer than 12", FILL_RANDOM, 100, 20, 3, 1'b0);
-    directed("all 36", FILL_RANDOM, 100, 100, 0, 1'b0);
-    directed("none", FILL_RANDOM, 100, 0, 1, 1'b0);
-    directed("no seeds", FILL_RANDOM, 0, 100, 2, 1'b0);
+    directed("fewer than 12", FILL_RANDOM, 100, 20, 4'b1000, 1'b0);
+    directed("all 36", FILL_RANDOM, 100, 100, 4'b0001, 1'b0);
+    directed("none", FILL_RANDOM, 100, 0, 4'b0010, 1'b0);
+    directed("no seeds", FILL_RANDOM, 0, 100, 4'b0100, 1'b0);
 
     // Exactly twelve: seeds only in three slots of every lane
-    make_crossing(FILL_RANDOM, 100, 100, 1);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0010);
     for (int q = 0; q < NUM_QUADS; q++) begin
       for (int n = 3; n < SLOTS; n++) begin
         cands[q][n].valid = 1'b0;
       end
     end
-    queue_crossing("twelve", 1'b0, 1'b0, 1);
-    make_crossing(FILL_RANDOM, 100, 100, 1);
+    queue_crossing("twelve", 1'b0, 1'b0, 4'b0010);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0010);
     for (int q = 0; q < NUM_QUADS; q++) begin
       cands[q][SLOTS-1].valid = q == 0;
       for (int n = 3; n < SLOTS - 1; n++) begin
         cands[q][n].valid = 1'b0;
       end
     end
-    queue_crossing("thirteen", 1'b0, 1'b0, 1);
+    queue_crossing("thirteen", 1'b0, 1'b0, 4'b0010);
 
     // Invalid bank passes nothing
-    directed("invalid bank", FILL_RANDOM, 100, 100, 0, 1'b1);
-    directed("valid after invalid", FILL_RANDOM, 100, 100, 0, 1'b0);
+    directed("invalid bank", FILL_RANDOM, 100, 100, 4'b1111, 1'b1);
+    directed("valid after invalid", FILL_RANDOM, 100, 100, 4'b0001, 1'b0);
     drain();
 
-    test_wp_sel_carry();
+    test_masks();
+    test_slots();
+    test_select_carry();
 
     // Re-timing flush in mid-crossing and just after the last slot
-    make_crossing(FILL_RANDOM, 100, 100, 0);
-    queue_crossing("flushed mid", 1'b0, 1'b0, 0, 0, 4);
-    directed("lost to the flush", FILL_RANDOM, 100, 60, 0, 1'b0);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0001);
+    queue_crossing("flushed mid", 1'b0, 1'b0, 4'b0001, 0, 4);
+    directed("lost to the flush", FILL_RANDOM, 100, 60, 4'b0001, 1'b0);
     drain();
-    directed("after flush", FILL_RANDOM, 100, 60, 0, 1'b0);
-    make_crossing(FILL_RANDOM, 100, 100, 0);
-    queue_crossing("flushed late", 1'b0, 1'b0, 0, 0, SLOTS);
+    directed("after flush", FILL_RANDOM, 100, 60, 4'b0001, 1'b0);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0001);
+    queue_crossing("flushed late", 1'b0, 1'b0, 4'b0001, 0, SLOTS);
     drain();
 
     // Reset in mid-crossing. The crossing before it is still in the pipeline and must not
     // appear either.
-    make_crossing(FILL_RANDOM, 100, 100, 0);
-    queue_crossing("lost to reset", 1'b0, 1'b0, 0);
-    make_crossing(FILL_RANDOM, 100, 100, 0);
-    queue_crossing("cut by reset", 1'b0, 1'b0, 0, 0, -1, 2);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0001);
+    queue_crossing("lost to reset", 1'b0, 1'b0, 4'b0001);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b0001);
+    queue_crossing("cut by reset", 1'b0, 1'b0, 4'b0001, 0, -1, 2);
     drain();
     if (sorted.valid) begin
       failed++;
       $error("sorted list valid after reset");
     end
-    make_crossing(FILL_RANDOM, 100, 70, 2);
-    queue_crossing("first after reset", 1'b1, 1'b0, 2);
-    directed("second after reset", FILL_RANDOM, 100, 70, 1, 1'b0);
+    make_crossing(FILL_RANDOM, 100, 70, 4'b0100);
+    queue_crossing("first after reset", 1'b1, 1'b0, 4'b0100);
+    directed("second after reset", FILL_RANDOM, 100, 70, 4'b0010, 1'b0);
     drain();
 
     // Reset just after a last slot, with slots offered while reset is held
     reset_noise = 3;
-    make_crossing(FILL_RANDOM, 100, 100, 3);
-    queue_crossing("lost to held reset", 1'b1, 1'b0, 3, 0, -1, SLOTS);
+    make_crossing(FILL_RANDOM, 100, 100, 4'b1000);
+    queue_crossing("lost to held reset", 1'b1, 1'b0, 4'b1000, 0, -1, SLOTS);
     drain();
     reset_noise = 0;
-    directed("first after held reset", FILL_RANDOM, 100, 80, 3, 1'b0);
+    directed("first after held reset", FILL_RANDOM, 100, 80, 4'b1000, 1'b0);
     drain();
 
     // Back to back
     for (int k = 0; k < 300; k++) begin
-      int sel;
-      sel = $urandom_range(NUM_WP - 1);
-      make_crossing(fill_e'($urandom_range(3)), $urandom_range(100), $urandom_range(100), sel);
-      queue_crossing($sformatf("random %0d", k), 1'($urandom), 1'($urandom_range(9) == 0), sel);
+      bit [NUM_WP-1:0] mask;
+      mask = NUM_WP'($urandom);
+      make_crossing(fill_e'($urandom_range(3)), $urandom_range(100), $urandom_range(100), mask);
+      queue_crossing($sformatf("random %0d", k), 1'($urandom), 1'($urandom_range(9) == 0), mask,
+                     0, -1, -1, $urandom_range(NUM_OBJECTS));
     end
     drain();
 
@@ -613,5 +703,11 @@ module tb_sorter
   cp_sorter_pass_over_12: cover property (@(posedge clk) sorted.valid &&
       sorted.pass_count > NUM_OBJECTS);
   cp_sorter_equal_et3: cover property (@(posedge clk) sorted.valid && cover_equal_et3);
+  cp_sorter_overflow_under_12: cover property (@(posedge clk) sorted.valid && sorted.overflow &&
+      sorted.pass_count <= NUM_OBJECTS);
+  cp_sorter_slots_0: cover property (@(posedge clk) sorted.valid && sorted.slots == 0 &&
+      sorted.pass_count != 0);
+  cp_sorter_several_wp_pass: cover property (@(posedge clk) sorted.valid &&
+      $countones(sorted.objects[0].wp_pass) > 1);
 
 endmodule
