@@ -41,13 +41,15 @@ Units
      - four instances, 992 comparators behind feature selects, leaf select, adder tree,
        working points
    * - ``mzg_sorter``
-     - running top 12 of passing candidates over the nine cycles of a crossing
+     - two instances, one list per ensemble: running top 12 of the candidates passing a
+       working-point mask over the nine cycles of a crossing, pass count against the list's
+       object slots
    * - ``mzg_crossing_sample``
      - a register value taken at phase 0 and presented where a unit uses it
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_out_framer``
-     - two output lanes with crossing-seeded CRC-16
+     - object split of the two lists, two output lanes with crossing-seeded CRC-16
    * - ``mzg_monitor``, ``mzg_monitor_slot``
      - ten spy and playback slots, capture start at the lane's first ``sof``, playback read
        ahead of the aligner's read slot, MON register window
@@ -55,7 +57,7 @@ Units
      - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
    * - ``mzg_regfile``, ``mzg_counters``
      - APB4 register file, windows to the calibration, counter, model and monitor units,
-       per-lane error counters
+       rate counters of both ensembles, per-lane error counters
 
 Latency
 -------
@@ -297,13 +299,13 @@ Register writes in traffic
 --------------------------
 
 The datapath registers follow one rule: a crossing uses the value that the register file
-held at its phase 0. The aligner reads LANE_MASK that way. SEED_THR, NOISE_THR, HT_THR and
-WP_SEL are taken at phase 0 by ``mzg_crossing_sample`` and carried to the cycle where their
-unit uses them, which is P(N) + A plus an offset derived from ``mzg_cfg_t`` (the cluster
-status word, the cluster event and slot 0 at the sorter). The history holds one entry per
-crossing in flight, at most six for the sorter, and the entry is picked by comparing A plus
-the offset with multiples of nine, so no divider is needed. Each unit asserts that the entry
-it picked carries the tag of the crossing it is working on.
+held at its phase 0. The aligner reads LANE_MASK that way. SEED_THR, NOISE_THR, HT_THR,
+WP_SEL, WP_MASK1 and OBJ_SPLIT are taken at phase 0 by ``mzg_crossing_sample`` and carried
+to the cycle where their unit uses them, which is P(N) + A plus an offset derived from
+``mzg_cfg_t`` (the cluster status word, the cluster event and slot 0 at the sorters). The
+history holds one entry per crossing in flight, at most six for a sorter, and the entry is
+picked by comparing A plus the offset with multiples of nine, so no divider is needed. Each
+unit asserts that the entry it picked carries the tag of the crossing it is working on.
 
 The calibration table cannot be double-buffered at a sensible cost (384 factors and 15
 edges), so a write is held in one entry and applied between two crossings. The entry is
@@ -323,6 +325,31 @@ ports are then driven straight from the output registers, which keeps the framer
 output rule of the timing between units. The tag checker has judged every frame that started
 before the flush. The frame that starts in the flush cycle meets the checker just after its
 restart, so it is not judged and its tag-error bit stays clear.
+
+Object lists and the split
+--------------------------
+
+Both ensembles classify every candidate in the same cycle, and each has its own sorter
+instance. The top level gives each sorter a working-point mask and a slot count: list 0
+gets the one-hot mask of WP_SEL and 12 - OBJ_SPLIT slots, list 1 gets WP_MASK1 and
+OBJ_SPLIT slots. The sorter samples mask and slots together at phase 0 through one
+``mzg_crossing_sample``, so they always belong to the same crossing. A candidate passes when
+it has a seed, its bank is valid and its working-point bits meet the mask. The mask only
+changes the pass bit in front of the presort, so the merge loop is the same as in release
+1.0. The slots travel with the crossing to the output register, which sets the overflow flag
+when the pass count exceeds them and reports the slots beside the list.
+
+The framer takes list 1's slots as the split S. Object n comes from list 0 when n is below
+12 - S and otherwise from list 1, which is first moved up by 12 - S object positions. The
+shift and the select sit between the sorter's output flops and the frame register, a few
+mux levels in a stage that held only wiring before, so the framer keeps its two stages and
+L stays 50. The list 1 flags of lane 1 word 7 and the split fields are forced to zero while
+S is 0, so that frame is the release 1.0 frame bit for bit.
+
+The register file counts the passes of both ensembles in eight rate counters. The counters
+of ensemble 1 latch and clear with those of ensemble 0, at the first candidate of crossing 0
+as seen on ensemble 0's engine 0, because both ensembles see the same crossings in the
+same cycles.
 
 Monitoring block
 ----------------
@@ -344,9 +371,12 @@ drops the live verdict at word 8 as usual. A flush kills the aligner's slots whe
 a lane is played. The monitor plays whole crossings, and the aligner asserts that the set of
 played lanes does not change within one.
 
-The register file sends every access from 0x8000 to 0xFFFF to the monitor as word address
-``paddr[14:2]``, with wait states until the monitor answers and one more for the registered
-answer. The monitor's three event pulses set STATUS bits 9 to 11.
+The register file sends every access from 0x8000 to 0xFFFF, except the ensemble-1 model
+window at 0xA000 to 0xBFFF, to the monitor as word address ``paddr[14:2]``, with wait states
+until the monitor answers and one more for the registered answer. The monitor maps nothing
+in 0xA000 to 0xBFFF. Both model regions go to the model window with the whole word address
+``paddr[15:2]``, so the swap unit can tell the two ensembles apart. The monitor's three
+event pulses set STATUS bits 9 to 11.
 
 Design rules
 ------------
