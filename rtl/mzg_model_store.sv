@@ -1,4 +1,4 @@
-// Two flop banks of the tree ensemble with the host window, CRC-32 seal check and swap.
+// Two flop banks of one tree ensemble with the host window, CRC-32 seal check and swap state.
 module mzg_model_store
   import mzg_pkg::*;
 #(
@@ -6,6 +6,7 @@ module mzg_model_store
     parameter type bus_req_t = mzg_rbus_req_t,
     parameter type bus_rsp_t = mzg_rbus_rsp_t,
     localparam int unsigned NUM_BANKS = 2,
+    localparam int unsigned NUM_TREES = CFG.num_trees,
     localparam int unsigned NUM_NODES = num_nodes(CFG),
     localparam int unsigned NUM_LEAVES = num_leaves(CFG),
     localparam int unsigned LEAF_W = CFG.leaf_w
@@ -17,12 +18,19 @@ module mzg_model_store
     output bus_rsp_t                                                    rbus_rsp_o,
     input  logic                                                        xing_enter_i,
     input  logic        [    TAG_W-1:0]                                 xing_tag_i,
+    input  logic                                                        swap_arm_i,
+    input  logic                                                        swap_cancel_i,
+    input  logic        [    TAG_W-1:0]                                 swap_target_i,
+    output logic                                                        swap_ready_o,
+    output logic                                                        cancel_ready_o,
     output logic                                                        bank_sel_o,
     output logic                                                        bank_valid_o,
     output logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_o,
     output logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_o,
     output logic        [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_o,
     output logic        [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_o,
+    output logic        [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_o,
+    output logic        [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_o,
     output logic                                                        check_fail_o,
     output logic                                                        swap_fired_o
 );
@@ -35,8 +43,12 @@ module mzg_model_store
   localparam int unsigned WP_BASE = 'h3E0;
   localparam int unsigned LEAF_BASE = 'h400;
   localparam int unsigned WP_INDEX_W = $clog2(NUM_WP);
-  localparam int unsigned NODE_WORD_W = THRESH_W + FEAT_IDX_W;
-  localparam int unsigned WIDEST_FIELD_W = (SCORE_W > LEAF_W) ? SCORE_W : LEAF_W;
+  localparam int unsigned TREE_NODES = (1 << CFG.tree_depth) - 1;
+  localparam int unsigned CLASS_BIT = THRESH_W + FEAT_IDX_W;  // root node words only
+  localparam int unsigned SELECT_BIT = SCORE_W;
+  localparam int unsigned NODE_WORD_W = CLASS_BIT + 1;
+  localparam int unsigned WP_WORD_W = SELECT_BIT + 1;
+  localparam int unsigned WIDEST_FIELD_W = (WP_WORD_W > LEAF_W) ? WP_WORD_W : LEAF_W;
   localparam int unsigned WRITE_DATA_W = (NODE_WORD_W > WIDEST_FIELD_W) ? NODE_WORD_W : WIDEST_FIELD_W;
   localparam int unsigned DRAIN = drain_cycles(CFG);
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
@@ -45,8 +57,6 @@ module mzg_model_store
   localparam logic [13:0] REG_EXPECTED = 14'h801;
   localparam logic [13:0] REG_CHECK = 14'h802;
   localparam logic [13:0] REG_COMPUTED = 14'h803;
-  localparam logic [13:0] REG_SWAP = 14'h804;
-  localparam logic [13:0] REG_CANCEL = 14'h805;
 
   // Bank read mux in registered steps: a decoded select per word and bank, one word of every
   // group, one group of every section, then the section
@@ -80,6 +90,8 @@ module mzg_model_store
   logic [NUM_BANKS-1:0][NUM_NODES-1:0][THRESH_W-1:0] node_threshold_q;
   logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] leaf_q;
   logic [NUM_BANKS-1:0][NUM_WP-1:0][SCORE_W-1:0] wp_q;
+  logic [NUM_BANKS-1:0][NUM_TREES-1:0] tree_class_q;
+  logic [NUM_BANKS-1:0][NUM_WP-1:0] wp_select_q;
 
   logic active_q;  // bank that classifies entering crossings
   logic active_valid_q;
@@ -110,6 +122,11 @@ module mzg_model_store
   assign shadow = ~active_q;
   assign locked = check_busy_q || pending_q || (drain_q != '0);
 
+  // The swap unit arms or cancels every named store in one cycle, so it must see the fire of
+  // this cycle. Cancel readiness therefore carries the tag compare of the entering crossing.
+  assign swap_ready_o = sealed_q && !pending_q;
+  assign cancel_ready_o = pending_q && !fire;
+
   // The engines read the select one cycle after a crossing's first candidate, when a swap that
   // fired on it has already turned the active bank, so the select leaves from that register.
   assign bank_sel_o = active_q;
@@ -119,6 +136,8 @@ module mzg_model_store
   assign node_threshold_o = node_threshold_q;
   assign leaf_o = leaf_q;
   assign wp_o = wp_q;
+  assign tree_class_o = tree_class_q;
+  assign wp_select_o = wp_select_q;
 
   // ADDRESS DECODE
   logic [           13:0] addr;
@@ -144,8 +163,6 @@ module mzg_model_store
   logic bank_read;
   logic reg_write_err;
   logic check_start;
-  logic swap_accept;
-  logic cancel_accept;
   logic expected_write;
 
   assign accept = (bus_state_q == BUS_IDLE) && rbus_req_i.valid;
@@ -154,9 +171,6 @@ module mzg_model_store
   assign expected_write = accept && rbus_req_i.write && (addr == REG_EXPECTED);
   assign check_start = accept && rbus_req_i.write && (addr == REG_CHECK) && !check_busy_q &&
       !pending_q;
-  assign swap_accept = accept && rbus_req_i.write && (addr == REG_SWAP) && sealed_q &&
-      !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < timing_i.orbit_len);
-  assign cancel_accept = accept && rbus_req_i.write && (addr == REG_CANCEL) && pending_q && !fire;
 
   always_comb begin
     reg_write_err = 1'b1;
@@ -166,8 +180,6 @@ module mzg_model_store
       case (addr)
         REG_EXPECTED: reg_write_err = 1'b0;
         REG_CHECK:    reg_write_err = check_busy_q || pending_q;
-        REG_SWAP:     reg_write_err = !swap_accept;
-        REG_CANCEL:   reg_write_err = !cancel_accept;
         default:      reg_write_err = 1'b1;
       endcase
     end
@@ -236,6 +248,10 @@ module mzg_model_store
         end
         for (int unsigned k = 0; k < NUM_WP; k++) begin
           wp_q[b][k] <= '0;
+          wp_select_q[b][k] <= 1'b0;
+        end
+        for (int unsigned t = 0; t < NUM_TREES; t++) begin
+          tree_class_q[b][t] <= 1'b0;
         end
       end
     end else begin
@@ -247,9 +263,15 @@ module mzg_model_store
               node_feature_q[b][n]   <= write_data_q[THRESH_W+:FEAT_IDX_W];
             end
           end
+          for (int unsigned t = 0; t < NUM_TREES; t++) begin
+            if (write_node_q && (32'(write_addr_q) == t * TREE_NODES)) begin
+              tree_class_q[b][t] <= write_data_q[CLASS_BIT];
+            end
+          end
           for (int unsigned k = 0; k < NUM_WP; k++) begin
             if (write_wp_q && (32'(wp_index) == k)) begin
               wp_q[b][k] <= write_data_q[SCORE_W-1:0];
+              wp_select_q[b][k] <= write_data_q[SELECT_BIT];
             end
           end
           for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
@@ -268,10 +290,13 @@ module mzg_model_store
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_view
     for (genvar a = 0; a < BANK_WORDS; a++) begin : g_word
-      if (a < NUM_NODES) begin : g_node
+      if ((a < NUM_NODES) && (a % TREE_NODES == 0)) begin : g_root
+        assign bank_word[b][a] = WORD_W'({tree_class_q[b][a/TREE_NODES], node_feature_q[b][a],
+                                          node_threshold_q[b][a]});
+      end else if (a < NUM_NODES) begin : g_node
         assign bank_word[b][a] = WORD_W'({node_feature_q[b][a], node_threshold_q[b][a]});
       end else if ((a >= WP_BASE) && (a < WP_BASE + NUM_WP)) begin : g_wp
-        assign bank_word[b][a] = WORD_W'(wp_q[b][a-WP_BASE]);
+        assign bank_word[b][a] = WORD_W'({wp_select_q[b][a-WP_BASE], wp_q[b][a-WP_BASE]});
       end else if ((a >= LEAF_BASE) && (a < LEAF_BASE + NUM_LEAVES)) begin : g_leaf
         assign bank_word[b][a] = WORD_W'(leaf_q[b][a-LEAF_BASE]);
       end else begin : g_unmapped
@@ -463,11 +488,11 @@ module mzg_model_store
       if (check_done) begin
         sealed_q <= check_pass;
       end
-      if (swap_accept) begin
+      if (swap_arm_i) begin
         pending_q <= 1'b1;
-        target_q  <= rbus_req_i.wdata[TAG_W-1:0];
+        target_q  <= swap_target_i;
       end
-      if (cancel_accept) begin
+      if (swap_cancel_i) begin
         pending_q <= 1'b0;
       end
       if (fire) begin
@@ -503,11 +528,11 @@ module mzg_model_store
             end else begin
               rsp_err_q <= 1'b0;
               case (addr)
-                REG_STATUS:                      rsp_rdata_q <= status_word;
-                REG_EXPECTED:                    rsp_rdata_q <= expected_q;
-                REG_COMPUTED:                    rsp_rdata_q <= computed_q;
-                REG_CHECK, REG_SWAP, REG_CANCEL: rsp_rdata_q <= '0;
-                default:                         rsp_err_q <= 1'b1;
+                REG_STATUS:   rsp_rdata_q <= status_word;
+                REG_EXPECTED: rsp_rdata_q <= expected_q;
+                REG_COMPUTED: rsp_rdata_q <= computed_q;
+                REG_CHECK:    rsp_rdata_q <= '0;
+                default:      rsp_err_q <= 1'b1;
               endcase
             end
           end
@@ -534,10 +559,9 @@ module mzg_model_store
     rbus_rsp_o.rdata = rsp_rdata_q;
   end
 
-  // Only orbit_len of the timing bundle matters here
+  // The swap unit checks the target against the orbit length, so the timing bundle is unused
   logic unused_timing;
-  assign unused_timing = ^{timing_i.running, timing_i.flush, timing_i.phase, timing_i.crossing,
-                           timing_i.crossing_start, timing_i.align_depth, timing_i.resync};
+  assign unused_timing = ^timing_i;
 
   // ELABORATION CHECKS
   if (NUM_NODES > WP_BASE) begin : g_nodes_fit
@@ -548,6 +572,9 @@ module mzg_model_store
   end
   if (BANK_WORDS != NUM_SECTIONS * SECTION_GROUPS * GROUP_WORDS) begin : g_read_mux_size
     $error("mzg_model_store: read mux steps do not cover %0d words", BANK_WORDS);
+  end
+  if (WRITE_DATA_W > WORD_W) begin : g_field_width
+    $error("mzg_model_store: a field at bit %0d lies outside a register", WRITE_DATA_W - 1);
   end
   if (LEAF_W > WORD_W) begin : g_leaf_width
     $error("mzg_model_store: leaf width %0d exceeds a register", LEAF_W);
@@ -586,6 +613,16 @@ module mzg_model_store
 
   a_one_word_selected :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_sel_q));
+
+  a_arm_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_arm_i |-> swap_ready_o);
+
+  a_cancel_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> cancel_ready_o);
+
+  a_arm_target_in_orbit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_arm_i |-> swap_target_i < timing_i.orbit_len);
 
   a_scan_port_single_use :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && scan_issue));
