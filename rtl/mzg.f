@@ -17,6 +17,7 @@ rtl/mzg_feature.sv
 rtl/mzg_cordic.sv
 rtl/mzg_energy_sums.sv
 rtl/mzg_model_store.sv
+rtl/mzg_model_swap.sv
 rtl/mzg_tree_engine.sv
 rtl/mzg_sorter.sv
 rtl/mzg_out_framer.sv
