@@ -36,7 +36,10 @@ Units
      - four lanes, 5x5 window select, sums, reciprocal with one Newton-Raphson step, 16
        features
    * - ``mzg_model_store``
-     - two flop banks, register window, CRC-32 seal check, swap and cancel, drain lock
+     - one per ensemble: two flop banks with class bits and score selects, register
+       window, CRC-32 seal check, swap state, drain lock
+   * - ``mzg_model_swap``
+     - model window split over the two stores, joint swap and cancel
    * - ``mzg_tree_engine``
      - four instances, 992 comparators behind feature selects, leaf select, adder tree,
        working points
@@ -240,6 +243,95 @@ Only one select flop is set at a time, so every step after the select is an OR. 
 answers on the bus six cycles after it was accepted, and a seal check of the 2020 words ends
 2026 cycles after MODEL_CHECK was accepted when no host read takes the port meanwhile. The bus
 window has a ready handshake, so the depth of the mux only changes the number of wait states.
+
+Each bank also holds one class bit per tree and one score select per working point, as flops
+beside the other fields and written by the same registered write. The class bit is bit 20 of
+the tree's root node word and the select is bit 17 of the working-point word. Both are part of
+the bank view, so a host read returns them and the seal scan feeds them into the CRC-32 like
+every other field. Bit 20 of a node word below the root has no flop and reads 0.
+
+The store keeps its pending flag, target and fire rule, but the swap unit now decides every
+swap and cancel. The store offers two readiness outputs and takes two one-cycle pulses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Meaning
+   * - ``swap_ready_o``
+     - sealed and no swap pending, from two flops
+   * - ``cancel_ready_o``
+     - a swap is pending and does not fire in this cycle
+   * - ``swap_arm_i``
+     - arm with target ``swap_target_i``, taken at the edge that ends the cycle
+   * - ``swap_cancel_i``
+     - drop the pending swap, taken at the same edge
+
+The pending flag and target change at the same edge as they did when the store decoded
+MODEL_SWAP itself, so the fire rule and the crossing that a swap fires on are those of
+release 1.0. The store asserts that a pulse arrives only while it is ready and while no
+request of its own window is open. A bank write taken in the cycle of an arm would otherwise
+land in a bank that is about to fire.
+
+Model window and joint swap
+---------------------------
+
+``mzg_model_swap`` sits between the register file's model window and the two stores. It
+forwards each request to exactly one store, with the address moved into the store's own map,
+and answers MODEL_SWAP, MODEL_CANCEL and every unmapped word itself:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Window word address
+     - Destination
+     - Store word address
+   * - 0x1000 to 0x17FF
+     - store 0, bank words
+     - 0x000 to 0x7FF
+   * - 0x1800 to 0x1803
+     - store 0, registers
+     - 0x800 to 0x803
+   * - 0x1804, 0x1805
+     - swap unit (MODEL_SWAP, MODEL_CANCEL)
+     - none
+   * - 0x1C00 to 0x1C03
+     - store 1, registers
+     - 0x800 to 0x803
+   * - 0x2800 to 0x2FFF
+     - store 1, bank words
+     - 0x000 to 0x7FF
+   * - any other
+     - swap unit, answered with an error
+     - none
+
+The unit answers with the timing a store uses for its own registers. It decides in the cycle
+it first sees the request while idle, pulses ready in the next cycle and then ignores the
+bus for one cycle while the register file drops valid. A swap or cancel is taken only when
+every named store is ready, and it then pulses ``swap_arm_o`` or ``swap_cancel_o`` for all of
+them in the deciding cycle. The stores take the pulse at the same edge at which a single
+store took its own MODEL_SWAP write in release 1.0, so a swap accepted in the cycle its
+crossing enters still fires an orbit later, and both stores fire on the same crossing.
+
+We keep the forward path, the response merge and the arm and cancel pulses combinational.
+A register on any of them would add a wait state to every store access or move the accept
+one cycle later, and the window's timing is part of the specification. These are the
+exceptions to the output rule in this block:
+
+* ``store_req_o`` is the register file's request behind a decode of the upper address bits,
+  and ``rbus_rsp_o`` merges the store responses, each gated by its own ready.
+* ``swap_arm_o`` and ``swap_cancel_o`` come from the held request and the stores' readiness.
+  ``cancel_ready_o`` of each store carries the 12-bit compare of the entering crossing's tag
+  with the target, so the cancel path runs from the crossing tag through both stores' compare
+  and the swap unit back into the stores' pending flags.
+
+The register file drives the request from flops and the crossing tag comes from a
+registered candidate, so each of these paths starts at a flop a few gates away. Synthesized
+alone under the unit SDC, which charges 30% of the period on each side of the unit,
+``make synth-mzg_model_swap`` estimates the clock as met with 582 ps to spare. The unit is not
+laid out on its own.
 
 Feature fan-out
 ---------------
