@@ -620,6 +620,12 @@ module mzg_model_store
   a_cancel_only_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> cancel_ready_o);
 
+  // The window serves one access at a time, so no request of this store is open while the swap
+  // unit answers a swap or a cancel. A bank write taken beside an arm would land in a pending bank.
+  a_arm_outside_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_arm_i || swap_cancel_i |-> !rbus_req_i.valid);
+
   a_arm_target_in_orbit :
   assert property (@(posedge clk) disable iff (!rst_n)
       swap_arm_i |-> swap_target_i < timing_i.orbit_len);
