@@ -331,7 +331,12 @@ The register file drives the request from flops and the crossing tag comes from 
 registered candidate, so each of these paths starts at a flop a few gates away. Synthesized
 alone under the unit SDC, which charges 30% of the period on each side of the unit,
 ``make synth-mzg_model_swap`` estimates the clock as met with 582 ps to spare. The unit is not
-laid out on its own.
+laid out on its own. The store is, and its layout check counts ``cancel_ready_o`` as a late
+output, because the unit SDC places the crossing tag 30% into the period and the compare
+follows it. Synthesis of the reduced store alone (``make synth-mzg_model_store_reduced``, with
+``RTL_F`` naming a list of the RTL and the stand-in) puts that output at 1103 ps against a
+budget of 833 ps. The path is intended, and it is the only output of the store that starts at an
+input.
 
 Feature fan-out
 ---------------
