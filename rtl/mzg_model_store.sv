@@ -291,8 +291,9 @@ module mzg_model_store
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_view
     for (genvar a = 0; a < BANK_WORDS; a++) begin : g_word
       if ((a < NUM_NODES) && (a % TREE_NODES == 0)) begin : g_root
-        assign bank_word[b][a] = WORD_W'({tree_class_q[b][a/TREE_NODES], node_feature_q[b][a],
-                                          node_threshold_q[b][a]});
+        assign bank_word[b][a] = WORD_W'({
+          tree_class_q[b][a/TREE_NODES], node_feature_q[b][a], node_threshold_q[b][a]
+        });
       end else if (a < NUM_NODES) begin : g_node
         assign bank_word[b][a] = WORD_W'({node_feature_q[b][a], node_threshold_q[b][a]});
       end else if ((a >= WP_BASE) && (a < WP_BASE + NUM_WP)) begin : g_wp

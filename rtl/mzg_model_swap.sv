@@ -6,18 +6,18 @@ module mzg_model_swap
     parameter type bus_req_t = mzg_rbus_req_t,
     parameter type bus_rsp_t = mzg_rbus_rsp_t
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  mzg_timing_t                            timing_i,
-    input  bus_req_t                               rbus_req_i,
-    output bus_rsp_t                               rbus_rsp_o,
-    output bus_req_t                               store_req_o   [NUM_ENSEMBLES],
-    input  bus_rsp_t                               store_rsp_i   [NUM_ENSEMBLES],
-    input  logic        [NUM_ENSEMBLES-1:0]        swap_ready_i,
-    input  logic        [NUM_ENSEMBLES-1:0]        cancel_ready_i,
-    output logic        [NUM_ENSEMBLES-1:0]        swap_arm_o,
-    output logic        [NUM_ENSEMBLES-1:0]        swap_cancel_o,
-    output logic        [        TAG_W-1:0]        swap_target_o
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  mzg_timing_t                     timing_i,
+    input  bus_req_t                        rbus_req_i,
+    output bus_rsp_t                        rbus_rsp_o,
+    output bus_req_t                        store_req_o   [NUM_ENSEMBLES],
+    input  bus_rsp_t                        store_rsp_i   [NUM_ENSEMBLES],
+    input  logic        [NUM_ENSEMBLES-1:0] swap_ready_i,
+    input  logic        [NUM_ENSEMBLES-1:0] cancel_ready_i,
+    output logic        [NUM_ENSEMBLES-1:0] swap_arm_o,
+    output logic        [NUM_ENSEMBLES-1:0] swap_cancel_o,
+    output logic        [        TAG_W-1:0] swap_target_o
 );
 
   // WINDOW LAYOUT
@@ -42,12 +42,12 @@ module mzg_model_swap
   } local_state_e;
 
   // ADDRESS DECODE
-  logic [ ADDR_W-1:0]                    addr;
-  logic [NUM_ENSEMBLES-1:0]              to_bank;
-  logic [NUM_ENSEMBLES-1:0]              to_regs;
-  logic [NUM_ENSEMBLES-1:0]              to_store;
-  logic                                  is_swap;
-  logic                                  is_cancel;
+  logic [       ADDR_W-1:0] addr;
+  logic [NUM_ENSEMBLES-1:0] to_bank;
+  logic [NUM_ENSEMBLES-1:0] to_regs;
+  logic [NUM_ENSEMBLES-1:0] to_store;
+  logic                     is_swap;
+  logic                     is_cancel;
 
   assign addr = rbus_req_i.addr;
 
@@ -75,17 +75,17 @@ module mzg_model_swap
   // SWAP AND CANCEL
   // MODEL_CANCEL is a MODEL_SWAP write with the cancel bit forced. An empty mask names
   // ensemble 0, the form of a single-ensemble host.
-  local_state_e               state_q;
-  logic                       local_accept;
-  logic                       cancel_request;
-  logic [NUM_ENSEMBLES-1:0]   mask;
-  logic [NUM_ENSEMBLES-1:0]   named;
-  logic [        TAG_W-1:0]   target;
-  logic                       swap_allowed;
-  logic                       cancel_allowed;
-  logic                       swap_accept;
-  logic                       cancel_accept;
-  logic                       local_err;
+  local_state_e                     state_q;
+  logic                             local_accept;
+  logic                             cancel_request;
+  logic         [NUM_ENSEMBLES-1:0] mask;
+  logic         [NUM_ENSEMBLES-1:0] named;
+  logic         [        TAG_W-1:0] target;
+  logic                             swap_allowed;
+  logic                             cancel_allowed;
+  logic                             swap_accept;
+  logic                             cancel_accept;
+  logic                             local_err;
 
   assign local_accept = (state_q == LOCAL_IDLE) && rbus_req_i.valid && !(|to_store);
   assign cancel_request = is_cancel || rbus_req_i.wdata[CANCEL_BIT];
@@ -166,12 +166,10 @@ module mzg_model_swap
 
   // ASSERTIONS
   a_arm_only_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_arm_o & ~swap_ready_i) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (swap_arm_o & ~swap_ready_i) == '0);
 
   a_cancel_only_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_cancel_o & ~cancel_ready_i) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (swap_cancel_o & ~cancel_ready_i) == '0);
 
   a_arm_all_named :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,12 +188,14 @@ module mzg_model_swap
       !((swap_arm_o != '0) && (swap_cancel_o != '0)));
 
   a_one_store_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({store_req_o[1].valid, store_req_o[0].valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {store_req_o[1].valid, store_req_o[0].valid}
+  ));
 
   a_one_responder :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({store_rsp_i[1].ready, store_rsp_i[0].ready, local_ready_q}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {store_rsp_i[1].ready, store_rsp_i[0].ready, local_ready_q}
+  ));
 
   a_ready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready |=> !rbus_rsp_o.ready);
