@@ -171,6 +171,12 @@ Timing closure and layout:
   repair of a layout may use 70% of the period on an output path while the output rule
   allows 30%. The cluster finder needed a setup margin (`SETUP_SLACK_MARGIN` 1150) to keep
   its grid outputs inside the rule. Timing the rule directly in the SDC is not done.
+- The model store's `cancel_ready_o` starts at the crossing tag input, because a cancel must
+  be refused in the cycle its swap fires and the swap unit decides in that cycle. The store's
+  layout check will count it as a late output (1,103 ps against 833 ps in synthesis of the
+  reduced store). The swap unit's arm, cancel, forward and response paths are also
+  combinational, to keep the wait states and the accept cycle of the model window (design
+  notes, Model window and joint swap).
 - Unit inputs are timed for hold from 15% of the period, on the assumption that the driving
   flops sit on the same clock tree with about the insertion delay of the receiving unit.
 - The memory macro's Liberty view has one corner, so the monitoring block's macros are timed
