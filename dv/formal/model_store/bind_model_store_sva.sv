@@ -15,6 +15,13 @@ bind mzg_model_store mzg_model_store_sva #(
     .node_threshold_i(node_threshold_o),
     .leaf_i          (leaf_o),
     .wp_i            (wp_o),
+    .tree_class_i    (tree_class_o),
+    .wp_select_i     (wp_select_o),
+    .swap_arm_i      (swap_arm_i),
+    .swap_cancel_i   (swap_cancel_i),
+    .swap_target_i   (swap_target_i),
+    .swap_ready_i    (swap_ready_o),
+    .cancel_ready_i  (cancel_ready_o),
     .swap_fired_i    (swap_fired_o),
     .fire_i          (fire),
     .active_i        (active_q),
@@ -23,5 +30,6 @@ bind mzg_model_store mzg_model_store_sva #(
     .check_busy_i    (check_busy_q),
     .sealed_i        (sealed_q),
     .drain_i         (drain_q),
+    .read_accept_i   (bank_read),
     .watch_bit_i     ('0)
 );

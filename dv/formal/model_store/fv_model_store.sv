@@ -8,6 +8,9 @@ module fv_model_store
     input mzg_rbus_req_t             rbus_req,
     input logic                      xing_enter,
     input logic          [TAG_W-1:0] xing_tag,
+    input logic                      swap_arm,
+    input logic                      swap_cancel,
+    input logic          [TAG_W-1:0] swap_target,
     input logic          [     10:0] watch_bit
 );
 
@@ -19,11 +22,12 @@ module fv_model_store
   endfunction
 
   localparam mzg_cfg_t CFG = proof_cfg();
+  localparam int unsigned NUM_TREES = CFG.num_trees;
   localparam int unsigned NUM_NODES = num_nodes(CFG);
   localparam int unsigned NUM_LEAVES = num_leaves(CFG);
   localparam int unsigned LEAF_W = CFG.leaf_w;
   localparam int unsigned BANK_BITS = NUM_NODES * (FEAT_IDX_W + THRESH_W) + NUM_LEAVES * LEAF_W +
-      NUM_WP * SCORE_W;
+      NUM_WP * (SCORE_W + 1) + NUM_TREES;
 
   mzg_rbus_rsp_t                                       rbus_rsp;
   logic                                                bank_sel;
@@ -32,6 +36,10 @@ module fv_model_store
   logic          [1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
   logic          [1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
   logic          [1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic          [1:0][ NUM_TREES-1:0]                 tree_class;
+  logic          [1:0][    NUM_WP-1:0]                 wp_select;
+  logic                                                swap_ready;
+  logic                                                cancel_ready;
   logic                                                check_fail;
   logic                                                swap_fired;
 
@@ -45,12 +53,19 @@ module fv_model_store
       .rbus_rsp_o      (rbus_rsp),
       .xing_enter_i    (xing_enter),
       .xing_tag_i      (xing_tag),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target),
+      .swap_ready_o    (swap_ready),
+      .cancel_ready_o  (cancel_ready),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
       .node_threshold_o(node_threshold),
       .leaf_o          (leaf),
       .wp_o            (wp),
+      .tree_class_o    (tree_class),
+      .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
       .swap_fired_o    (swap_fired)
   );
@@ -71,6 +86,13 @@ module fv_model_store
       .node_threshold_i(node_threshold),
       .leaf_i          (leaf),
       .wp_i            (wp),
+      .tree_class_i    (tree_class),
+      .wp_select_i     (wp_select),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
       .active_i        (dut.active_q),
@@ -79,6 +101,7 @@ module fv_model_store
       .check_busy_i    (dut.check_busy_q),
       .sealed_i        (dut.sealed_q),
       .drain_i         (dut.drain_q),
+      .read_accept_i   (dut.bank_read),
       .watch_bit_i     (watch_bit)
   );
 
@@ -128,6 +151,18 @@ module fv_model_store
       assume (rbus_req == req_q);
     end
 
+    // Swap unit rule: an arm or a cancel only when the store is ready for it, and never while
+    // the window has a request open on this store
+    if (!rst_n || rbus_req.valid) begin
+      assume (!swap_arm && !swap_cancel);
+    end
+    if (swap_arm) begin
+      assume (swap_ready && (swap_target < timing.orbit_len));
+    end
+    if (swap_cancel) begin
+      assume (cancel_ready);
+    end
+
     // Timing in force does not change, and crossings enter in orbit order
     assume (timing.orbit_len != '0);
     if (past_valid_q) begin
@@ -150,6 +185,9 @@ module fv_model_store
   localparam int unsigned DRAIN = drain_cycles(CFG);
 
   logic [TAG_W-1:0] gap;
+  logic [4:0] host_steps;  // host reads in the read mux steps
+
+  assign host_steps = dut.step_valid_q & ~dut.step_scan_q;
 
   assign gap = (dut.target_q > last_tag_q) ? dut.target_q - last_tag_q - 1'b1 :
       dut.target_q + timing.orbit_len - last_tag_q - 1'b1;
@@ -165,6 +203,14 @@ module fv_model_store
       end else begin
         assert (dut.step_last_q == '0);
       end
+      // A host read is in the mux steps exactly while the bus waits for it
+      assert (dut.bus_state_q != 2'd3);
+      if (dut.bus_state_q == 2'd1) begin  // BUS_READ
+        assert ((host_steps != '0) && ((host_steps & (host_steps - 1'b1)) == '0));
+      end else begin
+        assert (host_steps == '0);
+      end
+      assert (u_sva.read_accept_q == host_steps[0]);
       assert (32'(dut.drain_q) <= DRAIN);
       if (dut.drain_q != '0) begin
         assert (!dut.sealed_q && !dut.pending_q);
@@ -187,12 +233,15 @@ module fv_model_store
   end
 
   // REACHABILITY
+  // A seal takes a scan of the whole image, longer than the cover depth, so no arm, cancel or
+  // fire is reachable here. The simulator form counts those events instead.
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (u_sva.bank_changed != '0);
       cover (u_sva.write_rsp && rbus_rsp.err && dut.check_busy_q);
-      cover (u_sva.cancel_rsp && rbus_rsp.err);
-      cover (u_sva.swap_rsp && rbus_rsp.err);
+      cover (u_sva.read_rsp && (rbus_rsp.rdata[THRESH_W+FEAT_IDX_W] != 1'b0));
+      cover (u_sva.read_rsp && (rbus_rsp.rdata[SCORE_W] != 1'b0) && (rbus_req.addr >= 14'h3E0));
+      cover (rbus_rsp.ready && rbus_rsp.err && (rbus_req.addr == 14'h804));
       cover (xing_enter && entered_q && bank_sel == u_sva.active_now);
     end
   end

@@ -3,11 +3,12 @@ module mzg_model_store_sva
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    localparam int unsigned NUM_TREES = CFG.num_trees,
     localparam int unsigned NUM_NODES = num_nodes(CFG),
     localparam int unsigned NUM_LEAVES = num_leaves(CFG),
     localparam int unsigned LEAF_W = CFG.leaf_w,
     localparam int unsigned BANK_BITS = NUM_NODES * (FEAT_IDX_W + THRESH_W) + NUM_LEAVES * LEAF_W +
-        NUM_WP * SCORE_W,
+        NUM_WP * (SCORE_W + 1) + NUM_TREES,
     localparam int unsigned BIT_INDEX_W = $clog2(BANK_BITS),
     localparam int unsigned DRAIN_W = $clog2(drain_cycles(CFG) + 1)
 ) (
@@ -24,6 +25,13 @@ module mzg_model_store_sva
     input logic [1:0][NUM_NODES-1:0][THRESH_W-1:0] node_threshold_i,
     input logic [1:0][NUM_LEAVES-1:0][LEAF_W-1:0] leaf_i,
     input logic [1:0][NUM_WP-1:0][SCORE_W-1:0] wp_i,
+    input logic [1:0][NUM_TREES-1:0] tree_class_i,
+    input logic [1:0][NUM_WP-1:0] wp_select_i,
+    input logic swap_arm_i,
+    input logic swap_cancel_i,
+    input logic [TAG_W-1:0] swap_target_i,
+    input logic swap_ready_i,
+    input logic cancel_ready_i,
     input logic swap_fired_i,
     input logic fire_i,  // store internal
     input logic active_i,  // store internal
@@ -32,6 +40,7 @@ module mzg_model_store_sva
     input logic check_busy_i,  // store internal
     input logic sealed_i,  // store internal
     input logic [DRAIN_W-1:0] drain_i,  // store internal
+    input logic read_accept_i,  // store internal
     input logic [BIT_INDEX_W-1:0] watch_bit_i  // formal only
 );
 
@@ -39,17 +48,18 @@ module mzg_model_store_sva
   localparam int unsigned DRAIN = drain_cycles(CFG);
   localparam int unsigned SINCE_W = 8;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
-  localparam logic [13:0] REG_SWAP = 14'h804;
-  localparam logic [13:0] REG_CANCEL = 14'h805;
   localparam int unsigned WP_BASE = 'h3E0;
   localparam int unsigned LEAF_BASE = 'h400;
+  localparam int unsigned TREE_NODES = (1 << CFG.tree_depth) - 1;
+  localparam int unsigned CLASS_BIT = THRESH_W + FEAT_IDX_W;
 
   // BANK IMAGES
   logic [NUM_BANKS-1:0][BANK_BITS-1:0] bank_bits;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_bits[b] = {node_feature_i[b], node_threshold_i[b], leaf_i[b], wp_i[b]};
+      bank_bits[b] = {tree_class_i[b], wp_select_i[b], node_feature_i[b], node_threshold_i[b],
+                      leaf_i[b], wp_i[b]};
     end
   end
 
@@ -59,10 +69,7 @@ module mzg_model_store_sva
   logic        bank_word;
   logic        write_rsp;
   logic        write_ok;
-  logic        swap_rsp;
-  logic        swap_ok;
-  logic        cancel_rsp;
-  logic        cancel_ok;
+  logic        read_rsp;
 
   assign word_addr = rbus_req_i.addr[10:0];
   assign bank_word = (rbus_req_i.addr[13:11] == '0) &&
@@ -71,10 +78,58 @@ module mzg_model_store_sva
        ((32'(word_addr) >= LEAF_BASE) && (32'(word_addr) < LEAF_BASE + NUM_LEAVES)));
   assign write_rsp = rbus_rsp_i.ready && rbus_req_i.write && bank_word;
   assign write_ok = write_rsp && !rbus_rsp_i.err;
-  assign swap_rsp = rbus_rsp_i.ready && rbus_req_i.write && (rbus_req_i.addr == REG_SWAP);
-  assign swap_ok = swap_rsp && !rbus_rsp_i.err;
-  assign cancel_rsp = rbus_rsp_i.ready && rbus_req_i.write && (rbus_req_i.addr == REG_CANCEL);
-  assign cancel_ok = cancel_rsp && !rbus_rsp_i.err;
+  assign read_rsp = rbus_rsp_i.ready && !rbus_req_i.write && bank_word;
+
+  // SWAP REQUESTS
+  // The store takes an arm or a cancel at the edge that ends its cycle.
+  logic             swap_ok;
+  logic             cancel_ok;
+  logic [TAG_W-1:0] arm_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_ok      <= 1'b0;
+      cancel_ok    <= 1'b0;
+      arm_target_q <= '0;
+    end else begin
+      swap_ok      <= swap_arm_i;
+      cancel_ok    <= swap_cancel_i;
+      arm_target_q <= swap_target_i;
+    end
+  end
+
+  // READ VIEW
+  // A host read answers with the register value of its word in the bank that was the shadow in
+  // the cycle after the read was accepted. Nothing can write either bank while the read is open.
+  logic             read_accept_q;
+  logic             read_bank_q;
+  logic [31:0]      view_word;
+
+  always_comb begin
+    view_word = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (32'(read_bank_q) == b) begin
+        for (int n = 0; n < NUM_NODES; n++) begin
+          if (32'(word_addr) == n) begin
+            view_word = 32'({node_feature_i[b][n], node_threshold_i[b][n]});
+            if (n % TREE_NODES == 0) begin
+              view_word[CLASS_BIT] = tree_class_i[b][n/TREE_NODES];
+            end
+          end
+        end
+        for (int k = 0; k < NUM_WP; k++) begin
+          if (32'(word_addr) == WP_BASE + k) begin
+            view_word = 32'({wp_select_i[b][k], wp_i[b][k]});
+          end
+        end
+        for (int l = 0; l < NUM_LEAVES; l++) begin
+          if (32'(word_addr) == LEAF_BASE + l) begin
+            view_word = 32'(leaf_i[b][l]);
+          end
+        end
+      end
+    end
+  end
 
   // REFERENCE SWAP STATE
   // Every response and swap_fired_i report an event of the cycle before, so the values below
@@ -92,7 +147,7 @@ module mzg_model_store_sva
   logic               locked_now;
 
   assign pending_now = (pending_q && !swap_fired_i && !cancel_ok) || swap_ok;
-  assign target_now  = swap_ok ? rbus_req_i.wdata[TAG_W-1:0] : target_q;
+  assign target_now  = swap_ok ? arm_target_q : target_q;
   assign active_now  = active_q ^ swap_fired_i;
   assign valid_now   = valid_q || swap_fired_i;
   assign drain_now   = swap_fired_i ? DRAIN_W'(DRAIN) : drain_q;
@@ -114,11 +169,21 @@ module mzg_model_store_sva
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_accept_q <= 1'b0;
+      read_bank_q   <= 1'b0;
+    end else begin
+      read_accept_q <= read_accept_i;
+      if (read_accept_q) begin
+        read_bank_q <= !active_now;
+      end
+    end
+  end
+
   // PREVIOUS CYCLE
   logic             past_valid_q;
   logic             locked_q;
-  logic             sealed_q;
-  logic [TAG_W-1:0] orbit_len_q;
   logic             enter_q;
   logic [TAG_W-1:0] tag_q;
   logic             write_ok_q;
@@ -127,16 +192,12 @@ module mzg_model_store_sva
     if (!rst_n) begin
       past_valid_q <= 1'b0;
       locked_q     <= 1'b0;
-      sealed_q     <= 1'b0;
-      orbit_len_q  <= '0;
       enter_q      <= 1'b0;
       tag_q        <= '0;
       write_ok_q   <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
       locked_q     <= locked_now;
-      sealed_q     <= sealed_i;
-      orbit_len_q  <= orbit_len_i;
       enter_q      <= xing_enter_i;
       tag_q        <= xing_tag_i;
       write_ok_q   <= write_ok;
@@ -236,10 +297,10 @@ module mzg_model_store_sva
       assert (bank_sel_i == active_now);
       assert (bank_valid_i == valid_now);
       assert (!swap_fired_i || (enter_q && pending_q && (tag_q == target_q)));
-      assert (!cancel_rsp || (rbus_rsp_i.err == !(pending_q && !swap_fired_i)));
-      assert (!swap_rsp || (rbus_rsp_i.err ==
-          !(sealed_q && !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < orbit_len_q))));
+      assert (swap_ready_i == (sealed_i && !pending_now));
+      assert (cancel_ready_i == (pending_now && !(xing_enter_i && (xing_tag_i == target_now))));
       assert (!write_rsp || (rbus_rsp_i.err == locked_q));
+      assert (!read_rsp || (!rbus_rsp_i.err && (rbus_rsp_i.rdata == view_word)));
       for (int b = 0; b < NUM_BANKS; b++) begin
         assert (!bank_changed[b] || change_allowed[b]);
       end
@@ -279,21 +340,27 @@ module mzg_model_store_sva
     $error("a_fire_on_target");
   end
 
-  a_cancel_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_rsp |-> rbus_rsp_i.err == !(pending_q && !swap_fired_i))
+  a_swap_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_ready_i == (sealed_i && !pending_now))
   else begin
     failures++;
-    $error("a_cancel_rule");
+    $error("a_swap_ready");
   end
 
-  a_swap_rule :
+  a_cancel_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swap_rsp |-> rbus_rsp_i.err ==
-      !(sealed_q && !pending_q && (rbus_req_i.wdata[TAG_W-1:0] < orbit_len_q)))
+      cancel_ready_i == (pending_now && !(xing_enter_i && (xing_tag_i == target_now))))
   else begin
     failures++;
-    $error("a_swap_rule");
+    $error("a_cancel_ready");
+  end
+
+  a_read_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_rsp |-> !rbus_rsp_i.err && (rbus_rsp_i.rdata == view_word))
+  else begin
+    failures++;
+    $error("a_read_view");
   end
 
   a_write_lock :
@@ -359,11 +426,10 @@ module mzg_model_store_sva
   // EVENT COUNTS
   // The bench reads these to show that every property had work to do.
   int unsigned fired_count = 0;
-  int unsigned cancel_count = 0;
   int unsigned cancel_ok_count = 0;
-  int unsigned cancel_at_fire_count = 0;
-  int unsigned swap_count = 0;
+  int unsigned cancel_held_count = 0;
   int unsigned swap_ok_count = 0;
+  int unsigned read_count = 0;
   int unsigned write_count = 0;
   int unsigned write_refused_count = 0;
   int unsigned change_count = 0;
@@ -374,11 +440,10 @@ module mzg_model_store_sva
     if (rst_n) begin
       cycle_count <= cycle_count + 1;
       fired_count <= fired_count + 32'(swap_fired_i);
-      cancel_count <= cancel_count + 32'(cancel_rsp);
-      cancel_ok_count <= cancel_ok_count + 32'(cancel_ok);
-      cancel_at_fire_count <= cancel_at_fire_count + 32'(cancel_rsp && swap_fired_i);
-      swap_count <= swap_count + 32'(swap_rsp);
-      swap_ok_count <= swap_ok_count + 32'(swap_ok);
+      cancel_ok_count <= cancel_ok_count + 32'(swap_cancel_i);
+      cancel_held_count <= cancel_held_count + 32'(pending_now && !cancel_ready_i);
+      swap_ok_count <= swap_ok_count + 32'(swap_arm_i);
+      read_count <= read_count + 32'(read_rsp);
       write_count <= write_count + 32'(write_rsp);
       write_refused_count <= write_refused_count + 32'(write_rsp && rbus_rsp_i.err);
       change_count <= change_count + 32'(|bank_changed);

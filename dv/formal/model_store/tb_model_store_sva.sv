@@ -14,7 +14,9 @@ module tb_model_store_sva
   endfunction
 
   localparam mzg_cfg_t CFG = bench_cfg();
+  localparam int unsigned NUM_TREES = CFG.num_trees;
   localparam int unsigned NUM_NODES = num_nodes(CFG);
+  localparam int unsigned TREE_NODES = (1 << CFG.tree_depth) - 1;
   localparam int unsigned NUM_LEAVES = num_leaves(CFG);
   localparam int unsigned LEAF_W = CFG.leaf_w;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES * 4;
@@ -23,9 +25,10 @@ module tb_model_store_sva
   localparam logic [13:0] REG_EXPECTED = 14'h801;
   localparam logic [13:0] REG_CHECK = 14'h802;
   localparam logic [13:0] REG_COMPUTED = 14'h803;
-  localparam logic [13:0] REG_SWAP = 14'h804;
-  localparam logic [13:0] REG_CANCEL = 14'h805;
   localparam int unsigned STATUS_BUSY = 3;
+  localparam int unsigned WP_BASE = 'h3E0;
+  localparam int unsigned LEAF_BASE = 'h400;
+  localparam int unsigned BANK_WORDS = 'h800;
 
   logic                                                      clk;
   logic                                                      rst_n;
@@ -40,6 +43,13 @@ module tb_model_store_sva
   logic          [      1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
   logic          [      1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
   logic          [      1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic          [      1:0][ NUM_TREES-1:0]                 tree_class;
+  logic          [      1:0][    NUM_WP-1:0]                 wp_select;
+  logic                                                      swap_arm;
+  logic                                                      swap_cancel;
+  logic          [TAG_W-1:0]                                 swap_target;
+  logic                                                      swap_ready;
+  logic                                                      cancel_ready;
   logic                                                      check_fail;
   logic                                                      swap_fired;
 
@@ -53,12 +63,19 @@ module tb_model_store_sva
       .rbus_rsp_o      (rbus_rsp),
       .xing_enter_i    (xing_enter),
       .xing_tag_i      (xing_tag),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target),
+      .swap_ready_o    (swap_ready),
+      .cancel_ready_o  (cancel_ready),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
       .node_threshold_o(node_threshold),
       .leaf_o          (leaf),
       .wp_o            (wp),
+      .tree_class_o    (tree_class),
+      .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
       .swap_fired_o    (swap_fired)
   );
@@ -79,6 +96,13 @@ module tb_model_store_sva
       .node_threshold_i(node_threshold),
       .leaf_i          (leaf),
       .wp_i            (wp),
+      .tree_class_i    (tree_class),
+      .wp_select_i     (wp_select),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
       .active_i        (dut.active_q),
@@ -87,6 +111,7 @@ module tb_model_store_sva
       .check_busy_i    (dut.check_busy_q),
       .sealed_i        (dut.sealed_q),
       .drain_i         (dut.drain_q),
+      .read_accept_i   (dut.bank_read),
       .watch_bit_i     ('0)
   );
 
@@ -123,6 +148,36 @@ module tb_model_store_sva
     end
   end
 
+  // BANK MIRROR
+  // Register values of every word of both banks, kept from the writes the store took
+  logic [31:0] mirror[2][BANK_WORDS];
+  int unsigned crc_checks = 0;
+  int unsigned crc_errors = 0;
+
+  function automatic logic [31:0] field_mask(logic [13:0] addr);
+    if (32'(addr) < NUM_NODES) begin
+      return (32'(addr) % TREE_NODES == 0) ? 32'h1F_FFFF : 32'h0F_FFFF;
+    end else if ((32'(addr) >= WP_BASE) && (32'(addr) < WP_BASE + NUM_WP)) begin
+      return 32'h3_FFFF;
+    end else if ((32'(addr) >= LEAF_BASE) && (32'(addr) < LEAF_BASE + NUM_LEAVES)) begin
+      return 32'(1 << LEAF_W) - 1;
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [31:0] mirror_crc(int unsigned bank);
+    logic [31:0] crc;
+    crc = '1;
+    for (int unsigned a = 0; a < BANK_WORDS; a++) begin
+      if (field_mask(14'(a)) != '0) begin
+        for (int unsigned i = 0; i < 32; i++) begin
+          crc = (crc[0] ^ mirror[bank][a][i]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+        end
+      end
+    end
+    return ~crc;
+  endfunction
+
   // BUS MASTER
   task automatic access (input logic write, input logic [13:0] addr, input logic [31:0] wdata,
                          output logic [31:0] rdata, output logic err);
@@ -135,6 +190,9 @@ module tb_model_store_sva
     end while (!rbus_rsp.ready);
     rdata = rbus_rsp.rdata;
     err   = rbus_rsp.err;
+    if (write && !err && (field_mask(addr) != '0)) begin
+      mirror[!dut.active_q][addr[10:0]] = wdata & field_mask(addr);
+    end
     rbus_req.valid <= 1'b0;
     rbus_req.write <= $urandom_range(1);
     rbus_req.addr  <= 14'($urandom);
@@ -160,13 +218,24 @@ module tb_model_store_sva
     end while (rdata[STATUS_BUSY]);
   endtask
 
-  // Check once to learn the image CRC, then check against it so that the shadow is sealed
+  // Check once to learn the image CRC, then check against it so that the shadow is sealed. The
+  // learned CRC must be the CRC of the mirror, class and select bits included.
   task automatic seal();
     logic [31:0] rdata;
     logic        err;
+    logic        started;
     access (1'b1, REG_CHECK, '0, rdata, err);
+    started = !err;
     wait_check_done();
     access (1'b0, REG_COMPUTED, '0, rdata, err);
+    if (started) begin
+      crc_checks++;
+      if (rdata != mirror_crc(32'(!dut.active_q))) begin
+        crc_errors++;
+        $error("computed CRC %08h, mirror of bank %0d gives %08h", rdata, !dut.active_q,
+               mirror_crc(32'(!dut.active_q)));
+      end
+    end
     access (1'b1, REG_EXPECTED, rdata, rdata, err);
     access (1'b1, REG_CHECK, '0, rdata, err);
     if ($urandom_range(3) == 0) begin
@@ -175,25 +244,57 @@ module tb_model_store_sva
     wait_check_done();
   endtask
 
-  // Time a cancel so that it is taken in the cycle the pending swap fires
+  // SWAP REQUESTS
+  // The bench stands in for the swap unit, which arms or cancels only a ready store.
+  int unsigned arm_refused = 0;
+  int unsigned cancel_refused = 0;
+  int unsigned cancel_in_fire = 0;
+
+  // Requests are set at the falling edge, when the ready outputs of the cycle have settled
+  task automatic arm(input logic [TAG_W-1:0] target, output logic taken);
+    @(negedge clk);
+    taken = swap_ready && (target < timing.orbit_len);
+    arm_refused += 32'(!taken);
+    swap_arm = taken;
+    swap_target = target;
+    @(posedge clk);
+    swap_arm <= 1'b0;
+    swap_target <= TAG_W'($urandom);
+  endtask
+
+  task automatic cancel_now();
+    logic taken;
+    taken = cancel_ready;
+    cancel_in_fire += 32'(dut.pending_q && !taken);
+    cancel_refused += 32'(!taken);
+    swap_cancel = taken;
+    @(posedge clk);
+    swap_cancel <= 1'b0;
+  endtask
+
+  task automatic cancel();
+    @(negedge clk);
+    cancel_now();
+  endtask
+
+  // Time a cancel for the cycle the pending swap fires, in which the store refuses it
   task automatic cancel_at_fire();
-    logic        [31:0] rdata;
-    logic               err;
-    int unsigned        waited;
+    int unsigned waited;
     waited = 0;
-    while (dut.pending_q && (waited < (ORBIT + 1) * CROSSING_CYCLES) &&
-           !((phase_count == 0) && (xing_tag == dut.target_q))) begin
-      @(posedge clk);
+    @(negedge clk);
+    while (dut.pending_q && !dut.fire && (waited < (ORBIT + 1) * CROSSING_CYCLES)) begin
+      @(negedge clk);
       waited++;
     end
     if (dut.pending_q) begin
-      access (1'b1, REG_CANCEL, $urandom, rdata, err);
+      cancel_now();
     end
   endtask
 
   task automatic random_operation();
     logic        [31:0] rdata;
     logic               err;
+    logic               taken;
     int unsigned        pick;
     pick = $urandom_range(99);
     if (pick < 30) begin
@@ -203,18 +304,19 @@ module tb_model_store_sva
     end else if (pick < 52) begin
       seal();
     end else if (pick < 70) begin
-      access (1'b1, REG_SWAP, 32'($urandom_range(ORBIT)), rdata, err);
-      if (!err) begin
+      arm(TAG_W'($urandom_range(ORBIT)), taken);
+      if (taken) begin
         unique case ($urandom_range(
-            2
+            3
         ))
           0: repeat ((ORBIT + 1) * CROSSING_CYCLES) @(posedge clk);
           1: cancel_at_fire();
+          2: cancel();
           default: ;
         endcase
       end
     end else if (pick < 80) begin
-      access (1'b1, REG_CANCEL, $urandom, rdata, err);
+      cancel();
     end else if (pick < 85) begin
       access (1'b1, REG_CHECK, '0, rdata, err);
     end else if (pick < 90) begin
@@ -233,6 +335,14 @@ module tb_model_store_sva
     timing = '0;
     timing.orbit_len = TAG_W'(ORBIT);
     rbus_req = '0;
+    swap_arm = 1'b0;
+    swap_cancel = 1'b0;
+    swap_target = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned a = 0; a < BANK_WORDS; a++) begin
+        mirror[b][a] = '0;
+      end
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -241,20 +351,21 @@ module tb_model_store_sva
     end
     repeat (4) @(posedge clk);
 
-    passed = u_sva.fired_count + u_sva.cancel_count + u_sva.swap_count + u_sva.write_count +
-        u_sva.change_count + u_sva.due_count;
-    failed = u_sva.failures;
-    $display("swaps fired %0d, swap requests %0d (%0d taken), cancels %0d (%0d taken)",
-             u_sva.fired_count, u_sva.swap_count, u_sva.swap_ok_count, u_sva.cancel_count,
-             u_sva.cancel_ok_count);
+    passed = u_sva.fired_count + u_sva.cancel_ok_count + u_sva.swap_ok_count +
+        u_sva.write_count + u_sva.change_count + u_sva.due_count + u_sva.read_count + crc_checks;
+    failed = u_sva.failures + crc_errors;
+    $display("swaps fired %0d, arms %0d (%0d refused), cancels %0d (%0d refused)",
+             u_sva.fired_count, u_sva.swap_ok_count, arm_refused, u_sva.cancel_ok_count,
+             cancel_refused);
     $display("bank writes %0d (%0d refused), bank changes %0d, orbit-bound swaps %0d",
              u_sva.write_count, u_sva.write_refused_count, u_sva.change_count, u_sva.due_count);
-    $display("cancels in the firing cycle %0d", u_sva.cancel_at_fire_count);
+    $display("cancels held off by a fire %0d, bank reads %0d, CRC checks %0d", cancel_in_fire,
+             u_sva.read_count, crc_checks);
 
     // A property that never had an event to check is a failure of the bench
     if (u_sva.fired_count == 0 || u_sva.cancel_ok_count == 0 || u_sva.write_refused_count == 0 ||
         u_sva.change_count == 0 || u_sva.due_count == 0 || u_sva.swap_ok_count == 0 ||
-        u_sva.cancel_at_fire_count == 0) begin
+        cancel_in_fire == 0 || u_sva.read_count == 0 || crc_checks == 0) begin
       $error("stimulus left a property without events");
       failed++;
     end
