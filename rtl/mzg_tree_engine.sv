@@ -6,6 +6,7 @@ module mzg_tree_engine
     parameter type req_t = mzg_cand_t,
     parameter type rsp_t = mzg_score_t,
     localparam int unsigned NUM_BANKS = 2,
+    localparam int unsigned NUM_TREES = CFG.num_trees,
     localparam int unsigned NUM_NODES = num_nodes(CFG),
     localparam int unsigned NUM_LEAVES = num_leaves(CFG),
     localparam int unsigned LEAF_W = CFG.leaf_w
@@ -20,11 +21,12 @@ module mzg_tree_engine
     input  logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_i,
     input  logic        [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_i,
     input  logic        [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_i,
+    input  logic        [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_i,
+    input  logic        [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_i,
     output rsp_t                                                        score_o
 );
 
   // ENSEMBLE SHAPE
-  localparam int unsigned NUM_TREES = CFG.num_trees;
   localparam int unsigned DEPTH = CFG.tree_depth;
   localparam int unsigned TREE_NODES = (1 << DEPTH) - 1;
   localparam int unsigned TREE_LEAVES = 1 << DEPTH;
@@ -200,9 +202,12 @@ module mzg_tree_engine
   end
 
   // LEAF SELECT
-  // A leaf is taken when every decision on its path matches its index bits, root first.
+  // A leaf is taken when every decision on its path matches its index bits, root first. The
+  // class bit is read through the same bank copy as the leaves, so a tree's leaf and its class
+  // always come from one bank.
   logic        [NUM_TREES-1:0][LEAF_W-1:0] leaf_value;
-  logic signed [   LEAF_W-1:0]             leaf_value_q[NUM_TREES];
+  logic signed [   LEAF_W-1:0]             leaf_value_q [NUM_TREES];
+  logic        [NUM_TREES-1:0]             leaf_class_q;
 
   always_comb begin
     logic hit;
@@ -227,60 +232,70 @@ module mzg_tree_engine
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < NUM_TREES; t++) begin
       leaf_value_q[t] <= $signed(leaf_value[t]);
+      leaf_class_q[t] <= leaf_bank_q[t] ? tree_class_i[1][t] : tree_class_i[0][t];
     end
   end
 
-  // ADDER TREE
-  for (genvar g = 0; g < ADD_STAGES; g++) begin : g_add
-    localparam int unsigned IN_COUNT = level_count(NUM_TREES, ADD_RADIX, g);
-    localparam int unsigned OUT_COUNT = level_count(NUM_TREES, ADD_RADIX, g + 1);
+  // ADDER TREES
+  // One tree per score. A leaf enters the tree of its class and a zero enters the other.
+  logic signed [SCORE_W-1:0] score_sum[NUM_SCORES];
 
-    logic signed [SCORE_W-1:0] term [ IN_COUNT];
-    logic signed [SCORE_W-1:0] sum  [OUT_COUNT];
-    logic signed [SCORE_W-1:0] sum_q[OUT_COUNT];
+  for (genvar c = 0; c < NUM_SCORES; c++) begin : g_score
+    for (genvar g = 0; g < ADD_STAGES; g++) begin : g_add
+      localparam int unsigned IN_COUNT = level_count(NUM_TREES, ADD_RADIX, g);
+      localparam int unsigned OUT_COUNT = level_count(NUM_TREES, ADD_RADIX, g + 1);
 
-    if (g == 0) begin : g_leaves
-      for (genvar t = 0; t < NUM_TREES; t++) begin : g_term
-        assign term[t] = SCORE_W'(leaf_value_q[t]);
+      logic signed [SCORE_W-1:0] term [ IN_COUNT];
+      logic signed [SCORE_W-1:0] sum  [OUT_COUNT];
+      logic signed [SCORE_W-1:0] sum_q[OUT_COUNT];
+
+      if (g == 0) begin : g_leaves
+        for (genvar t = 0; t < NUM_TREES; t++) begin : g_term
+          assign term[t] = (leaf_class_q[t] == 1'(c)) ? SCORE_W'(leaf_value_q[t]) : '0;
+        end
+      end else begin : g_sums
+        for (genvar i = 0; i < IN_COUNT; i++) begin : g_term
+          assign term[i] = g_add[g-1].sum_q[i];
+        end
       end
-    end else begin : g_sums
-      for (genvar i = 0; i < IN_COUNT; i++) begin : g_term
-        assign term[i] = g_add[g-1].sum_q[i];
-      end
-    end
 
-    always_comb begin
-      for (int unsigned o = 0; o < OUT_COUNT; o++) begin
-        sum[o] = '0;
-        for (int unsigned r = 0; r < ADD_RADIX; r++) begin
-          if (o * ADD_RADIX + r < IN_COUNT) begin
-            sum[o] = sum[o] + term[o*ADD_RADIX+r];
+      always_comb begin
+        for (int unsigned o = 0; o < OUT_COUNT; o++) begin
+          sum[o] = '0;
+          for (int unsigned r = 0; r < ADD_RADIX; r++) begin
+            if (o * ADD_RADIX + r < IN_COUNT) begin
+              sum[o] = sum[o] + term[o*ADD_RADIX+r];
+            end
           end
         end
       end
+
+      always_ff @(posedge clk) begin
+        sum_q <= sum;
+      end
     end
 
-    always_ff @(posedge clk) begin
-      sum_q <= sum;
-    end
+    assign score_sum[c] = g_add[ADD_STAGES-1].sum_q[0];
   end
 
-  logic signed [SCORE_W-1:0] score_sum;
-  assign score_sum = g_add[ADD_STAGES-1].sum_q[0];
-
   // WORKING POINTS
-  // Thresholds of the crossing's own bank, and no pass at all with an invalid bank
+  // Thresholds and score selects of the crossing's own bank, and no pass at all with an
+  // invalid bank
   side_t                     wp_side;
   logic        [ NUM_WP-1:0] wp_pass;
   logic        [ NUM_WP-1:0] wp_pass_q;
-  logic signed [SCORE_W-1:0] score_q;
+  logic signed [SCORE_W-1:0] score_q   [NUM_SCORES];
 
   assign wp_side = side_q[SIDE_STAGES-1];
 
   always_comb begin
+    logic                      select;
+    logic signed [SCORE_W-1:0] selected;
     for (int unsigned k = 0; k < NUM_WP; k++) begin
+      select = wp_side.bank ? wp_select_i[1][k] : wp_select_i[0][k];
+      selected = select ? score_sum[1] : score_sum[0];
       wp_pass[k] = wp_side.valid && wp_side.bank_valid &&
-          (score_sum >= $signed(wp_side.bank ? wp_i[1][k] : wp_i[0][k]));
+          (selected >= $signed(wp_side.bank ? wp_i[1][k] : wp_i[0][k]));
     end
   end
 
@@ -315,7 +330,9 @@ module mzg_tree_engine
     score_o.phi = out_side.phi;
     score_o.et3 = out_side.et3;
     score_o.quality = out_side.quality;
-    score_o.score = score_q;
+    for (int unsigned c = 0; c < NUM_SCORES; c++) begin
+      score_o.score[c] = score_q[c];
+    end
     score_o.wp_pass = wp_pass_q & {NUM_WP{out_valid_q}};
     score_o.bank = out_side.bank;
     score_o.bank_invalid = !out_side.bank_valid;
@@ -345,6 +362,9 @@ module mzg_tree_engine
   if (FEAT_IDX_W != unsigned'($clog2(NUM_FEATURES))) begin : g_feature_index
     $error("mzg_tree_engine: feature index width does not match the feature count");
   end
+  if (NUM_SCORES != 2) begin : g_score_count
+    $error("mzg_tree_engine: a class bit names one of two scores, not %0d", NUM_SCORES);
+  end
 
   // ASSERTIONS
   a_one_bank_per_crossing :
@@ -361,5 +381,29 @@ module mzg_tree_engine
 
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n) timing_i.flush |=> !score_o.active);
+
+  // The bank of a crossing in the engines is write-locked, so its class bits and selects are
+  // still those of the crossing when its result leaves.
+  a_score1_needs_class1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (score_o.valid && (tree_class_i[score_o.bank] == '0)) |-> (score_o.score[1] == '0));
+
+  a_score0_needs_class0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (score_o.valid && (tree_class_i[score_o.bank] == '1)) |-> (score_o.score[0] == '0));
+
+  // Working points worked out again from the result that leaves
+  logic [NUM_WP-1:0] wp_expected;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_WP; k++) begin
+      wp_expected[k] = $signed(score_o.score[wp_select_i[score_o.bank][k]]) >=
+          $signed(wp_i[score_o.bank][k]);
+    end
+  end
+
+  a_wp_uses_selected_score :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (score_o.valid && !score_o.bank_invalid) |-> (score_o.wp_pass == wp_expected));
 
 endmodule

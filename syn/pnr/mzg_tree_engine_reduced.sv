@@ -18,6 +18,8 @@ module mzg_tree_engine_reduced
     input  logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_i,
     input  logic        [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_i,
     input  logic        [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_i,
+    input  logic        [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_i,
+    input  logic        [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_i,
     output mzg_score_t                                                  score_o
 );
 
@@ -44,6 +46,8 @@ module mzg_tree_engine_reduced
       .node_threshold_i(node_threshold_i),
       .leaf_i          (leaf_i),
       .wp_i            (wp_i),
+      .tree_class_i    (tree_class_i),
+      .wp_select_i     (wp_select_i),
       .score_o         (score_o)
   );
 
