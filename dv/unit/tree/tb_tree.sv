@@ -65,6 +65,8 @@ module tb_tree;
   logic          [  NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
   logic          [  NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf;
   logic          [  NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp;
+  logic          [  NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class;
+  logic          [  NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select;
 
   mzg_model_store #(
       .CFG(CFG)
@@ -100,6 +102,8 @@ module tb_tree;
         .node_threshold_i(node_threshold),
         .leaf_i          (leaf),
         .wp_i            (wp),
+        .tree_class_i    (tree_class),
+        .wp_select_i     (wp_select),
         .score_o         (score[q])
     );
   end
@@ -144,8 +148,11 @@ module tb_tree;
   endtask
 
   // REFERENCE BANKS
-  // Each word is the zero-extended register value the host wrote.
+  // Each word is the zero-extended register value the host wrote. The class bit of each root
+  // node word and the score select of each working-point word are kept beside it per bank.
   int unsigned image[NUM_BANKS][BANK_WORDS];
+  bit class_bit[NUM_BANKS][NUM_TREES];
+  bit select_bit[NUM_BANKS][NUM_WP];
   int ref_active;
   bit ref_active_valid;
   bit ref_pending;
@@ -158,6 +165,15 @@ module tb_tree;
   int fires_seen;
   int last_fire_cycle;
   int check_fails_seen;
+
+  // The store of this bench holds no class bits or score selects, so they come from the
+  // reference banks. They are written with the shadow bank and turn with the same swap.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int t = 0; t < NUM_TREES; t++) tree_class[b][t] = class_bit[b][t];
+      for (int k = 0; k < NUM_WP; k++) wp_select[b][k] = select_bit[b][k];
+    end
+  end
 
   // Model contents and load orders come from a fixed generator, not from the simulator seed
   function automatic int unsigned next_random(inout int unsigned state);
@@ -196,9 +212,11 @@ module tb_tree;
     return ~crc;
   endfunction
 
-  // Ensemble evaluated by walking each tree from its root
+  // Ensemble evaluated by walking each tree from its root. Score 0 sums the trees of class 0
+  // and score 1 those of class 1, and each working point compares the score it selects.
   function automatic void ref_eval(input int b, input logic [NUM_FEATURES-1:0][FEATURE_W-1:0] f,
-                                   output int score_value, output logic [NUM_WP-1:0] pass);
+                                   output int score_value[NUM_SCORES],
+                                   output logic [NUM_WP-1:0] pass);
     int node;
     int leaf_index;
     int unsigned word;
@@ -207,7 +225,8 @@ module tb_tree;
     int leaf_value;
     int wp_value;
     bit decision;
-    score_value = 0;
+    score_value[0] = 0;
+    score_value[1] = 0;
     for (int t = 0; t < NUM_TREES; t++) begin
       node = 0;
       leaf_index = 0;
@@ -221,12 +240,12 @@ module tb_tree;
       end
       leaf_value = int'(image[b][LEAF_BASE+t*TREE_LEAVES+leaf_index]);
       if (leaf_value >= 2048) leaf_value -= 4096;
-      score_value += leaf_value;
+      score_value[int'(class_bit[b][t])] += leaf_value;
     end
     for (int k = 0; k < NUM_WP; k++) begin
       wp_value = int'(image[b][WP_BASE+k]);
       if (wp_value >= 65536) wp_value -= 131072;
-      pass[k] = score_value >= wp_value;
+      pass[k] = score_value[int'(select_bit[b][k])] >= wp_value;
     end
   endfunction
 
@@ -300,6 +319,8 @@ module tb_tree;
   task automatic shadow_write(input int a, input logic [31:0] value, input string what);
     bus_write(a, value, 1'b0, what);
     image[1-ref_active][a] = stored(a, value);
+    if (a < NUM_NODES && a % TREE_NODES == 0) class_bit[1-ref_active][a/TREE_NODES] = value[20];
+    if (a >= WP_BASE && a < WP_BASE + NUM_WP) select_bit[1-ref_active][a-WP_BASE] = value[17];
   endtask
 
   task automatic load_shadow(input int unsigned model[BANK_WORDS], input int seed);
@@ -420,7 +441,7 @@ module tb_tree;
     int phi;
     int et3;
     bit quality;
-    int score_value;
+    int score_value[NUM_SCORES];
     logic [NUM_WP-1:0] wp_pass;
     int bank;
     bit bank_invalid;
@@ -431,7 +452,7 @@ module tb_tree;
   // Hand-computed results of the directed candidates, checked beside the reference
   typedef struct {
     int due;
-    int score_value;
+    int score_value[NUM_SCORES];
     logic [NUM_WP-1:0] wp_pass;
   } hand_t;
 
@@ -455,6 +476,10 @@ module tb_tree;
     return f;
   endfunction
 
+  function automatic int score_of(mzg_score_t result, int c);
+    return int'($signed(result.score[c]));
+  endfunction
+
   int latency_probe_tag;
   int latency_in_cycle;
   int latency_out_cycle;
@@ -464,7 +489,11 @@ module tb_tree;
     for (int q = 0; q < NUM_ENGINES; q++) begin
       expect_t e;
       bit have;
+      int got0;
+      int got1;
       have = 1'b0;
+      got0 = score_of(score[q], 0);
+      got1 = score_of(score[q], 1);
       if (expect_q[q].size() > 0 && expect_q[q][0].due == cycle) begin
         e = expect_q[q].pop_front();
         have = 1'b1;
@@ -480,21 +509,23 @@ module tb_tree;
               32'(score[q].phi) == e.phi && 32'(score[q].et3) == e.et3 &&
               score[q].quality == e.quality && 32'(score[q].bank) == e.bank &&
               score[q].bank_invalid == e.bank_invalid && score[q].wp_pass == e.wp_pass &&
-              (!e.valid || int'(score[q].score) == e.score_value),
+              (!e.valid || (got0 == e.score_value[0] && got1 == e.score_value[1])),
             $sformatf(
             {
-              "engine %0d tag %0d slot %0d: score %0d pass %b bank %0d/%0d valid %0d,",
-              " expected %0d %b %0d/%0d %0d"
+              "engine %0d tag %0d slot %0d: scores %0d %0d pass %b bank %0d/%0d valid %0d,",
+              " expected %0d %0d %b %0d/%0d %0d"
             },
             q,
             e.tag,
             e.slot,
-            score[q].score,
+            got0,
+            got1,
             score[q].wp_pass,
             score[q].bank,
             score[q].bank_invalid,
             score[q].valid,
-            e.score_value,
+            e.score_value[0],
+            e.score_value[1],
             e.wp_pass,
             e.bank,
             e.bank_invalid,
@@ -504,12 +535,19 @@ module tb_tree;
     end
     if (hand_q.size() > 0 && hand_q[0].due == cycle) begin
       hand_t h;
+      int got0;
+      int got1;
       h = hand_q.pop_front();
-      check(int'(score[0].score) == h.score_value && score[0].wp_pass == h.wp_pass, $sformatf(
-            "directed candidate: score %0d pass %b, worked out %0d %b",
-            score[0].score,
+      got0 = score_of(score[0], 0);
+      got1 = score_of(score[0], 1);
+      check(got0 == h.score_value[0] && got1 == h.score_value[1] && score[0].wp_pass == h.wp_pass,
+            $sformatf(
+            "directed candidate: scores %0d %0d pass %b, worked out %0d %0d %b",
+            got0,
+            got1,
             score[0].wp_pass,
-            h.score_value,
+            h.score_value[0],
+            h.score_value[1],
             h.wp_pass
             ));
       hand_checked++;
@@ -559,7 +597,7 @@ module tb_tree;
       for (int q = 0; q < NUM_ENGINES; q++) begin
         expect_t e;
         logic [NUM_FEATURES-1:0][FEATURE_W-1:0] f;
-        int score_value;
+        int score_value[NUM_SCORES];
         logic [NUM_WP-1:0] pass;
         cand[q].active = traffic_on;
         if (directed_q[q].size() > 0 && traffic_on) begin
@@ -658,6 +696,9 @@ module tb_tree;
     return 32'(value) & 32'hFFF;
   endfunction
 
+  localparam int unsigned CLASS_BIT = 32'h0010_0000;
+  localparam int unsigned SELECT_BIT = 32'h0002_0000;
+
   // Three hand-built trees: a depth-2 tree padded to depth 5, a tree whose every node
   // compares feature 7 with 1234, and a tree with one feature per level.
   task automatic directed_model();
@@ -701,7 +742,9 @@ module tb_tree;
     model[WP_BASE+3] = wp_word(-65535);
   endtask
 
-  task automatic random_model(input int seed);
+  // Class bits and score selects are drawn after every other word, so the other words of a
+  // seed are the same with or without them
+  task automatic random_model(input int seed, input bit with_classes = 1'b0);
     int unsigned rng;
     int feature_index;
     int threshold;
@@ -717,7 +760,73 @@ module tb_tree;
     end
     for (int k = 0; k < NUM_WP; k++)
       model[WP_BASE+k] = wp_word(int'(next_random(rng) % 4001) - 2000);
+    if (with_classes) begin
+      for (int t = 0; t < NUM_TREES; t++) begin
+        if (next_random(rng) % 2 != 0) model[t*TREE_NODES] |= CLASS_BIT;
+      end
+      for (int k = 0; k < NUM_WP; k++) begin
+        if (next_random(rng) % 2 != 0) model[WP_BASE+k] |= SELECT_BIT;
+      end
+    end
   endtask
+
+  // Two classes of hand-built trees. Tree 0 is a depth-2 tree padded to depth 5 (class 0),
+  // tree 1 compares feature 7 with 1234 at every node (class 1), tree 2 is a depth-1 tree on
+  // feature 9 (class 1) and tree 3 one on feature 10 near the top of its range (class 0).
+  // Every other tree is all padding with its index as every leaf, and has the class of its
+  // lowest index bit. With invert set every class bit and select is turned over.
+  task automatic class_model(input bit invert);
+    clear_model();
+    for (int n = 0; n < NUM_NODES; n++) model[n] = node_word(0, 16'hFFFF);
+    model[0*TREE_NODES+0] = node_word(3, 1000);
+    model[0*TREE_NODES+1] = node_word(3, 500);
+    model[0*TREE_NODES+2] = node_word(5, 16'h8000);
+    for (int l = 0; l < TREE_LEAVES; l++) begin
+      model[LEAF_BASE+0*TREE_LEAVES+l] =
+          leaf_word((l < 8) ? 11 : (l < 16) ? 22 : (l < 24) ? -33 : 44);
+    end
+    for (int n = 0; n < TREE_NODES; n++) model[1*TREE_NODES+n] = node_word(7, 1234);
+    for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+1*TREE_LEAVES+l] = leaf_word(l - 16);
+    model[2*TREE_NODES] = node_word(9, 16'h0100);
+    for (int l = 0; l < TREE_LEAVES; l++) begin
+      model[LEAF_BASE+2*TREE_LEAVES+l] = leaf_word((l < 16) ? 100 : -200);
+    end
+    model[3*TREE_NODES] = node_word(10, 16'hFFFE);
+    for (int l = 0; l < TREE_LEAVES; l++) begin
+      model[LEAF_BASE+3*TREE_LEAVES+l] = leaf_word((l < 16) ? 0 : 2047);
+    end
+    for (int t = 4; t < NUM_TREES; t++) begin
+      for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+t*TREE_LEAVES+l] = leaf_word(t);
+    end
+    for (int t = 0; t < NUM_TREES; t++) begin
+      if (((t >= 4) ? (t % 2 == 1) : (t == 1 || t == 2)) != invert) begin
+        model[t*TREE_NODES] |= CLASS_BIT;
+      end
+    end
+    model[WP_BASE+0] = wp_word(249);
+    model[WP_BASE+1] = wp_word(367);
+    model[WP_BASE+2] = wp_word(136);
+    model[WP_BASE+3] = wp_word(282);
+    if (invert) begin
+      model[WP_BASE+0] |= SELECT_BIT;
+      model[WP_BASE+3] |= SELECT_BIT;
+    end else begin
+      model[WP_BASE+1] |= SELECT_BIT;
+      model[WP_BASE+2] |= SELECT_BIT;
+    end
+  endtask
+
+  function automatic logic [NUM_FEATURES-1:0][FEATURE_W-1:0] class_features(int f3, int f5, int f7,
+                                                                            int f9, int f10);
+    logic [NUM_FEATURES-1:0][FEATURE_W-1:0] f;
+    f = '0;
+    f[3] = FEATURE_W'(f3);
+    f[5] = FEATURE_W'(f5);
+    f[7] = FEATURE_W'(f7);
+    f[9] = FEATURE_W'(f9);
+    f[10] = FEATURE_W'(f10);
+    return f;
+  endfunction
 
   function automatic logic [NUM_FEATURES-1:0][FEATURE_W-1:0] features_of(int f3, int f5, int f7,
                                                                          int upper);
@@ -732,7 +841,8 @@ module tb_tree;
 
   // Puts one crossing of directed candidates on lane 0, slots in order from slot 0
   task automatic directed_crossing(input logic [NUM_FEATURES-1:0][FEATURE_W-1:0] f[$],
-                                   input int score_value[$], input logic [NUM_WP-1:0] pass[$]);
+                                   input int score0[$], input int score1[$],
+                                   input logic [NUM_WP-1:0] pass[$]);
     int start;
     wait_phase(0);
     start = cycle + 1;
@@ -740,7 +850,8 @@ module tb_tree;
       hand_t h;
       directed_q[0].push_back(f[i]);
       h.due = start + i + STAGES;
-      h.score_value = score_value[i];
+      h.score_value[0] = score0[i];
+      h.score_value[1] = score1[i];
       h.wp_pass = pass[i];
       hand_q.push_back(h);
     end
@@ -756,6 +867,7 @@ module tb_tree;
     int plan;
     logic [NUM_FEATURES-1:0][FEATURE_W-1:0] dir_f[$];
     int dir_score[$];
+    int dir_score1[$];
     logic [NUM_WP-1:0] dir_pass[$];
 
     passed = 0;
@@ -890,7 +1002,8 @@ module tb_tree;
     };
     dir_score = {-34, 19, 59, -34, -33 - 16 + 53};
     dir_pass = {4'b1001, 4'b1011, 4'b1111, 4'b1001, 4'b1001};
-    directed_crossing(dir_f, dir_score, dir_pass);
+    dir_score1 = {0, 0, 0, 0, 0};
+    directed_crossing(dir_f, dir_score, dir_score1, dir_pass);
     wait_cycles(3 * FRAME_WORDS);
     check(hand_checked == dir_f.size(), $sformatf("%0d directed candidates checked", hand_checked));
 
@@ -912,7 +1025,8 @@ module tb_tree;
     dir_f[2][0] = 16'h7FFF;
     dir_score = {-65536, 65504, -65536};
     dir_pass = {4'b0010, 4'b1011, 4'b0010};
-    directed_crossing(dir_f, dir_score, dir_pass);
+    dir_score1 = {0, 0, 0};
+    directed_crossing(dir_f, dir_score, dir_score1, dir_pass);
     wait_cycles(2 * FRAME_WORDS);
 
     // CANCEL IN THE CYCLE THE SWAP FIRES
@@ -943,7 +1057,7 @@ module tb_tree;
 
     // RANDOM MODELS UNDER FULL TRAFFIC
     for (int m = 0; m < 2; m++) begin
-      random_model(31 + m);
+      random_model(31 + m, 1'b1);
       wait_cycles(DRAIN + 2);
       load_shadow(model, 15 + m);
       read_back(64, "random model read-back");
@@ -953,6 +1067,47 @@ module tb_tree;
       step();
       wait_cycles(3 * ORBIT * FRAME_WORDS);
     end
+
+    // CLASS BITS AND SCORE SELECTS
+    // The same four candidates go through the class model and through its inverse, which
+    // swaps the two scores and the scores each working point selects.
+    bias_features = 1'b0;
+    dir_f = {
+      class_features(1000, 0, 1234, 256, 0),
+      class_features(1001, 16'h8001, 1235, 257, 16'hFFFF),
+      class_features(500, 0, 16'hFFFF, 0, 16'hFFFE),
+      class_features(1001, 16'h8000, 1234, 16'h8000, 0)
+    };
+    dir_score = {22 + 238, 44 + 2047 + 238, 11 + 238, -33 + 238};
+    dir_score1 = {-16 + 100 + 252, 15 - 200 + 252, 15 + 100 + 252, -16 - 200 + 252};
+    dir_pass = {4'b0101, 4'b1001, 4'b0111, 4'b0000};
+    for (int inverted = 0; inverted < 2; inverted++) begin
+      class_model(inverted != 0);
+      wait_cycles(DRAIN + 2);
+      load_shadow(model, 17 + inverted);
+      seal(1'b1, inverted ? "inverted class model" : "class model");
+      target = (crossing + 2) % ORBIT;
+      request_swap(target, 1'b1, "swap to a class model");
+      wait (fires_seen == 7 + inverted);
+      step();
+      hand_checked = 0;
+      if (inverted) directed_crossing(dir_f, dir_score1, dir_score, dir_pass);
+      else directed_crossing(dir_f, dir_score, dir_score1, dir_pass);
+      wait_cycles(2 * FRAME_WORDS);
+      check(hand_checked == dir_f.size(), $sformatf(
+            "%0d class-model candidates checked", hand_checked));
+    end
+
+    // Random traffic over a swap from the inverted class model to random class bits
+    bias_features = 1'b1;
+    random_model(41, 1'b1);
+    wait_cycles(DRAIN + 2);
+    load_shadow(model, 19);
+    seal(1'b1, "random model 41");
+    request_swap((crossing + 1) % ORBIT, 1'b1, "swap from the class model");
+    wait (fires_seen == 9);
+    step();
+    wait_cycles(2 * ORBIT * FRAME_WORDS);
 
     // FLUSH
     wait_phase(3);
