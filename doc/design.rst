@@ -38,8 +38,8 @@ Units
    * - ``mzg_model_store``
      - two flop banks, register window, CRC-32 seal check, swap and cancel, drain lock
    * - ``mzg_tree_engine``
-     - four instances, 992 comparators behind feature selects, leaf select, adder tree,
-       working points
+     - four instances per ensemble, 992 comparators behind feature selects, leaf select,
+       one adder tree per score, working points on the selected score
    * - ``mzg_sorter``
      - running top 12 of passing candidates over the nine cycles of a crossing
    * - ``mzg_crossing_sample``
@@ -249,6 +249,23 @@ each tree, so every copy loads the 31 comparators of its own tree and sits besid
 layout. The copies are equal, and synthesis would join them into one register that drives all
 992 comparators across the unit. They therefore carry the ``keep`` attribute, which holds
 them apart in synthesis. The leaf stage's bank select is kept per tree for the same reason.
+
+Two scores
+----------
+
+Each engine sums its leaves in two adder trees of the same shape, one for score 0 and one
+for score 1. The leaf stage registers each tree's class bit beside its leaf value. The bit is
+read through the per-tree bank select of the leaves, so a tree's leaf and its class always
+come from one bank and the class mux adds no load to a shared select. In the first adder
+stage a leaf enters the tree of its class and a zero enters the other. Both trees keep the
+three adder stages of release 1.0, so ``tree_stages`` stays at 8.
+
+The score select of each working point is read in the working-point stage, with the
+crossing's bank that also picks the threshold there, and chooses one of the two registered
+sums ahead of the compare. With the select the stage keeps 338 ps of slack at the slow
+corner in ``make synth-mzg_tree_engine``. A bank whose
+class bits and selects are all zero sends every leaf to score 0 and holds score 1 at zero,
+so it classifies exactly as the single sum did.
 
 Timing between units
 --------------------
