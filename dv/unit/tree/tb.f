@@ -1,4 +1,5 @@
 rtl/mzg_pkg.sv
 rtl/mzg_model_store.sv
+rtl/mzg_model_swap.sv
 rtl/mzg_tree_engine.sv
 dv/unit/tree/tb_tree.sv

@@ -42,6 +42,9 @@ module tb_tree;
 
   localparam logic [31:0] ZERO_IMAGE_CRC = 32'h26AA_27F3;
 
+  // The bench addresses its store in store words, which sit at 0x1000 in the model window
+  localparam int WINDOW_BASE = 'h1000;
+
   // DUT
   logic                                                            clk;
   logic                                                            rst_n;
@@ -68,25 +71,64 @@ module tb_tree;
   logic          [  NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class;
   logic          [  NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select;
 
+  // Model window with the swap unit in front of the store
+  mzg_rbus_req_t                     store_req   [NUM_ENSEMBLES];
+  mzg_rbus_rsp_t                     store_rsp   [NUM_ENSEMBLES];
+  logic          [NUM_ENSEMBLES-1:0] swap_ready;
+  logic          [NUM_ENSEMBLES-1:0] cancel_ready;
+  logic          [NUM_ENSEMBLES-1:0] swap_arm;
+  logic          [NUM_ENSEMBLES-1:0] swap_cancel;
+  logic          [        TAG_W-1:0] swap_target;
+
+  mzg_model_swap #(
+      .CFG(CFG)
+  ) u_swap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .timing_i      (timing),
+      .rbus_req_i    (bus_req),
+      .rbus_rsp_o    (bus_rsp),
+      .store_req_o   (store_req),
+      .store_rsp_i   (store_rsp),
+      .swap_ready_i  (swap_ready),
+      .cancel_ready_i(cancel_ready),
+      .swap_arm_o    (swap_arm),
+      .swap_cancel_o (swap_cancel),
+      .swap_target_o (swap_target)
+  );
+
   mzg_model_store #(
       .CFG(CFG)
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
       .timing_i        (timing),
-      .rbus_req_i      (bus_req),
-      .rbus_rsp_o      (bus_rsp),
+      .rbus_req_i      (store_req[0]),
+      .rbus_rsp_o      (store_rsp[0]),
       .xing_enter_i    (xing_enter),
       .xing_tag_i      (xing_tag),
+      .swap_arm_i      (swap_arm[0]),
+      .swap_cancel_i   (swap_cancel[0]),
+      .swap_target_i   (swap_target),
+      .swap_ready_o    (swap_ready[0]),
+      .cancel_ready_o  (cancel_ready[0]),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
       .node_threshold_o(node_threshold),
       .leaf_o          (leaf),
       .wp_o            (wp),
+      .tree_class_o    (tree_class),
+      .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
       .swap_fired_o    (swap_fired)
   );
+
+  // Only ensemble 0 has a store here. Ensemble 1's range is never addressed, and a swap or
+  // cancel that names it is refused because it is never ready.
+  assign store_rsp[1]    = '0;
+  assign swap_ready[1]   = 1'b0;
+  assign cancel_ready[1] = 1'b0;
 
   for (genvar q = 0; q < NUM_ENGINES; q++) begin : g_engine
     mzg_tree_engine #(
@@ -148,11 +190,8 @@ module tb_tree;
   endtask
 
   // REFERENCE BANKS
-  // Each word is the zero-extended register value the host wrote. The class bit of each root
-  // node word and the score select of each working-point word are kept beside it per bank.
+  // Each word is the zero-extended register value the host wrote.
   int unsigned image[NUM_BANKS][BANK_WORDS];
-  bit class_bit[NUM_BANKS][NUM_TREES];
-  bit select_bit[NUM_BANKS][NUM_WP];
   int ref_active;
   bit ref_active_valid;
   bit ref_pending;
@@ -166,15 +205,6 @@ module tb_tree;
   int last_fire_cycle;
   int check_fails_seen;
 
-  // The store of this bench holds no class bits or score selects, so they come from the
-  // reference banks. They are written with the shadow bank and turn with the same swap.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int t = 0; t < NUM_TREES; t++) tree_class[b][t] = class_bit[b][t];
-      for (int k = 0; k < NUM_WP; k++) wp_select[b][k] = select_bit[b][k];
-    end
-  end
-
   // Model contents and load orders come from a fixed generator, not from the simulator seed
   function automatic int unsigned next_random(inout int unsigned state);
     state = state ^ (state << 13);
@@ -183,9 +213,10 @@ module tb_tree;
     return state;
   endfunction
 
+  // Root node words keep their class bit and working-point words their score select
   function automatic int unsigned stored(int a, int unsigned value);
-    if (a < NUM_NODES) return value & 32'h000F_FFFF;
-    if (a < LEAF_BASE) return value & 32'h0001_FFFF;
+    if (a < NUM_NODES) return value & ((a % TREE_NODES == 0) ? 32'h001F_FFFF : 32'h000F_FFFF);
+    if (a < LEAF_BASE) return value & 32'h0003_FFFF;
     return value & 32'h0000_0FFF;
   endfunction
 
@@ -224,6 +255,8 @@ module tb_tree;
     int feature_index;
     int leaf_value;
     int wp_value;
+    int tree_class_bit;
+    int select_bit;
     bit decision;
     score_value[0] = 0;
     score_value[1] = 0;
@@ -240,16 +273,19 @@ module tb_tree;
       end
       leaf_value = int'(image[b][LEAF_BASE+t*TREE_LEAVES+leaf_index]);
       if (leaf_value >= 2048) leaf_value -= 4096;
-      score_value[int'(class_bit[b][t])] += leaf_value;
+      tree_class_bit = int'((image[b][t*TREE_NODES] >> 20) & 1);
+      score_value[tree_class_bit] += leaf_value;
     end
     for (int k = 0; k < NUM_WP; k++) begin
-      wp_value = int'(image[b][WP_BASE+k]);
+      wp_value = int'(image[b][WP_BASE+k] & 32'h1FFFF);
       if (wp_value >= 65536) wp_value -= 131072;
-      pass[k] = score_value[int'(select_bit[b][k])] >= wp_value;
+      select_bit = int'((image[b][WP_BASE+k] >> 17) & 1);
+      pass[k] = score_value[select_bit] >= wp_value;
     end
   endfunction
 
   // REGISTER BUS HOST
+  int bus_addr;  // store word of the open request
   // The bench thread acts just after the falling edge, once the traffic driver has run.
   task automatic step();
     @(negedge clk);
@@ -267,8 +303,9 @@ module tb_tree;
     end
     bus_req.valid = 1'b1;
     bus_req.write = write;
-    bus_req.addr  = 14'(addr);
+    bus_req.addr  = 14'(WINDOW_BASE | addr);
     bus_req.wdata = wdata;
+    bus_addr      = addr;
     accept_cycle  = cycle;
   endtask
 
@@ -319,8 +356,6 @@ module tb_tree;
   task automatic shadow_write(input int a, input logic [31:0] value, input string what);
     bus_write(a, value, 1'b0, what);
     image[1-ref_active][a] = stored(a, value);
-    if (a < NUM_NODES && a % TREE_NODES == 0) class_bit[1-ref_active][a/TREE_NODES] = value[20];
-    if (a >= WP_BASE && a < WP_BASE + NUM_WP) select_bit[1-ref_active][a-WP_BASE] = value[17];
   endtask
 
   task automatic load_shadow(input int unsigned model[BANK_WORDS], input int seed);
@@ -957,6 +992,10 @@ module tb_tree;
 
     // Refused targets, cancel, writes while pending
     request_swap(ORBIT, 1'b0, "swap target equal to ORBIT_LEN");
+    bus_write(REG_SWAP, 32'h0003_0000 | 32'((crossing + 2) % ORBIT), 1'b1,
+              "joint swap naming a store that is not sealed");
+    read_status(status);
+    check(!status[ST_PENDING], "a refused joint swap arms no store");
     request_swap(12'hFFF, 1'b0, "swap target 4095");
     target = (crossing + ORBIT - 1) % ORBIT;
     request_swap(target, 1'b1, "swap to be cancelled");
@@ -964,6 +1003,9 @@ module tb_tree;
     check(status[ST_PENDING] && status[ST_LOCKED] && 32'(status[27:16]) == target, $sformatf(
           "pending swap status 0x%08h", status));
     request_swap(target, 1'b0, "second swap while one is pending");
+    bus_write(REG_CANCEL, 32'h0003_0000, 1'b1, "cancel naming a store with no swap pending");
+    read_status(status);
+    check(status[ST_PENDING], "a refused joint cancel leaves the swap pending");
     bus_write(REG_CHECK, 32'h0, 1'b1, "check while a swap is pending");
     bus_write(5, 32'h5, 1'b1, "shadow write while a swap is pending");
     request_cancel(1'b1, "cancel before firing");
@@ -1136,16 +1178,17 @@ module tb_tree;
 
   // COVER POINTS
   // The reason for a refused write is the store's state at the accept, which no port shows,
-  // so those points look into the store. The refusal itself is the error response after it.
+  // so those points look into the store and the swap unit. The refusal itself is the error
+  // response after it.
   logic cover_accept_write;
   logic cover_status_passed;
   logic cover_cancel_done;
   logic cover_invalid_bank;
 
-  assign cover_accept_write = u_store.accept && bus_req.write;
-  assign cover_status_passed = bus_req.valid && !bus_req.write && bus_req.addr == REG_STATUS &&
+  assign cover_accept_write = (u_store.accept || u_swap.local_accept) && bus_req.write;
+  assign cover_status_passed = bus_req.valid && !bus_req.write && bus_addr == REG_STATUS &&
       bus_rsp.ready && bus_rsp.rdata[ST_PASSED];
-  assign cover_cancel_done = bus_req.valid && bus_req.write && bus_req.addr == REG_CANCEL &&
+  assign cover_cancel_done = bus_req.valid && bus_req.write && bus_addr == REG_CANCEL &&
       bus_rsp.ready;
 
   always_comb begin
@@ -1161,11 +1204,11 @@ module tb_tree;
   cp_model_cancel_accepted: cover property (@(posedge clk) cover_cancel_done && !bus_rsp.err);
   cp_model_cancel_refused: cover property (@(posedge clk) cover_cancel_done && bus_rsp.err);
   cp_model_refused_unmapped: cover property (@(posedge clk) cover_accept_write &&
-      !u_store.is_bank_word && bus_req.addr != REG_EXPECTED && bus_req.addr != REG_CHECK &&
-      bus_req.addr != REG_SWAP && bus_req.addr != REG_CANCEL && bus_req.addr != REG_STATUS &&
-      bus_req.addr != REG_COMPUTED ##1 bus_rsp.err);
+      !u_store.is_bank_word && bus_addr != REG_EXPECTED && bus_addr != REG_CHECK &&
+      bus_addr != REG_SWAP && bus_addr != REG_CANCEL && bus_addr != REG_STATUS &&
+      bus_addr != REG_COMPUTED ##1 bus_rsp.err);
   cp_model_refused_read_only: cover property (@(posedge clk) cover_accept_write &&
-      (bus_req.addr == REG_STATUS || bus_req.addr == REG_COMPUTED) ##1 bus_rsp.err);
+      (bus_addr == REG_STATUS || bus_addr == REG_COMPUTED) ##1 bus_rsp.err);
   cp_model_refused_write_checking: cover property (@(posedge clk) cover_accept_write &&
       u_store.is_bank_word && u_store.check_busy_q ##1 bus_rsp.err);
   cp_model_refused_write_pending: cover property (@(posedge clk) cover_accept_write &&
@@ -1173,16 +1216,16 @@ module tb_tree;
   cp_model_refused_write_drain: cover property (@(posedge clk) cover_accept_write &&
       u_store.is_bank_word && u_store.drain_q != '0 ##1 bus_rsp.err);
   cp_model_refused_check_busy: cover property (@(posedge clk) cover_accept_write &&
-      bus_req.addr == REG_CHECK && u_store.check_busy_q ##1 bus_rsp.err);
+      bus_addr == REG_CHECK && u_store.check_busy_q ##1 bus_rsp.err);
   cp_model_refused_check_pending: cover property (@(posedge clk) cover_accept_write &&
-      bus_req.addr == REG_CHECK && u_store.pending_q ##1 bus_rsp.err);
+      bus_addr == REG_CHECK && u_store.pending_q ##1 bus_rsp.err);
   cp_model_refused_swap_unsealed: cover property (@(posedge clk) cover_accept_write &&
-      bus_req.addr == REG_SWAP && !u_store.sealed_q ##1 bus_rsp.err);
+      bus_addr == REG_SWAP && !u_store.sealed_q ##1 bus_rsp.err);
   cp_model_refused_swap_target: cover property (@(posedge clk) cover_accept_write &&
-      bus_req.addr == REG_SWAP && u_store.sealed_q && !u_store.pending_q &&
+      bus_addr == REG_SWAP && u_store.sealed_q && !u_store.pending_q &&
       bus_req.wdata[TAG_W-1:0] >= timing.orbit_len ##1 bus_rsp.err);
   cp_model_refused_swap_pending: cover property (@(posedge clk) cover_accept_write &&
-      bus_req.addr == REG_SWAP && u_store.pending_q ##1 bus_rsp.err);
+      bus_addr == REG_SWAP && u_store.pending_q ##1 bus_rsp.err);
   cp_model_invalid_bank: cover property (@(posedge clk) cover_invalid_bank);
 
 endmodule
