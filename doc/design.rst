@@ -254,8 +254,9 @@ Timing between units
 --------------------
 
 The block is laid out unit by unit, and each unit is timed alone from the one SDC. That SDC
-assumes 30% of the period (833 ps) before every data input and keeps 30% after every output,
-so a path between two units holds only if the driving unit's output arrives within that 30%.
+assumes 30% of the period (833 ps) before every data input, so a path between two units holds
+only if the driving unit's output arrives within that 30%. The SDC times this directly with an
+output delay of 70% of the period, and synthesis and the layout's timing repair work to it.
 We keep to one rule for this: every unit output leaves from a flop, or from a flop through a
 few gates, and never from an input of the same unit. The layout report of ``make pnr`` times
 every output port of a unit at the slow corner and fails the unit when one arrives later than

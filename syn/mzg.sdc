@@ -18,7 +18,9 @@ foreach port [all_inputs] {
 # the hold repair of the wide units ran out of buffers on paths that are not short on the chip.
 set_input_delay  -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
 set_input_delay  -clock clk -min [expr {0.15 * $clock_period}] $data_inputs
-set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
+# Every unit output must arrive within 30% of the period (the output rule of the design notes), so the
+# other 70% is the output delay.
+set_output_delay -clock clk -max [expr {0.70 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
 
 # RESET

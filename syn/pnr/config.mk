@@ -39,13 +39,10 @@ endif
 ifneq ($(filter $(DESIGN_NAME),mzg_energy_sums mzg_feature),)
   export CORE_UTILIZATION = 22
 endif
-# The cluster finder's grid leaves from registers that also feed the local maxima. The SDC lets an
-# output arrive until 1,944 ps, so at 22% the repair left 1,228 ports on weak buffer chains past the
-# 30% rule. The setup margin asks every path for the 1,111 ps of slack that the rule means at a port,
-# and the smaller die shortens the clock tree (about 490 ps of latency at 22%).
+# The cluster finder's grid leaves from registers that also feed the local maxima, and the smaller
+# die shortens the clock tree in front of them (about 490 ps of latency at 22%).
 ifeq ($(DESIGN_NAME),mzg_cluster)
-  export CORE_UTILIZATION   = 35
-  export SETUP_SLACK_MARGIN = 1150
+  export CORE_UTILIZATION = 35
 endif
 ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_tree_engine),)
   export CORE_UTILIZATION =
