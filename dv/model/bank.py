@@ -107,7 +107,7 @@ def quantize(parts):
     parts lists (model, working points) in class order. The trees of each class follow those of
     the class before, and the working points are numbered in the same order, each selecting the
     score of its own class. Every class has its own leaf scale and folds its own base score into
-    its working points, so a one-class bank is quantized exactly as before the second score.
+    its own working points.
     """
     if not 1 <= len(parts) <= NUM_CLASSES:
         raise ValueError(f"{len(parts)} score classes, the bank holds 1 to {NUM_CLASSES}")

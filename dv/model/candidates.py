@@ -238,8 +238,8 @@ def _generate_photons(rng, eta):
 def generate_mixed(count, seed):
     """Return (towers, eta, kind): the candidates of generate() beside taus and photons.
 
-    kind is REST (the electrons and jets of generate), TAU or PHOTON. generate() itself is left
-    as it was, so the candidate sets of ensemble 0 do not change.
+    kind is REST (the electrons and jets of generate), TAU or PHOTON. The rest is drawn by
+    generate() from a seed taken here, so the ensemble-0 sets do not depend on this function.
     """
     rng = np.random.default_rng(seed)
     kind = rng.choice(len(MIX), count, p=MIX).astype(np.int64)
