@@ -15,7 +15,7 @@ Environment
 - A global-trigger receiver checks both output lanes' CRC against its own crossing number,
   the orbit marker, the exact latency, and every word against the model.
 - An APB4 host programs registers, loads, seals and swaps models and checks PSLVERR.
-- A Python flow trains the ensemble, exports it to ONNX, quantizes the bank images and
+- A Python flow trains the ensembles, exports them to ONNX, quantizes the bank images and
   measures decision agreement.
 
 Every test runs on fixed seeds with assertions on, in the simulator and in Verilator. A
@@ -261,9 +261,39 @@ Measurements
 - Decision agreement on 100,000 candidates against onnxruntime on float features, with every
   disagreement printed with its distance to the deciding threshold and the node-level flips
   counted. Target 99.9% at each working point.
+- The same measurement for ensemble 1, with its own candidates and models.
 - Missing ET within 1% of double precision above 20 GeV and phi within one 8-bit step.
 - Latency L at most 54 cycles and the same for every mask, model and occupancy.
 - 36 candidates every crossing with no bubble.
+
+Decision agreement
+------------------
+
+The agreement harness builds the model store and four tree engines in Verilator, loads a bank
+image through the store's window, checks and seals it, arms the swap for crossing 0 and
+streams 100,000 candidates, four a cycle. Every result is compared with the Python
+fixed-point evaluation of the image, both scores and all four working-point bits, and every
+working-point decision with onnxruntime on the float features of the same candidates.
+
+Ensemble 0 is measured on electron-like candidates against jets, with models A and B and the
+held-out model C. Ensemble 1 is measured on a mixed set. Half of its candidates come from the
+ensemble-0 generator, and a quarter each are taus and photons:
+
+- A tau is a narrow shower of the seed and up to two hot neighbours, with high hadronic
+  codes on most hot towers and little energy outside them.
+- A photon is a compact isolated shower with a low hadronic code, and a fifth of the photons
+  are converted and share energy with a neighbour in phi.
+
+Each ensemble-1 model is a tau classifier against the rest and a photon classifier against
+the rest, 16 trees each, with model A's leaf floor and working-point rule. We pack them into
+one bank, the tau trees as trees 0 to 15 with class bit 0 and the photon trees as trees 16
+to 31 with class bit 1. Working points 0 and 1 are the tau classifier's at 95% and 85% of
+its training signal on score 0, and working points 2 and 3 the photon classifier's on score
+1. Each classifier has its own leaf scale, and its own base score is folded into its own
+working points. The ensemble-1 classifiers are trained on the integer features that the
+feature builder forms, so their thresholds fall halfway between integers, where the rounding
+of the feature builder changes a decision. Model D is the main model and model E the
+held-out one, from seeds that no other run uses.
 
 Mutation
 --------

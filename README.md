@@ -35,7 +35,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads` |
 | 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step | `unit-feature`, `unit-recip` |
-| Four tree engines of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two model banks swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `formal-model_store`, `formal-crossing` |
+| Four tree engines of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two model banks swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `formal-model_store`, `formal-crossing` |
 | Top 12 objects by 3x3 ET among those passing a selected working point | `unit-sorter`, `formal-sorter` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
 | One fixed latency L (50) from the configuration struct, checked at elaboration against 54 | `top-latency` |
@@ -93,6 +93,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Decision agreement, model A, working points 0 to 3 | 99.9% or better | 99.983%, 99.986%, 99.972%, 99.950% | `make agreement` |
 | Decision agreement, model B, working points 0 to 3 | 99.9% or better | 99.980%, 99.984%, 99.973%, 99.933% | `make agreement` |
 | Decision agreement, model C on held-out candidates, working points 0 to 3 | 99.9% or better | 99.985%, 99.982%, 99.966%, 99.953% (its first run gave the same figures) | `make agreement-heldout` |
+| Decision agreement, ensemble 1, model D (taus on score 0, photons on score 1), working points 0 to 3 | 99.9% or better | 99.995%, 99.990%, 99.919%, 99.933% (second attempt, see the known issues) | `make agreement-ens1` |
+| Decision agreement, ensemble 1, model E on held-out candidates, working points 0 to 3 | 99.9% or better | 99.999%, 99.989%, 99.858%, 99.928%, so working point 2 misses (its first run gave the same figures) | `make agreement-ens1-heldout` |
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,130 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.528 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
@@ -141,6 +143,21 @@ does the same for model C, trained with model A's settings and working-point rul
 training seed (303) and classifier seed (3) that no earlier run used, on 100,000 candidates
 of a new seed (30000). Its first run gave 99.985%, 99.982%, 99.966% and 99.953%, and the
 seeds stay fixed.
+
+`make agreement-ens1` measures ensemble 1 on 100,000 candidates of a mixed set (seed 40000),
+in which half of the candidates come from the generator of the other sets and a quarter each
+are taus and photons. Model D packs two classifiers of 16 trees with model A's settings and
+working-point rule into one bank: a tau classifier against the rest in trees 0 to 15 (class
+0) and a photon classifier against the rest in trees 16 to 31 (class 1). Working points 0
+and 1 are the tau classifier's at 95% and 85% of its training signal, on score 0, and
+working points 2 and 3 the photon classifier's on score 1. Both classifiers are trained on
+the integer features of the feature builder, and onnxruntime runs them on the float features.
+`make agreement-ens1-heldout` does the same for model E, trained with model D's choices from
+seeds that no other run uses (training seed 505, classifier seeds 51 and 52), on candidates
+of seed 50000. The bank images are in `dv/tests/cases/`, and each run fails when the images
+it rebuilds differ from them. Both targets share the harness build of `make agreement`. With
+the harness built, `make agreement-ens1` took 106 s alone and `make agreement-ens1-heldout`
+took 204 s beside two other agreement runs.
 
 ## Known issues
 
@@ -197,6 +214,22 @@ Verification:
   target, at 99.675% for model A and 99.890% for model B at working point 3. Model C repeats
   those choices from unused seeds on its own candidates and meets the target at every working
   point (`make agreement-heldout`).
+- The held-out ensemble-1 model E misses the agreement target at working point 2 on its first
+  run, at 99.858% (`make agreement-ens1-heldout`, listed in `dv/known_failures.txt`). Nearly
+  all of its disagreements come from the 5x5 hadronic sum (feature 4) of a photon candidate
+  lying exactly on a split threshold, for example a float value of 3.5 against a threshold
+  of 3.5. The feature builder rounds the tie up to 4, so the fixed point takes the upper
+  branch while the float model stays on the lower one. This happens at every threshold
+  whose integer part is odd, and photon candidates have small hadronic sums, where such ties
+  are frequent. Model D meets the target at working point 2 by 0.019%. Model E's first run
+  used the Python fixed-point evaluation in place of the RTL, because the tree engines did
+  not yet carry class bits, and the RTL run gave the same figures. The seeds stay fixed.
+- Model D's first attempt was trained on float features, as model A is, and missed the
+  target at working points 2 and 3: 99.976%, 99.955%, 99.711% and 99.691% at working points
+  0 to 3, measured by `dv/agreement/compare.py` with the Python fixed-point evaluation
+  before the RTL carried class bits. The photon classifier's thresholds on the hadronic sums
+  fell between the rounding points of the feature builder. The second and last attempt
+  trains both classifiers on the integer features, and model E repeats that choice.
 - The missing-ET margin is small: the specified rounding and CORDIC give 0.838% at worst
   near 20 GeV against the 1% target.
 - The clamp at zero of the second moments may be unreachable with a valid seed (about seven
