@@ -482,8 +482,9 @@ Ratios are formed without a divider. For N >= 0 and 1 <= D < 2^21:
 After the clamp at 65535, every ratio is within one LSB of the exactly rounded quotient
 N*2^f/D, for every D. The
 denominators are never zero, because a seed has E of at least 1. The ratios bounded by one
-can reach exactly 32768 (1.0 in Q1.15). The float features used for training and for the
-agreement measurement apply the same clamp at 65535 in the same units.
+can reach exactly 32768 (1.0 in Q1.15). The float features used for the agreement
+measurement, and for training the ensemble-0 test models, apply the same clamp at 65535 in
+the same units. The ensemble-1 test models are trained on the fixed-point features.
 
 Trees
 ~~~~~
