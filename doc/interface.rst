@@ -686,6 +686,15 @@ the ensemble-1 registers MODEL1_*. Every bank is invalid after reset.
    cycles in the default configuration, derived from the configuration struct) so that no
    crossing in the engines sees a changed model.
 
+A MODEL_SWAP or MODEL_CANCEL request is accepted or refused in the cycle before the model
+window answers, and it takes effect in the cycle the window answers (one cycle before
+``pready_o`` is high), like every window write. An accepted swap arms the named stores from
+that cycle on, so a store fires for crossing X when X's first candidate enters the engines
+in the cycle the swap takes effect or later. A swap accepted in the very cycle X enters
+takes effect in the cycle after, and fires an orbit later. A cancel is refused when a named
+store fires in the cycle the cancel is accepted, and it stops a swap that would fire in the
+cycle the cancel takes effect.
+
 After reset bank 0 of each store is active and bank 1 is the shadow, and both are invalid,
 so MODEL_STATUS and MODEL1_STATUS read 0. Starting a check clears the sealed state, and the
 check compares against the expected CRC held when the last word is scanned. Host reads of
@@ -715,8 +724,11 @@ Outcomes where requests meet
    * - joint MODEL_SWAP while one named store runs a check, or after a shadow write to it
        since its seal
      - refused with PSLVERR, no store is armed
-   * - MODEL_SWAP accepted in the cycle that crossing X enters the engines
+   * - MODEL_SWAP accepted in the cycle that crossing X enters the engines, so taking
+       effect in the cycle after
      - every named store fires the next time crossing X enters, an orbit later
+   * - MODEL_SWAP taking effect in the cycle that crossing X enters the engines
+     - every named store fires for that crossing
    * - MODEL_SWAP naming one store while the other has a swap pending
      - accepted when the named store is ready, and the two swaps fire independently
    * - MODEL_SWAP accepted during a named store's drain
@@ -725,9 +737,11 @@ Outcomes where requests meet
      - refused with PSLVERR
    * - cancel naming both stores while only one has a swap pending
      - refused with PSLVERR, the pending swap stays
-   * - cancel in the cycle a named store's swap fires
+   * - cancel accepted in the cycle a named store's swap fires
      - the swaps fire and the cancel is refused, also for a named store that does not fire
        in that cycle
+   * - cancel taking effect in the cycle a named store's swap would fire
+     - the swap is cancelled and does not fire
    * - check or shadow write of a store whose swap is pending
      - refused with PSLVERR, as for each store alone
    * - counter increment in the cycle of its clear
