@@ -747,6 +747,24 @@ module tb_top;
                  $sformatf("lane %0d class %0d counter against the model", lane, c));
   endtask
 
+  // TESTS
+  // Each test runs in an initial block of its own, which waits for the start below and runs
+  // only when +TEST names it. Verilator makes every such block a coroutine of its own, so the
+  // tests are compiled in parallel instead of as one function.
+  bit top_test_known[string];
+  bit top_test_started;
+  bit top_test_finished;
+
+`define MZG_TOP_TEST(NAME, CALL) \
+  initial begin \
+    top_test_known[NAME] = 1'b1; \
+    wait (top_test_started); \
+    if (test_name == NAME) begin \
+      CALL; \
+      top_test_finished = 1'b1; \
+    end \
+  end
+
   `include "tests/top_tests.svh"
   `include "tests/monitor_tests.svh"
 
@@ -828,7 +846,12 @@ module tb_top;
           $sformatf("control outputs known after reset: valid %b sof %b pready %b pslverr %b irq %b",
                     out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq));
 
-    run_test(test_name);
+    if (top_test_known.exists(test_name)) begin
+      top_test_started = 1'b1;
+      wait (top_test_finished);
+    end else begin
+      fail($sformatf("unknown test %s", test_name));
+    end
 
     $display("frames seen %0d, compared %0d, crossings with 36 candidates %0d", n_frames, n_compared,
              full_crossings);

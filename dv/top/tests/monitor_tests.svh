@@ -953,17 +953,12 @@ task automatic test_mon_regs();
   mon_end_checks();
 endtask
 
-task automatic run_monitor_test(string name, output bit known);
-  known = 1;
-  case (name)
-    "mon_spy": test_mon_spy();
-    "mon_spy_faults": test_mon_spy_faults();
-    "mon_out": test_mon_out();
-    "mon_play": test_mon_play();
-    "mon_play_faults": test_mon_play_faults();
-    "mon_retime": test_mon_retime();
-    "mon_reset": test_mon_reset();
-    "mon_regs": test_mon_regs();
-    default: known = 0;
-  endcase
-endtask
+// TEST PROCESSES
+`MZG_TOP_TEST("mon_spy", test_mon_spy())
+`MZG_TOP_TEST("mon_spy_faults", test_mon_spy_faults())
+`MZG_TOP_TEST("mon_out", test_mon_out())
+`MZG_TOP_TEST("mon_play", test_mon_play())
+`MZG_TOP_TEST("mon_play_faults", test_mon_play_faults())
+`MZG_TOP_TEST("mon_retime", test_mon_retime())
+`MZG_TOP_TEST("mon_reset", test_mon_reset())
+`MZG_TOP_TEST("mon_regs", test_mon_regs())

@@ -1588,33 +1588,25 @@ task automatic test_early_sof_unlocked();
   drain_outputs();
 endtask
 
-task automatic run_test(string name);
-  case (name)
-    "model_selftest": test_model_selftest();
-    "clean_a0": test_clean(0);
-    "clean_a4": test_clean(4);
-    "clean_a8": test_clean(8);
-    "latency": test_latency();
-    "swap": test_swap();
-    "bad_frames": test_bad_frames();
-    "reset": test_reset();
-    "resync": test_resync();
-    "misplaced_marker": test_misplaced_marker();
-    "faults_mix": test_faults_mix();
-    "slip_before_marker": test_slip_before_marker();
-    "resync_edges": test_resync_edges();
-    "orbit_change": test_orbit_change();
-    "registers": test_registers();
-    "mask_unmask": test_mask_unmask();
-    "early_slip": test_early_slip();
-    "reg_writes": test_reg_writes();
-    "retime_depths": test_retime_depths();
-    "calib_reads": test_calib_reads();
-    "early_sof_unlocked": test_early_sof_unlocked();
-    default: begin
-      bit known;
-      run_monitor_test(name, known);
-      if (!known) fail($sformatf("unknown test %s", name));
-    end
-  endcase
-endtask
+// TEST PROCESSES
+`MZG_TOP_TEST("model_selftest", test_model_selftest())
+`MZG_TOP_TEST("clean_a0", test_clean(0))
+`MZG_TOP_TEST("clean_a4", test_clean(4))
+`MZG_TOP_TEST("clean_a8", test_clean(8))
+`MZG_TOP_TEST("latency", test_latency())
+`MZG_TOP_TEST("swap", test_swap())
+`MZG_TOP_TEST("bad_frames", test_bad_frames())
+`MZG_TOP_TEST("reset", test_reset())
+`MZG_TOP_TEST("resync", test_resync())
+`MZG_TOP_TEST("misplaced_marker", test_misplaced_marker())
+`MZG_TOP_TEST("faults_mix", test_faults_mix())
+`MZG_TOP_TEST("slip_before_marker", test_slip_before_marker())
+`MZG_TOP_TEST("resync_edges", test_resync_edges())
+`MZG_TOP_TEST("orbit_change", test_orbit_change())
+`MZG_TOP_TEST("registers", test_registers())
+`MZG_TOP_TEST("mask_unmask", test_mask_unmask())
+`MZG_TOP_TEST("early_slip", test_early_slip())
+`MZG_TOP_TEST("reg_writes", test_reg_writes())
+`MZG_TOP_TEST("retime_depths", test_retime_depths())
+`MZG_TOP_TEST("calib_reads", test_calib_reads())
+`MZG_TOP_TEST("early_sof_unlocked", test_early_sof_unlocked())
