@@ -14,7 +14,7 @@ UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorte
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
               registers reset resync resync_edges orbit_change misplaced_marker mask_unmask early_slip reg_writes \
-              retime_depths calib_reads early_sof_unlocked mon_spy mon_spy_faults mon_out mon_play mon_play_faults \
+              retime_depths calib_reads early_sof_unlocked sof_mid_unlocked calib_first_marker mon_spy mon_spy_faults mon_out mon_play mon_play_faults \
               mon_retime mon_reset mon_regs
 
 VERILATOR      ?= verilator

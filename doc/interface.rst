@@ -340,6 +340,11 @@ Lock and alignment
 - A frame whose word-8 slot carries a ``sof`` is slipped, whether or not the lane is locked.
   This is what a frame one word early does to the frame before it. The slipped frame never
   acquires lock, and the word in that slot starts the next frame.
+- On an unlocked lane, a ``sof`` in word slots 1 to 7 of a frame ends that frame without a
+  class. This is what a frame two to eight words early does to the frame before it. The
+  unfinished frame is not counted, never acquires lock and leaves the lane's history
+  unchanged, and the ``sof`` starts the next frame, which is judged as usual and can acquire
+  lock. On a locked lane the same ``sof`` is at another phase, so the frame is slipped.
 - A locked lane whose frame comes one word late has no ``sof`` at the locked phase, so that
   frame is lost. A locked lane whose next frame comes one word early has its frame slipped by
   the rule above. Either way the lane loses lock and is framed again from its next ``sof``.

@@ -95,6 +95,12 @@ Top-level tests
 - Frames one word early on lanes that are not locked, before and at the marker frame that
   would lock them, with lock state, skews, class counters and output frames compared
   (``early_sof_unlocked``).
+- Frames two to eight words early on lanes that are not locked, so that a sof lands in each
+  of word slots 1 to 7, before and at the marker frame that would lock them, and on a locked
+  lane for comparison, with the same checks (``sof_mid_unlocked``).
+- A CALIB_FACTOR and a BIN_EDGE write taking effect in the marker cycle that first
+  establishes timing, read back across its apply cycle and checked against the frame of
+  crossing 0 (``calib_first_marker``).
 - LANE_SKEW of every lane, locked or not, against the skew of its last lock. It is read
   before the first lock, after a reset, with a marker frame beyond ALIGN_DEPTH, while lanes
   are unlocked by a slip, a mask or a resync, and after a re-timing and a re-lock at a new
@@ -147,10 +153,11 @@ fails when one is never hit.
    * - registers
      - each PSLVERR reason, wait state on each window, clear and increment together
 
-Two top-level tests check cover points of their own and fail when one is never reached.
-``calib_reads`` counts its points over the chains it checks, and ``early_sof_unlocked``
-checks in the model that each case took place on its lanes and counts its LANE_SKEW reads
-of each kind.
+Four top-level tests check cover points of their own and fail when one is never reached.
+``calib_reads`` counts its points over the chains it checks. ``early_sof_unlocked`` and
+``sof_mid_unlocked`` check in the model that each case took place on its lanes and count
+their LANE_SKEW reads of each kind. ``calib_first_marker`` checks in the model that each
+entry was applied at the end of the marker cycle.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +180,15 @@ of each kind.
        mid-orbit on an unlocked lane, an early marker frame on a locked lane, a LANE_SKEW
        read of a lane unlocked after a lock at a nonzero skew, a LANE_SKEW read of a lane
        not locked since reset whose link runs at a nonzero skew
+   * - ``sof_mid_unlocked``
+     - a frame dropped by a sof in each of word slots 1 to 7 on lanes never locked since
+       reset, a dropped frame before the marker frame and of the marker frame on lanes
+       unlocked by a resync, a dropped mid-orbit frame, no frame dropped on a locked lane, a
+       LANE_SKEW read of a lane unlocked after a lock at a nonzero skew, a LANE_SKEW read of a
+       lane not locked since reset whose link runs at a nonzero skew
+   * - ``calib_first_marker``
+     - a CALIB_FACTOR and a BIN_EDGE entry applied at the end of the marker cycle that first
+       establishes timing, each changing the frame of crossing 0
 
 Proofs
 ------

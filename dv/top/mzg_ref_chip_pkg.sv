@@ -106,6 +106,8 @@ package mzg_ref_chip_pkg;
     longint    unlock_from;
     int        last_class;
     int        early_sof_unlocked;   // frames slipped by a sof in their word-8 slot while unlocked
+    int        mid_sof_unlocked;     // frames dropped by a sof in word slots 1 to 7 while unlocked
+    bit [7:0]  mid_sof_slots;        // the word slots those sofs came in
 
     bit        capturing;
     bit        capture_locked;
@@ -134,6 +136,8 @@ package mzg_ref_chip_pkg;
       capturing   = 1'b0;
       last_class  = CLS_GOOD;
       early_sof_unlocked = 0;
+      mid_sof_unlocked = 0;
+      mid_sof_slots = '0;
     endfunction
 
     function void start_capture(bit in_lock, int tag, longint abs_crossing, int phase);
@@ -269,6 +273,7 @@ package mzg_ref_chip_pkg;
     mzg_ref_calib_entry applied[$];  // recent applies, oldest first
     int          calib_applies;
     int          calib_overruns; // writes the device took while the holding register was full
+    int          calib_first_marker; // entries that took effect in the marker cycle establishing timing
     bit [11:0]    status;
     bit [11:0]    irq_enable;
     int          tag_err_count;
@@ -353,6 +358,7 @@ package mzg_ref_chip_pkg;
       applied.delete();
       calib_applies = 0;
       calib_overruns = 0;
+      calib_first_marker = 0;
       status = '0;
       irq_enable = '0;
       tag_err_count = 0;
@@ -581,7 +587,15 @@ package mzg_ref_chip_pkg;
           lane.start_capture(1, crossing, abs_crossing, phase);
         end
       end
-      if (!lane.locked && valid && sof) lane.start_capture(0, crossing, abs_crossing, phase);
+      // On an unlocked lane a sof in word slots 1 to 7 drops the unfinished frame without a
+      // class, and the sof starts the next frame.
+      if (!lane.locked && valid && sof) begin
+        if (lane.capturing) begin
+          lane.mid_sof_unlocked++;
+          lane.mid_sof_slots[lane.capture_index] = 1'b1;
+        end
+        lane.start_capture(0, crossing, abs_crossing, phase);
+      end
       if (lane.capturing) begin
         lane.capture_word[lane.capture_index]  = data;
         lane.capture_valid[lane.capture_index] = valid;
@@ -1051,7 +1065,10 @@ package mzg_ref_chip_pkg;
       if (!running) entry.apply = t;
       else if (t >= p0_time) entry.apply = t - (t - p0_time) % 9 + align_in_force + 8 + REF_R;
       else if (p0_time == flush_time) entry.apply = flush_time;
-      else entry.apply = t;
+      else begin
+        entry.apply = t;
+        calib_first_marker++;
+      end
       holding = entry;
 
       // past its cycle already, so the step will not apply it

@@ -767,6 +767,8 @@ module tb_top;
 
   `include "tests/top_tests.svh"
   `include "tests/monitor_tests.svh"
+  `include "tests/sof_mid_unlocked.svh"
+  `include "tests/calib_first_marker.svh"
 
   // WATCHDOG
   initial begin

@@ -30,16 +30,16 @@ all of which are part of `make ci` except where the row says otherwise.
 | Feature | Tested by |
 | --- | --- |
 | 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the receiver's own crossing number, which is never sent | `unit-link_rx`, `top-clean_a0`, `top-clean_a4`, `top-clean_a8`, `top-bad_frames` |
-| Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked` |
+| Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked` |
 | Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `formal-aligner` |
-| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads` |
+| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker` |
 | 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step | `unit-feature`, `unit-recip` |
 | Four tree engines of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two model banks swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `formal-model_store`, `formal-crossing` |
 | Top 12 objects by 3x3 ET among those passing a selected working point | `unit-sorter`, `formal-sorter` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
 | One fixed latency L (50) from the configuration struct, checked at elaboration against 54 | `top-latency` |
-| One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths` |
+| One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths`, `top-calib_first_marker` |
 | Output framer with the CRC, flags and tag checker on two lanes | `unit-framer`, every top-level test; the tag checker by a deliberate test bug in `make planted-tag`, outside CI |
 | Monitoring block with ten slots of 128 crossings: spy on eight selectable input lanes and both output lanes, playback of stored frames after the aligner from the test-enable command, per-lane error counters and per-working-point rate counters | `unit-monitor`, `top-mon_spy`, `top-mon_spy_faults`, `top-mon_out`, `top-mon_play`, `top-mon_play_faults`, `top-mon_retime`, `top-mon_reset`, `top-mon_regs`, `formal-monitor` |
 | APB4 register file with an interrupt and the VERSION register reading 0x00010000 (release 1.0), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `formal-regfile` |
@@ -223,10 +223,6 @@ Verification:
 - Two faults that make the tree engines take the store's bank select for every slot instead
   of the one latched at slot 0 pass the crossing proof, because the store moves its select
   only when a crossing's first candidate enters. They are not in the planted table.
-- The specification does not say what a `sof` in word slots 1 to 7 of a frame does on an
-  unlocked lane, so the top-level tests leave it unchecked.
-- No test writes a calibration entry that takes effect in the marker cycle that first
-  establishes timing, so that branch of the reference model is not run.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
 - A slot word that was never written since reset is unknown in simulation, so playing it
