@@ -180,11 +180,18 @@ Timing closure and layout:
 
 Verification:
 
-- CI takes 27.6 minutes, close to its half-hour aim. Its serial step is the top-level
-  Verilator build with coverage (1,193 s, against 494 s to 569 s in the runs of the previous
-  release): one coroutine of about 129,000 lines of C++ holds the testbench's tests and is
-  compiled by one core. Splitting the tests out of the initial block would shorten it. No
-  2-core machine was timed.
+- CI took 27.6 minutes for release 1.0, close to its half-hour aim. Its serial step was the
+  top-level Verilator build with coverage (1,193 s), because one coroutine of about 129,000
+  lines of C++ held the testbench's tests and one core compiled it. Each test now runs in an
+  initial block of its own (`dv/top/README.rst`), so the largest test coroutine is about
+  14,000 lines and the C++ is compiled in as many groups as `NPROC` gives. On the shared
+  8-core machine, with `NPROC=4` and a load average of 25 to 58 from other jobs,
+  `make vl-top-build` took 2,962 s before the change (1,582 s of CPU, about 990 s of it in
+  the one file that held the coroutine) and 1,172 s after it, with the tests
+  `sof_mid_unlocked` and `calib_first_marker` added (974 s of CPU, at most about 340 s in one
+  compile). The compiler processes of both builds ran at raised priority for part of
+  the build, so the wall times are not comparable with the release figure. A whole
+  `.ci/run` has not been timed since the change, and no 2-core machine was timed.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
