@@ -30,16 +30,16 @@ all of which are part of `make ci` except where the row says otherwise.
 | Feature | Tested by |
 | --- | --- |
 | 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the receiver's own crossing number, which is never sent | `unit-link_rx`, `top-clean_a0`, `top-clean_a4`, `top-clean_a8`, `top-bad_frames` |
-| Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked` |
+| Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked` |
 | Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `formal-aligner` |
-| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads` |
+| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker` |
 | 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step | `unit-feature`, `unit-recip` |
 | Four tree engines of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two model banks swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `formal-model_store`, `formal-crossing` |
 | Top 12 objects by 3x3 ET among those passing a selected working point | `unit-sorter`, `formal-sorter` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
 | One fixed latency L (50) from the configuration struct, checked at elaboration against 54 | `top-latency` |
-| One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths` |
+| One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths`, `top-calib_first_marker` |
 | Output framer with the CRC, flags and tag checker on two lanes | `unit-framer`, every top-level test; the tag checker by a deliberate test bug in `make planted-tag`, outside CI |
 | Monitoring block with ten slots of 128 crossings: spy on eight selectable input lanes and both output lanes, playback of stored frames after the aligner from the test-enable command, per-lane error counters and per-working-point rate counters | `unit-monitor`, `top-mon_spy`, `top-mon_spy_faults`, `top-mon_out`, `top-mon_play`, `top-mon_play_faults`, `top-mon_retime`, `top-mon_reset`, `top-mon_regs`, `formal-monitor` |
 | APB4 register file with an interrupt and the VERSION register reading 0x00010000 (release 1.0), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `formal-regfile` |
@@ -203,11 +203,18 @@ Timing closure and layout:
 
 Verification:
 
-- CI takes 27.6 minutes, close to its half-hour aim. Its serial step is the top-level
-  Verilator build with coverage (1,193 s, against 494 s to 569 s in the runs of the previous
-  release): one coroutine of about 129,000 lines of C++ holds the testbench's tests and is
-  compiled by one core. Splitting the tests out of the initial block would shorten it. No
-  2-core machine was timed.
+- CI took 27.6 minutes for release 1.0, close to its half-hour aim. Its serial step was the
+  top-level Verilator build with coverage (1,193 s), because one coroutine of about 129,000
+  lines of C++ held the testbench's tests and one core compiled it. Each test now runs in an
+  initial block of its own (`dv/top/README.rst`), so the largest test coroutine is about
+  14,000 lines and the C++ is compiled in as many groups as `NPROC` gives. On the shared
+  8-core machine, with `NPROC=4` and a load average of 25 to 58 from other jobs,
+  `make vl-top-build` took 2,962 s before the change (1,582 s of CPU, about 990 s of it in
+  the one file that held the coroutine) and 1,172 s after it, with the tests
+  `sof_mid_unlocked` and `calib_first_marker` added (974 s of CPU, at most about 340 s in one
+  compile). The compiler processes of both builds ran at raised priority for part of
+  the build, so the wall times are not comparable with the release figure. A whole
+  `.ci/run` has not been timed since the change, and no 2-core machine was timed.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
@@ -262,10 +269,6 @@ Verification:
 - Two faults that make the tree engines take the store's bank select for every slot instead
   of the one latched at slot 0 pass the crossing proof, because the store moves its select
   only when a crossing's first candidate enters. They are not in the planted table.
-- The specification does not say what a `sof` in word slots 1 to 7 of a frame does on an
-  unlocked lane, so the top-level tests leave it unchecked.
-- No test writes a calibration entry that takes effect in the marker cycle that first
-  establishes timing, so that branch of the reference model is not run.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
 - A slot word that was never written since reset is unknown in simulation, so playing it
