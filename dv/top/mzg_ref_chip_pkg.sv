@@ -35,6 +35,9 @@ package mzg_ref_chip_pkg;
   localparam int unsigned A_MISPLACED     = 32'h08C;
   localparam int unsigned A_COUNTER_CLEAR = 32'h090;
   localparam int unsigned A_RATE_COUNT0   = 32'h0A0;
+  localparam int unsigned A_RATE_COUNT4   = 32'h0B0;
+  localparam int unsigned A_WP_MASK1      = 32'h0C0;
+  localparam int unsigned A_OBJ_SPLIT     = 32'h0C4;
   localparam int unsigned A_CALIB_FACTOR  = 32'h1000;
   localparam int unsigned A_BIN_EDGE      = 32'h1800;
   localparam int unsigned A_LANE_ERR      = 32'h2000;
@@ -47,9 +50,22 @@ package mzg_ref_chip_pkg;
   localparam int unsigned A_MODEL_CRC     = 32'h600C;
   localparam int unsigned A_MODEL_SWAP    = 32'h6010;
   localparam int unsigned A_MODEL_CANCEL  = 32'h6014;
+  localparam int unsigned A_MODEL1_STATUS  = 32'h7000;
+  localparam int unsigned A_MODEL1_EXP_CRC = 32'h7004;
+  localparam int unsigned A_MODEL1_CHECK   = 32'h7008;
+  localparam int unsigned A_MODEL1_CRC     = 32'h700C;
+  localparam int unsigned A_MODEL1_NODE    = 32'hA000;
+  localparam int unsigned A_MODEL1_WP      = 32'hAF80;
+  localparam int unsigned A_MODEL1_LEAF    = 32'hB000;
+
+  // MODEL_SWAP fields
+  localparam bit [31:0] SWAP_ENS0   = 32'h0001_0000;
+  localparam bit [31:0] SWAP_ENS1   = 32'h0002_0000;
+  localparam bit [31:0] SWAP_CANCEL = 32'h8000_0000;
 
   localparam bit [31:0] ID_VALUE      = 32'h4D5A_4742;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam int        STATUS_BITS   = 15;
 
   // STATUS BITS
   localparam int ST_TAG_ERR   = 0;
@@ -61,6 +77,9 @@ package mzg_ref_chip_pkg;
   localparam int ST_SKEW_ERR  = 6;
   localparam int ST_SEAL_FAIL = 7;
   localparam int ST_SWAP      = 8;
+  localparam int ST_SEAL_FAIL1 = 12;
+  localparam int ST_SWAP1     = 13;
+  localparam int ST_LIST1_OVF = 14;
 
   // Receiver class codes, -1 for a good frame
   localparam int CLS_GOOD      = -1;
@@ -216,6 +235,88 @@ package mzg_ref_chip_pkg;
     longint    apply;          // cycle at whose end it is applied
   endclass
 
+  // MODEL STORE OF ONE ENSEMBLE
+  class mzg_ref_store;
+    mzg_ref_bank banks[2];
+    bit          bank_valid[2];
+    int          active;
+    bit          sealed;
+    longint      check_done;
+    bit          check_busy;
+    bit          check_pass;
+    bit          check_fail;
+    bit [31:0]   expected_crc;
+    bit [31:0]   computed_crc;
+    bit          swap_pending;
+    int          swap_target;
+    longint      swap_accepted;
+    longint      drain_until;
+    int          swaps_fired;
+
+    function new();
+      banks[0] = new();
+      banks[1] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int b = 0; b < 2; b++) begin
+        for (int i = 0; i < REF_NODES; i++) banks[b].node[i] = '0;
+        for (int k = 0; k < REF_WPS; k++) banks[b].wp[k] = '0;
+        for (int i = 0; i < REF_LEAVES; i++) banks[b].leaf[i] = '0;
+        bank_valid[b] = 0;
+      end
+      active = 0;
+      sealed = 0;
+      check_busy = 0;
+      check_pass = 0;
+      check_fail = 0;
+      check_done = 0;
+      expected_crc = '0;
+      computed_crc = '0;
+      swap_pending = 0;
+      swap_target = 0;
+      swap_accepted = 0;
+      drain_until = 0;
+      swaps_fired = 0;
+    endfunction
+
+    function mzg_ref_bank shadow();
+      return banks[1 - active];
+    endfunction
+
+    function bit shadow_locked(longint cycle);
+      return check_busy || swap_pending || cycle < drain_until;
+    endfunction
+
+    // Returns 1 when the check failed
+    function bit finish_check();
+      check_busy = 0;
+      computed_crc = shadow().crc32();
+      check_pass = computed_crc == expected_crc;
+      check_fail = !check_pass;
+      sealed = check_pass;
+      return check_fail;
+    endfunction
+
+    // Fires a pending swap for a crossing with this tag entering at entry_time
+    function bit fire(int tag, longint entry_time);
+      if (!(swap_pending && tag == swap_target && swap_accepted < entry_time)) return 0;
+      active = 1 - active;
+      bank_valid[active] = 1;
+      swap_pending = 0;
+      sealed = 0;
+      drain_until = entry_time + REF_DRAIN;
+      swaps_fired++;
+      return 1;
+    endfunction
+
+    function bit [31:0] status_word(longint cycle);
+      return {4'h0, 12'(swap_target), 8'h0, shadow_locked(cycle), swap_pending, check_fail,
+              check_pass, check_busy, sealed, bank_valid[active], 1'(active)};
+    endfunction
+  endclass
+
   // Monitoring block, modelled in its own package
   virtual class mzg_ref_chip_monitor;
     pure virtual function void reset();
@@ -269,29 +370,17 @@ package mzg_ref_chip_pkg;
     mzg_ref_calib_entry applied[$];  // recent applies, oldest first
     int          calib_applies;
     int          calib_overruns; // writes the device took while the holding register was full
-    bit [11:0]    status;
-    bit [11:0]    irq_enable;
+    bit [STATUS_BITS-1:0] status;
+    bit [STATUS_BITS-1:0] irq_enable;
     int          tag_err_count;
     int          misplaced_count;
-    int          rate_live[4];
-    int          rate_count[4];
+    int          rate_live[8];     // ensemble 0 working points 0 to 3, then ensemble 1
+    int          rate_count[8];
 
-    // model store
-    mzg_ref_bank banks[2];
-    bit          bank_valid[2];
-    int          active;
-    bit          sealed;
-    longint      check_done;
-    bit          check_busy;
-    bit          check_pass;
-    bit          check_fail;
-    bit [31:0]   expected_crc;
-    bit [31:0]   computed_crc;
-    bit          swap_pending;
-    int          swap_target;
-    longint      swap_accepted;
-    longint      drain_until;
-    int          swaps_fired;
+    // model stores, one per ensemble
+    mzg_ref_store stores[REF_ENSEMBLES];
+    int          swaps_fired;      // of ensemble 0
+    int          joint_fires;      // crossings at which both stores fired
 
     // per-cycle outputs
     bit          out_valid[2];
@@ -303,17 +392,11 @@ package mzg_ref_chip_pkg;
       regs  = new();
       regs_in_use = new();
       calib_table = new();
-      banks[0] = new();
-      banks[1] = new();
+      stores[0] = new();
+      stores[1] = new();
       for (int l = 0; l < REF_LANES; l++) lanes[l] = new(l);
       cycle = 0;
       hard_reset();
-    endfunction
-
-    function void clear_bank(mzg_ref_bank bank);
-      for (int i = 0; i < REF_NODES; i++) bank.node[i] = '0;
-      for (int k = 0; k < REF_WPS; k++) bank.wp[k] = '0;
-      for (int i = 0; i < REF_LEAVES; i++) bank.leaf[i] = '0;
     endfunction
 
     function void hard_reset();
@@ -357,27 +440,14 @@ package mzg_ref_chip_pkg;
       irq_enable = '0;
       tag_err_count = 0;
       misplaced_count = 0;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 8; k++) begin
         rate_live[k] = 0;
         rate_count[k] = 0;
       end
-      clear_bank(banks[0]);
-      clear_bank(banks[1]);
-      bank_valid[0] = 0;
-      bank_valid[1] = 0;
-      active = 0;
-      sealed = 0;
-      check_busy = 0;
-      check_pass = 0;
-      check_fail = 0;
-      check_done = 0;
-      expected_crc = '0;
-      computed_crc = '0;
-      swap_pending = 0;
-      swap_target = 0;
-      swap_accepted = 0;
-      drain_until = 0;
+      stores[0].reset();
+      stores[1].reset();
       swaps_fired = 0;
+      joint_fires = 0;
       for (int i = 0; i < 2; i++) begin
         out_valid[i] = 0;
         out_sof[i] = 0;
@@ -438,7 +508,8 @@ package mzg_ref_chip_pkg;
       end
 
       // model store housekeeping
-      if (check_busy && cycle >= check_done) finish_check();
+      for (int e = 0; e < REF_ENSEMBLES; e++)
+        if (stores[e].check_busy && cycle >= stores[e].check_done) finish_check(e);
       while (entering.size() > 0 && entry_of(entering[0]) <= cycle) void'(entering.pop_front());
 
       // fast commands and counters
@@ -652,28 +723,40 @@ package mzg_ref_chip_pkg;
       lane.prev_failed = frame_crc(lane.capture_tag, lane.capture_word) != lane.capture_word[8][31:16];
     endfunction
 
-    // Bank used by the crossing computed now; fires a pending swap when due.
-    function void select_bank(int tag, longint entry_time, output int index, output bit fired);
-      fired = 0;
-      if (swap_pending && tag == swap_target && swap_accepted < entry_time) begin
-        active = 1 - active;
-        bank_valid[active] = 1;
-        swap_pending = 0;
-        sealed = 0;
-        drain_until = entry_time + REF_DRAIN;
-        status[ST_SWAP] = 1;
-        swaps_fired++;
-        fired = 1;
+    // Bank of store e used by the crossing computed now; fires a pending swap when due.
+    function int select_bank(int e, int tag, longint entry_time, output bit fired);
+      fired = stores[e].fire(tag, entry_time);
+      if (fired) begin
+        status[(e == 0) ? ST_SWAP : ST_SWAP1] = 1;
+        if (e == 0) swaps_fired++;
       end
-      index = active;
+      return stores[e].active;
+    endfunction
+
+    function void classify_with(mzg_ref_crossing x, mzg_ref_regs regs, int bank_index[REF_ENSEMBLES]);
+      x.bank_index = bank_index;
+      for (int e = 0; e < REF_ENSEMBLES; e++) x.bank_valid[e] = stores[e].bank_valid[bank_index[e]];
+      x.compute(regs, stores[0].banks[bank_index[0]], stores[1].banks[bank_index[1]]);
+    endfunction
+
+    function void list_flags(mzg_ref_crossing x);
+      if (x.list_overflow[0]) status[ST_SORT_OVF] = 1;
+      if (x.list_overflow[1]) status[ST_LIST1_OVF] = 1;
+    endfunction
+
+    // Candidates passing each working point, ensemble 0 then ensemble 1
+    function void rate_delta(mzg_ref_crossing x, int sign, ref int delta[8]);
+      for (int c = 0; c < REF_CANDS; c++)
+        for (int e = 0; e < REF_ENSEMBLES; e++)
+          for (int k = 0; k < 4; k++) if (x.cand_valid[c] && x.wp_pass[e][c][k]) delta[4 * e + k] += sign;
     endfunction
 
     function void finish_crossing(mzg_ref_slot slot);
       mzg_ref_crossing x;
       mzg_ref_out      o;
       mzg_ref_played   lane_frames[int];
-      int              bank_index;
-      bit              fired;
+      int              bank_index[REF_ENSEMBLES];
+      bit              fired[REF_ENSEMBLES];
       x = new();
       x.clear_input();
       x.tag = slot.tag;
@@ -696,22 +779,20 @@ package mzg_ref_chip_pkg;
         if (!slot.mask[l] && !slot.locked[l]) x.unlocked = 1;
         if (slot.bad[l]) x.bad_frame = 1;
       end
-      select_bank(slot.tag, cycle + REF_ENTRY, bank_index, fired);
-      x.bank_index = bank_index;
-      x.bank_valid = bank_valid[bank_index];
-      x.compute(slot.regs, banks[bank_index]);
+      for (int e = 0; e < REF_ENSEMBLES; e++) bank_index[e] = select_bank(e, slot.tag, cycle + REF_ENTRY, fired[e]);
+      if (fired[0] && fired[1]) joint_fires++;
+      classify_with(x, slot.regs, bank_index);
 
       // flags and rates
       for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
-      if (x.sort_overflow) status[ST_SORT_OVF] = 1;
+      list_flags(x);
       if (slot.tag == 0) begin
-        for (int k = 0; k < 4; k++) begin
+        for (int k = 0; k < 8; k++) begin
           rate_count[k] = rate_live[k];
           rate_live[k] = 0;
         end
       end
-      for (int c = 0; c < REF_CANDS; c++)
-        for (int k = 0; k < 4; k++) if (x.cand_valid[c] && x.wp_pass[c][k]) rate_live[k]++;
+      rate_delta(x, 1, rate_live);
 
       o = new();
       o.start = cycle + REF_L;
@@ -733,44 +814,50 @@ package mzg_ref_chip_pkg;
 
     // The bank is picked when a crossing leaves the aligner, which is earlier than the store
     // picks it. A swap accepted in between still fires for that crossing if its tag matches,
-    // so the crossing and those behind it are computed again with the new bank.
-    function void swap_in_flight();
+    // so the crossing and those behind it are computed again with the new bank. Only the
+    // named stores choose again; the other keeps the bank each crossing already took.
+    function void swap_in_flight(bit [1:0] named, int target, longint accepted);
       int first;
+      int fires;
       first = -1;
       for (int i = 0; i < entering.size() && first < 0; i++) begin
-        if (entering[i].tag == swap_target && entry_of(entering[i]) > swap_accepted) first = i;
+        if (entering[i].tag == target && entry_of(entering[i]) > accepted) first = i;
       end
       if (first < 0) return;
       for (int i = first; i < entering.size(); i++) begin
-        int bank_index;
+        int bank_index[REF_ENSEMBLES];
         bit fired;
-        select_bank(entering[i].tag, entry_of(entering[i]), bank_index, fired);
+        bank_index = entering[i].detail.bank_index;
+        fires = 0;
+        for (int e = 0; e < REF_ENSEMBLES; e++) begin
+          if (named[e]) begin
+            bank_index[e] = select_bank(e, entering[i].tag, entry_of(entering[i]), fired);
+            if (fired) fires++;
+          end
+        end
+        if (fires == 2) joint_fires++;
         recompute(i, bank_index);
       end
     endfunction
 
-    function void recompute(int index, int bank_index);
+    function void recompute(int index, int bank_index[REF_ENSEMBLES]);
       mzg_ref_out      o;
       mzg_ref_crossing x;
-      int              delta[4];
+      int              delta[8];
       int              later_zero;
       o = entering[index];
       x = o.detail;
-      for (int k = 0; k < 4; k++) delta[k] = 0;
-      for (int c = 0; c < REF_CANDS; c++)
-        for (int k = 0; k < 4; k++) if (x.cand_valid[c] && x.wp_pass[c][k]) delta[k]--;
-      x.bank_index = bank_index;
-      x.bank_valid = bank_valid[bank_index];
-      x.compute(o.regs, banks[bank_index]);
+      for (int k = 0; k < 8; k++) delta[k] = 0;
+      rate_delta(x, -1, delta);
+      classify_with(x, o.regs, bank_index);
       o.words = x.out;
-      if (x.sort_overflow) status[ST_SORT_OVF] = 1;
-      for (int c = 0; c < REF_CANDS; c++)
-        for (int k = 0; k < 4; k++) if (x.cand_valid[c] && x.wp_pass[c][k]) delta[k]++;
+      list_flags(x);
+      rate_delta(x, 1, delta);
 
       // a later crossing 0 has latched the counts since, and a second one has dropped them
       later_zero = 0;
       for (int i = index + 1; i < entering.size(); i++) if (entering[i].tag == 0) later_zero++;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 8; k++) begin
         if (later_zero == 0) rate_live[k] += delta[k];
         else if (later_zero == 1) rate_count[k] += delta[k];
       end
@@ -795,17 +882,18 @@ package mzg_ref_chip_pkg;
     endfunction
 
     // MODEL STORE
-    function bit shadow_locked();
-      return check_busy || swap_pending || cycle < drain_until;
+    function bit shadow_locked(int e = 0);
+      return stores[e].shadow_locked(cycle);
     endfunction
 
-    function void finish_check();
-      check_busy = 0;
-      computed_crc = banks[1 - active].crc32();
-      check_pass = computed_crc == expected_crc;
-      check_fail = !check_pass;
-      sealed = check_pass;
-      if (check_fail) status[ST_SEAL_FAIL] = 1;
+    function void finish_check(int e);
+      if (stores[e].finish_check()) status[(e == 0) ? ST_SEAL_FAIL : ST_SEAL_FAIL1] = 1;
+    endfunction
+
+    function void clear_bank(mzg_ref_bank bank);
+      for (int i = 0; i < REF_NODES; i++) bank.node[i] = '0;
+      for (int k = 0; k < REF_WPS; k++) bank.wp[k] = '0;
+      for (int i = 0; i < REF_LEAVES; i++) bank.leaf[i] = '0;
     endfunction
 
     function bit irq();
@@ -834,6 +922,7 @@ package mzg_ref_chip_pkg;
       end
       else if (addr < 32'h3000) err = access_counters(write, addr, rdata);
       else if (addr >= 32'h4000 && addr < 32'h8000) err = access_model(write, addr, wdata, rdata);
+      else if (addr >= 32'hA000 && addr < 32'hC000) err = access_model(write, addr, wdata, rdata);
       else if (addr >= 32'h8000 && mon != null) err = mon.access(write, addr, wdata, rdata);
       else err = 1;
       return err;
@@ -929,12 +1018,12 @@ package mzg_ref_chip_pkg;
           rdata = {30'h0, regs.wp_sel};
         end
         A_STATUS: begin
-          if (write) status &= ~wdata[11:0];
-          rdata = {20'h0, status};
+          if (write) status &= ~wdata[STATUS_BITS-1:0];
+          rdata = 32'(status);
         end
         A_IRQ_ENABLE: begin
-          if (write) irq_enable = wdata[11:0];
-          rdata = {20'h0, irq_enable};
+          if (write) irq_enable = wdata[STATUS_BITS-1:0];
+          rdata = 32'(irq_enable);
         end
         A_TAG_ERR_COUNT: begin
           if (write) return 1;
@@ -943,6 +1032,21 @@ package mzg_ref_chip_pkg;
         A_MISPLACED: begin
           if (write) return 1;
           rdata = 32'(misplaced_count);
+        end
+        A_WP_MASK1: begin
+          if (write) begin
+            regs.wp_mask1 = wdata[3:0];
+            regs_written = 1;
+          end
+          rdata = {28'h0, regs.wp_mask1};
+        end
+        A_OBJ_SPLIT: begin
+          if (write) begin
+            if (!snoop && wdata[3:0] > 4'(REF_OBJECTS)) return 1;
+            regs.split = wdata[3:0];
+            regs_written = 1;
+          end
+          rdata = {28'h0, regs.split};
         end
         A_COUNTER_CLEAR: begin
           if (write) begin
@@ -955,7 +1059,7 @@ package mzg_ref_chip_pkg;
               misplaced_count = 0;
             end
             if (wdata[2]) begin
-              for (int k = 0; k < 4; k++) begin
+              for (int k = 0; k < 8; k++) begin
                 rate_live[k] = 0;
                 rate_count[k] = 0;
               end
@@ -969,7 +1073,7 @@ package mzg_ref_chip_pkg;
             w = int'(addr - A_LANE_SKEW0) / 4;
             // An unlock, a mask or a flush leaves the skew alone, so unlocked lanes read it too
             for (int i = 0; i < 8; i++) rdata[4*i+:4] = 4'(lanes[8*w+i].skew);
-          end else if (addr >= A_RATE_COUNT0 && addr < A_RATE_COUNT0 + 16) begin
+          end else if (addr >= A_RATE_COUNT0 && addr < A_RATE_COUNT0 + 32) begin
             if (write) return 1;
             rdata = 32'(rate_count[(addr - A_RATE_COUNT0) / 4]);
           end else begin
@@ -1086,85 +1190,114 @@ package mzg_ref_chip_pkg;
       return 0;
     endfunction
 
+    // Model window of both stores, and the shared swap and cancel register
     function bit access_model(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
-      int index;
-      mzg_ref_bank shadow;
-      shadow = banks[1 - active];
+      int           e;
+      int unsigned  offset;
+      int           index;
+      mzg_ref_store store;
       rdata = '0;
-      if (addr < A_MODEL_WP) begin
-        index = int'(addr - A_MODEL_NODE) / 4;
-        if (write) begin
-          if (!snoop && shadow_locked()) return 1;
-          shadow.node[index] = wdata[19:0];
-          sealed = 0;
-        end
-        rdata = {12'h0, shadow.node[index]};
-        return 0;
+
+      // bank words: ensemble 0 at 0x4000, ensemble 1 at 0xA000
+      if ((addr >= A_MODEL_NODE && addr < A_MODEL_STATUS) || (addr >= A_MODEL1_NODE && addr < 32'hC000)) begin
+        e = (addr >= A_MODEL1_NODE) ? 1 : 0;
+        offset = addr - ((e == 0) ? A_MODEL_NODE : A_MODEL1_NODE);
+        if (offset < 4 * REF_NODES) index = int'(offset / 4);
+        else if (offset >= 32'hF80 && offset < 32'hF80 + 4 * REF_WPS) index = REF_NODES + int'((offset - 32'hF80) / 4);
+        else if (offset >= 32'h1000 && offset < 32'h1000 + 4 * REF_LEAVES)
+          index = REF_NODES + REF_WPS + int'((offset - 32'h1000) / 4);
+        else return 1;
+        return access_bank_word(e, index, write, wdata, rdata);
       end
-      if (addr < A_MODEL_WP + 16) begin
-        index = int'(addr - A_MODEL_WP) / 4;
-        if (write) begin
-          if (!snoop && shadow_locked()) return 1;
-          shadow.wp[index] = wdata[16:0];
-          sealed = 0;
-        end
-        rdata = {15'h0, shadow.wp[index]};
-        return 0;
+
+      if (addr == A_MODEL_SWAP || addr == A_MODEL_CANCEL) begin
+        bit [31:0] request;
+        if (!write) return 0;
+        request = wdata;
+        if (addr == A_MODEL_CANCEL) request[31] = 1;
+        return swap_request(request);
       end
-      if (addr < A_MODEL_LEAF) return 1;
-      if (addr < A_MODEL_LEAF + 4 * REF_LEAVES) begin
-        index = int'(addr - A_MODEL_LEAF) / 4;
-        if (write) begin
-          if (!snoop && shadow_locked()) return 1;
-          shadow.leaf[index] = wdata[11:0];
-          sealed = 0;
-        end
-        rdata = {20'h0, shadow.leaf[index]};
-        return 0;
-      end
-      case (addr)
-        A_MODEL_STATUS: begin
+
+      // store registers: ensemble 0 at 0x6000, ensemble 1 at 0x7000
+      if (addr >= A_MODEL_STATUS && addr < A_MODEL_STATUS + 16) e = 0;
+      else if (addr >= A_MODEL1_STATUS && addr < A_MODEL1_STATUS + 16) e = 1;
+      else return 1;
+      store = stores[e];
+      case (addr & 32'hF)
+        32'h0: begin
           if (write) return 1;
-          rdata = {4'h0, 12'(swap_target), 8'h0, shadow_locked(), swap_pending, check_fail,
-                   check_pass, check_busy, sealed, bank_valid[active], 1'(active)};
+          rdata = store.status_word(cycle);
         end
-        A_MODEL_EXP_CRC: begin
-          if (write) expected_crc = wdata;
-          rdata = expected_crc;
+        32'h4: begin
+          if (write) store.expected_crc = wdata;
+          rdata = store.expected_crc;
         end
-        A_MODEL_CHECK: begin
+        32'h8: begin
           if (write) begin
-            if (!snoop && (check_busy || swap_pending)) return 1;
-            check_busy = 1;
-            sealed = 0;
-            check_pass = 0;
-            check_fail = 0;
-            check_done = cycle - access_lag + CHECK_CYCLES;
+            if (!snoop && (store.check_busy || store.swap_pending)) return 1;
+            store.check_busy = 1;
+            store.sealed = 0;
+            store.check_pass = 0;
+            store.check_fail = 0;
+            store.check_done = cycle - access_lag + CHECK_CYCLES;
             // a snooping copy takes the seal from the device's status instead
-            if (snoop) check_busy = 0;
+            if (snoop) store.check_busy = 0;
           end
         end
-        A_MODEL_CRC: begin
+        default: begin
           if (write) return 1;
-          rdata = computed_crc;
+          rdata = store.computed_crc;
         end
-        A_MODEL_SWAP: begin
-          if (write) begin
-            if (!snoop && (!sealed || swap_pending || int'(wdata[11:0]) >= orbit_len_in_force)) return 1;
-            swap_pending = 1;
-            swap_target = int'(wdata[11:0]);
-            swap_accepted = cycle - access_lag;
-            swap_in_flight();
-          end
-        end
-        A_MODEL_CANCEL: begin
-          if (write) begin
-            if (!snoop && !swap_pending) return 1;
-            swap_pending = 0;
-          end
-        end
-        default: return 1;
       endcase
+      return 0;
+    endfunction
+
+    // Word index of the bank image (nodes, working points, leaves) in the shadow of store e
+    function bit access_bank_word(int e, int index, bit write, bit [31:0] wdata, output bit [31:0] rdata);
+      mzg_ref_bank shadow;
+      bit [31:0]   value;
+      shadow = stores[e].shadow();
+      if (write) begin
+        if (!snoop && shadow_locked(e)) return 1;
+        value = shadow.word_value(index, wdata);
+        if (index < REF_NODES) shadow.node[index] = value[20:0];
+        else if (index < REF_NODES + REF_WPS) shadow.wp[index - REF_NODES] = value[17:0];
+        else shadow.leaf[index - REF_NODES - REF_WPS] = value[11:0];
+        stores[e].sealed = 0;
+      end
+      if (index < REF_NODES) rdata = 32'(shadow.node[index]);
+      else if (index < REF_NODES + REF_WPS) rdata = 32'(shadow.wp[index - REF_NODES]);
+      else rdata = 32'(shadow.leaf[index - REF_NODES - REF_WPS]);
+      return 0;
+    endfunction
+
+    // Swap or cancel of the named stores, all of them or none
+    function bit swap_request(bit [31:0] request);
+      bit [1:0] named;
+      bit       refuse;
+      longint   accepted;
+      named = request[17:16];
+      if (named == 2'b00) named = 2'b01;
+      accepted = cycle - access_lag;
+      refuse = 0;
+      for (int e = 0; e < REF_ENSEMBLES; e++) begin
+        if (!named[e]) continue;
+        if (request[31]) refuse |= !stores[e].swap_pending;
+        else refuse |= !stores[e].sealed || stores[e].swap_pending;
+      end
+      if (!request[31] && int'(request[11:0]) >= orbit_len_in_force) refuse = 1;
+      if (!snoop && refuse) return 1;
+      for (int e = 0; e < REF_ENSEMBLES; e++) begin
+        if (!named[e]) continue;
+        if (request[31]) begin
+          stores[e].swap_pending = 0;
+        end else begin
+          stores[e].swap_pending = 1;
+          stores[e].swap_target = int'(request[11:0]);
+          stores[e].swap_accepted = accepted;
+        end
+      end
+      if (!request[31]) swap_in_flight(named, int'(request[11:0]), accepted);
       return 0;
     endfunction
   endclass

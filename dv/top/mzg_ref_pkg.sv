@@ -12,6 +12,7 @@ package mzg_ref_pkg;
   localparam int REF_NODES       = 992;
   localparam int REF_LEAVES      = 1024;
   localparam int REF_WPS         = 4;
+  localparam int REF_ENSEMBLES   = 2;
   localparam int REF_IMAGE_WORDS = REF_NODES + REF_WPS + REF_LEAVES;
 
   // RANDOM NUMBERS
@@ -141,8 +142,8 @@ package mzg_ref_pkg;
 
   // MODEL BANK
   class mzg_ref_bank;
-    bit [19:0] node[REF_NODES];
-    bit [16:0] wp[REF_WPS];
+    bit [20:0] node[REF_NODES];    // bit 20 is the class bit of a root node
+    bit [17:0] wp[REF_WPS];        // bit 17 is the score select
     bit [11:0] leaf[REF_LEAVES];
 
     function void copy_from(mzg_ref_bank other);
@@ -152,9 +153,9 @@ package mzg_ref_pkg;
     endfunction
 
     function void image(output bit [31:0] words[REF_IMAGE_WORDS]);
-      for (int i = 0; i < REF_NODES; i++) words[i] = {12'h0, node[i]};
-      for (int k = 0; k < REF_WPS; k++) words[REF_NODES + k] = {15'h0, wp[k]};
-      for (int i = 0; i < REF_LEAVES; i++) words[REF_NODES + REF_WPS + i] = {20'h0, leaf[i]};
+      for (int i = 0; i < REF_NODES; i++) words[i] = 32'(node[i]);
+      for (int k = 0; k < REF_WPS; k++) words[REF_NODES + k] = 32'(wp[k]);
+      for (int i = 0; i < REF_LEAVES; i++) words[REF_NODES + REF_WPS + i] = 32'(leaf[i]);
     endfunction
 
     function bit [31:0] crc32();
@@ -163,13 +164,13 @@ package mzg_ref_pkg;
       return crc32_words(words);
     endfunction
 
-    // Score of one feature vector
-    function int score(bit [15:0] features[16]);
-      int total;
+    // Scores of one feature vector: score 0 sums the trees of class 0, score 1 those of class 1
+    function void scores(bit [15:0] features[16], output int total[2]);
       int n;
       int leaf_index;
       bit decision;
-      total = 0;
+      total[0] = 0;
+      total[1] = 0;
       for (int t = 0; t < REF_TREES; t++) begin
         n = 0;
         leaf_index = 0;
@@ -178,9 +179,20 @@ package mzg_ref_pkg;
           leaf_index = (leaf_index << 1) | int'(decision);
           n          = decision ? 2 * n + 2 : 2 * n + 1;
         end
-        total += int'($signed(leaf[t*32+leaf_index]));
+        total[node[t*31][20]] += int'($signed(leaf[t*32+leaf_index]));
       end
-      return total;
+    endfunction
+
+    // Working point k on a pair of scores
+    function bit passes(int k, int total[2]);
+      return total[wp[k][17]] >= int'($signed(wp[k][16:0]));
+    endfunction
+
+    // Register value of model word i of the bank image, as a write leaves it
+    function bit [31:0] word_value(int i, bit [31:0] data);
+      if (i < REF_NODES) return (i % 31 == 0) ? {11'h0, data[20:0]} : {12'h0, data[19:0]};
+      if (i < REF_NODES + REF_WPS) return {14'h0, data[17:0]};
+      return {20'h0, data[11:0]};
     endfunction
   endclass
 
@@ -192,6 +204,8 @@ package mzg_ref_pkg;
     bit [11:0] noise_thr;
     bit [11:0] ht_thr;
     bit [1:0]  wp_sel;
+    bit [3:0]  wp_mask1;
+    bit [3:0]  split;
 
     function new();
       reset();
@@ -205,6 +219,8 @@ package mzg_ref_pkg;
       noise_thr = 12'd0;
       ht_thr    = 12'd0;
       wp_sel    = 2'd0;
+      wp_mask1  = 4'd0;
+      split     = 4'd0;
     endfunction
 
     function void copy_from(mzg_ref_regs other);
@@ -214,6 +230,8 @@ package mzg_ref_pkg;
       noise_thr = other.noise_thr;
       ht_thr    = other.ht_thr;
       wp_sel    = other.wp_sel;
+      wp_mask1  = other.wp_mask1;
+      split     = other.split;
     endfunction
   endclass
 
@@ -238,8 +256,8 @@ package mzg_ref_pkg;
     bit        unlocked;
     bit        bad_frame;
     bit        tag_error;
-    int        bank_index;
-    bit        bank_valid;
+    int        bank_index[REF_ENSEMBLES];
+    bit        bank_valid[REF_ENSEMBLES];
 
     // gated grid
     int        et[REF_ETA][REF_PHI];
@@ -256,13 +274,15 @@ package mzg_ref_pkg;
     // candidates, index q*9+n
     bit        cand_valid[REF_CANDS];
     bit [15:0] features[REF_CANDS][16];
-    int        score[REF_CANDS];
-    bit [3:0]  wp_pass[REF_CANDS];
+    int        score[REF_ENSEMBLES][REF_CANDS][2];
+    bit [3:0]  wp_pass[REF_ENSEMBLES][REF_CANDS];
 
-    // sorted objects and sums
+    // lists, objects and sums
+    bit [31:0] list_word[REF_ENSEMBLES][REF_OBJECTS];
+    int        list_count[REF_ENSEMBLES];
+    bit        list_overflow[REF_ENSEMBLES];
+    int        split;
     bit [31:0] object_word[REF_OBJECTS];
-    int        pass_count;
-    bit        sort_overflow;
     int        total_et;
     int        ht;
     int        met;
@@ -281,8 +301,8 @@ package mzg_ref_pkg;
       unlocked   = 1'b0;
       bad_frame  = 1'b0;
       tag_error  = 1'b0;
-      bank_index = 0;
-      bank_valid = 1'b0;
+      bank_index = '{0, 0};
+      bank_valid = '{1'b0, 1'b0};
     endfunction
 
     function void copy_input_from(mzg_ref_crossing other);
@@ -541,60 +561,70 @@ package mzg_ref_pkg;
     endfunction
 
     // CLASSIFY AND SORT
-    function void classify(mzg_ref_bank bank, mzg_ref_regs regs);
-      int order[REF_CANDS];
-      int count;
+    function void classify(mzg_ref_bank banks[REF_ENSEMBLES], mzg_ref_regs regs);
+      int total[2];
       for (int q = 0; q < REF_QUADS; q++) begin
         for (int n = 0; n < REF_SEEDS; n++) begin
           int c;
           bit [15:0] f[16];
           c = q * REF_SEEDS + n;
           cand_valid[c] = n < seed_count[q];
-          if (cand_valid[c]) begin
-            candidate_features(seed_eta[q][n], seed_phi[q][n], f);
-            features[c] = f;
-            score[c] = bank.score(f);
+          if (cand_valid[c]) candidate_features(seed_eta[q][n], seed_phi[q][n], f);
+          else for (int i = 0; i < 16; i++) f[i] = '0;
+          features[c] = f;
+          for (int e = 0; e < REF_ENSEMBLES; e++) begin
+            total = '{0, 0};
+            if (cand_valid[c]) banks[e].scores(f, total);
+            score[e][c] = total;
             for (int k = 0; k < REF_WPS; k++)
-              wp_pass[c][k] = bank_valid && (score[c] >= int'($signed(bank.wp[k])));
-          end else begin
-            for (int i = 0; i < 16; i++) features[c][i] = '0;
-            score[c]   = 0;
-            wp_pass[c] = '0;
+              wp_pass[e][c][k] = cand_valid[c] && bank_valid[e] && banks[e].passes(k, total);
           end
         end
       end
-      count = 0;
-      for (int c = 0; c < REF_CANDS; c++) begin
-        if (cand_valid[c] && wp_pass[c][regs.wp_sel]) begin
-          order[count] = c;
-          count++;
+
+      // list 0 takes WP_SEL of ensemble 0, list 1 any ensemble-1 point in WP_MASK1
+      for (int e = 0; e < REF_ENSEMBLES; e++) begin
+        int order[REF_CANDS];
+        int count;
+        count = 0;
+        for (int c = 0; c < REF_CANDS; c++) begin
+          if (e == 0 ? wp_pass[0][c][regs.wp_sel] : (wp_pass[1][c] & regs.wp_mask1) != 0) begin
+            order[count] = c;
+            count++;
+          end
+        end
+        for (int a = 0; a < count; a++) begin
+          int best;
+          best = a;
+          for (int b = a + 1; b < count; b++) begin
+            if (sort_before(order[b], order[best])) best = b;
+          end
+          if (best != a) begin
+            int keep;
+            keep = order[a];
+            order[a] = order[best];
+            order[best] = keep;
+          end
+        end
+        list_count[e] = count;
+        for (int o = 0; o < REF_OBJECTS; o++) begin
+          if (o < count) begin
+            int c;
+            c = order[o];
+            list_word[e][o] = {1'b1, features[c][15] != 16'h0, wp_pass[e][c],
+                               5'(cand_phi(c)), 5'(cand_eta(c)), features[c][1]};
+          end else begin
+            list_word[e][o] = '0;
+          end
         end
       end
-      for (int a = 0; a < count; a++) begin
-        int best;
-        best = a;
-        for (int b = a + 1; b < count; b++) begin
-          if (sort_before(order[b], order[best])) best = b;
-        end
-        if (best != a) begin
-          int keep;
-          keep = order[a];
-          order[a] = order[best];
-          order[best] = keep;
-        end
-      end
-      pass_count    = count;
-      sort_overflow = count > REF_OBJECTS;
-      for (int o = 0; o < REF_OBJECTS; o++) begin
-        if (o < count) begin
-          int c;
-          c = order[o];
-          object_word[o] = {1'b1, features[c][15] != 16'h0, wp_pass[c],
-                            5'(cand_phi(c)), 5'(cand_eta(c)), features[c][1]};
-        end else begin
-          object_word[o] = '0;
-        end
-      end
+
+      // objects 0 to 11-S from list 0, the last S from list 1
+      split = int'(regs.split);
+      list_overflow[0] = list_count[0] > REF_OBJECTS - split;
+      list_overflow[1] = list_count[1] > split;
+      for (int o = 0; o < REF_OBJECTS; o++)
+        object_word[o] = (o < REF_OBJECTS - split) ? list_word[0][o] : list_word[1][o - (REF_OBJECTS - split)];
     endfunction
 
     function int cand_eta(int c);
@@ -617,27 +647,34 @@ package mzg_ref_pkg;
     // OUTPUT FRAMES
     function void build_frames();
       bit [7:0] status;
-      status = {4'b0, tag_error, !bank_valid, bad_frame, unlocked};
+      status = {4'b0, tag_error, !bank_valid[0], bad_frame, unlocked};
       for (int w = 0; w < 6; w++) begin
         out[0][w] = object_word[w];
         out[1][w] = object_word[w + 6];
       end
       out[0][6] = {16'(ht), 16'(total_et)};
-      out[0][7] = {8'h0, 8'(met_phi), 16'(met)};
-      out[1][6] = {10'h0, 6'(pass_count), 6'h0, tag_error, !bank_valid, 1'(bank_index),
-                   sort_overflow, overflow[3], overflow[2], overflow[1], overflow[0],
+      out[0][7] = {4'h0, 4'(split), 8'(met_phi), 16'(met)};
+      out[1][6] = {10'h0, 6'(list_count[0]), 6'h0, tag_error, !bank_valid[0], 1'(bank_index[0]),
+                   list_overflow[0], overflow[3], overflow[2], overflow[1], overflow[0],
                    bad_frame, unlocked};
+      // with no split the word stays zero, as in release 1.0
       out[1][7] = '0;
+      if (split != 0)
+        out[1][7] = {12'h0, 4'(split), 7'h0, !bank_valid[1], 1'(bank_index[1]), list_overflow[1],
+                     6'(list_count[1])};
       for (int lane = 0; lane < 2; lane++) begin
         out[lane][8] = {16'h0, 6'(lane), tag == 0, 1'b0, status};
         out[lane][8][31:16] = frame_crc(tag, out[lane]);
       end
     endfunction
 
-    function void compute(mzg_ref_regs regs, mzg_ref_bank bank);
+    function void compute(mzg_ref_regs regs, mzg_ref_bank bank0, mzg_ref_bank bank1);
+      mzg_ref_bank banks[REF_ENSEMBLES];
+      banks[0] = bank0;
+      banks[1] = bank1;
       build_grid(regs);
       find_seeds(regs);
-      classify(bank, regs);
+      classify(banks, regs);
       energy_sums(regs);
       build_frames();
     endfunction

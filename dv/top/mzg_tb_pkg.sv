@@ -7,7 +7,8 @@ package mzg_tb_pkg;
     SCENE_NOISE,
     SCENE_CLUSTERS,
     SCENE_FULL,
-    SCENE_HOT
+    SCENE_HOT,
+    SCENE_COUNT
   } scene_e;
 
   // LINK FAULTS
@@ -31,6 +32,7 @@ package mzg_tb_pkg;
   class mzg_scene;
     mzg_rng    rng;
     bit [15:0] grid[REF_ETA][REF_PHI];
+    int        count;            // seeds of a SCENE_COUNT crossing
 
     function new(int unsigned seed);
       rng = new(seed);
@@ -115,6 +117,23 @@ package mzg_tb_pkg;
       end
     endfunction
 
+    // Exactly n well separated peaks on a quiet grid, spread over the quadrants
+    function void counted(int n);
+      for (int q = 0; q < REF_QUADS; q++) begin
+        int here;
+        here = n / REF_QUADS + ((q < n % REF_QUADS) ? 1 : 0);
+        if (here > REF_SEEDS) here = REF_SEEDS;
+        for (int i = 0; i < here; i++) begin
+          int eta;
+          int phi;
+          eta = 1 + 3 * (i / 2);
+          phi = 8 * q + ((i % 2 == 0) ? 1 : 5);
+          put(eta, phi, 20 + rng.below(900), rng.below(8), rng.chance(1, 3));
+          put(eta + 1, phi, rng.below(10), rng.below(8), 0);
+        end
+      end
+    endfunction
+
     // Corner cases the requirements name
     function void corners();
       int eta;
@@ -161,6 +180,7 @@ package mzg_tb_pkg;
           for (int e = 0; e < REF_ETA; e++)
             for (int p = 0; p < REF_PHI; p++) grid[e][p] = tower(1023, 7, 1, 0);
         end
+        SCENE_COUNT: counted(count);
         default: ;
       endcase
     endfunction
@@ -188,6 +208,7 @@ package mzg_tb_pkg;
     int        skew[REF_LANES];
     scene_e    style;
     int        style_mix;       // 0 fixed style, 1 random mix per crossing
+    int        count_plan[$];   // seeds of SCENE_COUNT crossing k, repeating
 
     // faults per lane and absolute crossing
     fault_e    fault[longint][REF_LANES];
@@ -276,6 +297,7 @@ package mzg_tb_pkg;
           default: s = SCENE_CLUSTERS;
         endcase
       end
+      if (count_plan.size() > 0) scene.count = count_plan[int'(k % count_plan.size())];
       scene.make(s);
       grids[k] = scene.grid;
       // keep the cache short
@@ -412,6 +434,38 @@ package mzg_tb_pkg;
         bank.wp[3] = 17'(0);
       end
     endcase
+  endfunction
+
+  // A random model with random class bits on the root nodes and random score selects, its
+  // working points within 400 of zero
+  function automatic void random_ensemble_model(mzg_rng rng, mzg_ref_bank bank);
+    random_model(rng, bank, 1);
+    for (int t = 0; t < REF_TREES; t++) bank.node[t*31][20] = rng.chance(1, 2);
+    for (int k = 0; k < REF_WPS; k++) bank.wp[k] = {1'(rng.below(2)), 17'(int'(rng.below(801)) - 400)};
+    // at least one class-1 tree and one select of each score
+    bank.node[31][20] = 1'b1;
+    bank.node[62][20] = 1'b0;
+    bank.wp[0][17] = 1'b1;
+    bank.wp[3][17] = 1'b0;
+  endfunction
+
+  // The same trees with negated leaves and working points 1 - w, so every candidate of a valid
+  // bank passes each working point in exactly one of the two banks
+  function automatic void complement_model(mzg_ref_bank source, mzg_ref_bank bank);
+    bank.node = source.node;
+    for (int i = 0; i < REF_LEAVES; i++) bank.leaf[i] = 12'(-int'($signed(source.leaf[i])));
+    for (int k = 0; k < REF_WPS; k++)
+      bank.wp[k] = {source.wp[k][17], 17'(1 - int'($signed(source.wp[k][16:0])))};
+  endfunction
+
+  // Every candidate passes working points 0 and 1 and none passes 2 and 3
+  function automatic void pass_all_model(mzg_rng rng, mzg_ref_bank bank);
+    random_model(rng, bank, 1);
+    bank.wp[0] = {1'b0, 17'h10000};
+    bank.wp[1] = {1'b1, 17'h10000};
+    bank.wp[2] = {1'b0, 17'h0FFFF};
+    bank.wp[3] = {1'b1, 17'h0FFFF};
+    for (int t = 0; t < REF_TREES; t++) bank.node[t*31][20] = t[0];
   endfunction
 
 endpackage

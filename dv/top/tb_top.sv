@@ -119,6 +119,7 @@ module tb_top;
   bit     aligned_check;       // device timing equals the sources' timing
   int     leak_visible;        // crossings where a leak of bad towers would change the output
   int     bank_sensitive;      // crossings where the other bank gives another output
+  int     bank1_sensitive;     // the same for the ensemble-1 bank
   int     full_crossings;      // crossings with 36 candidates
   int     full_seen;
   int     mismatch_frames;
@@ -130,6 +131,11 @@ module tb_top;
 
   // calibration window reads, each against the model in the cycle it completes
   int        calib_reads;
+
+  // lane 1 frames corrupted on the way into the global-trigger receiver
+  int        corrupt_lane1;      // frames still to corrupt
+  longint    corrupt_start;      // word 0 cycle of the frame being corrupted
+  int        lane1_crc_errors;   // corrupted frames the receiver caught
 
   // observed frames
   int        seen_index[2];
@@ -283,6 +289,11 @@ module tb_top;
         flush_cycle = c + 1;
         for (int i = expected_frames.size() - 1; i >= 0; i--) if (expected_frames[i].start > c + 1) expected_frames.delete(i);
       end
+      if (corrupt_lane1 > 0 && in_valid[1] && in_sof[1]) begin
+        corrupt_start = c;
+        corrupt_lane1--;
+      end
+      if (c == corrupt_start + 3) in_data[1] ^= 32'h0000_0100;
       observe(c, in_valid, in_sof, in_data);
       expire(c);
     end
@@ -429,7 +440,10 @@ module tb_top;
     tag = int'((rel / 9) % orbit_len);
     for (int i = 0; i < 2; i++) begin
       crc = frame_crc(tag, seen_words[i]);
-      if (crc != seen_words[i][8][31:16]) begin
+      if (i == 1 && t0 == corrupt_start) begin
+        check(crc != seen_words[i][8][31:16], $sformatf("corrupted lane 1 frame at cycle %0d fails its CRC", t0));
+        if (crc != seen_words[i][8][31:16]) lane1_crc_errors++;
+      end else if (crc != seen_words[i][8][31:16]) begin
         fail($sformatf("lane %0d frame at cycle %0d: CRC %04h, expected %04h for crossing %0d",
                        i, t0, seen_words[i][8][31:16], crc, tag));
         format_ok = 0;
@@ -482,8 +496,48 @@ module tb_top;
     mzg_ref_crossing x;
     x = new();
     x.copy_input_from(e.detail);
-    x.compute(regs, predictor.banks[e.detail.bank_index]);
+    x.compute(regs, predictor.stores[0].banks[e.detail.bank_index[0]],
+              predictor.stores[1].banks[e.detail.bank_index[1]]);
     return x;
+  endfunction
+
+  // Output of crossing e with the other bank of ensemble ens
+  function automatic mzg_ref_crossing other_bank(mzg_ref_out e, int ens);
+    mzg_ref_crossing x;
+    x = new();
+    x.copy_input_from(e.detail);
+    x.bank_index[ens] = 1 - e.detail.bank_index[ens];
+    x.bank_valid[ens] = predictor.stores[ens].bank_valid[x.bank_index[ens]];
+    x.compute(e.regs, predictor.stores[0].banks[x.bank_index[0]], predictor.stores[1].banks[x.bank_index[1]]);
+    return x;
+  endfunction
+
+  function automatic bit objects_differ(mzg_ref_crossing x, mzg_ref_out e);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 6; j++) if (x.out[i][j] != e.words[i][j]) return 1;
+    return 0;
+  endfunction
+
+  // Lane 0 decoded alone, for a frame whose lane 1 failed its CRC: the split comes from lane 0
+  // word 7, and each object is the entry of the list its slot belongs to.
+  function automatic void check_lane0_alone(mzg_ref_out e);
+    int split;
+    bit ok;
+    split = int'(seen_words[0][7][27:24]);
+    check(split == int'(e.regs.split), $sformatf("crossing %0d: split %0d read from lane 0, %0d in force", e.tag,
+                                                   split, e.regs.split));
+    ok = split <= REF_OBJECTS;
+    for (int o = 0; o < 6 && ok; o++) begin
+      bit [31:0] expected;
+      expected = (o < REF_OBJECTS - split) ? e.detail.list_word[0][o] : e.detail.list_word[1][o - (REF_OBJECTS - split)];
+      if (seen_words[0][o] != expected) begin
+        ok = 0;
+        fail($sformatf("crossing %0d: lane 0 object %0d decoded alone is %08h, list entry %08h", e.tag, o,
+                       seen_words[0][o], expected), 1);
+      end
+    end
+    for (int j = 6; j < 9; j++) if (seen_words[0][j] != e.words[0][j]) ok = 0;
+    check(ok, $sformatf("crossing %0d: lane 0 alone decodes to the model's lists and sums", e.tag));
   endfunction
 
   function automatic bit same_words(mzg_ref_crossing x, int last_word);
@@ -500,13 +554,27 @@ module tb_top;
     mzg_ref_crossing leak;
     mzg_ref_crossing earlier;
     mzg_ref_crossing later;
+    mzg_ref_crossing other1;
     bit other_same;
+    bit other1_same;
     bit leak_same;
     bit any_bad;
     bit first_after_write;
+    // the frame whose lane 1 was corrupted on the way in is judged from lane 0 alone
+    if (t0 == corrupt_start) begin
+      check_lane0_alone(e);
+      return;
+    end
     same = 1;
     for (int i = 0; i < 2; i++)
       for (int j = 0; j < 9; j++) if (seen_words[i][j] != e.words[i][j]) same = 0;
+
+    // with no split the ensemble-1 and split fields stay zero, as in release 1.0
+    if (e.regs.split == 0)
+      check(seen_words[1][7] == 32'h0 && seen_words[0][7][27:24] == 4'h0,
+            $sformatf("crossing %0d with split 0: lane 1 word 7 %08h and lane 0 word 7 %08h carry no split fields",
+                      e.tag, seen_words[1][7], seen_words[0][7]));
+    note_ensemble_cover(e);
 
     // crossings that are the first to use a register write
     first_after_write = previous_frame != null && previous_frame.regs != e.regs;
@@ -520,12 +588,14 @@ module tb_top;
     end
 
     // bank sensitivity and leak sensitivity of this crossing
-    other = new();
-    other.copy_input_from(e.detail);
-    other.bank_index = 1 - e.detail.bank_index;
-    other.bank_valid = predictor.bank_valid[other.bank_index];
-    other.compute(e.regs, predictor.banks[other.bank_index]);
+    other = other_bank(e, 0);
     other_same = same_words(other, 5);
+    other1 = other_bank(e, 1);
+    other1_same = 0;
+    if (objects_differ(other1, e) || other1.out[1][7] != e.words[1][7]) begin
+      bank1_sensitive++;
+      other1_same = same_words(other1, 5);
+    end
     begin
       bit differs;
       differs = 0;
@@ -546,7 +616,8 @@ module tb_top;
     end
     leak_same = 0;
     if (any_bad) begin
-      leak.compute(e.regs, predictor.banks[e.detail.bank_index]);
+      leak.compute(e.regs, predictor.stores[0].banks[e.detail.bank_index[0]],
+                   predictor.stores[1].banks[e.detail.bank_index[1]]);
       if (leak.out[0][6][15:0] != e.words[0][6][15:0]) leak_visible++;
       leak_same = same_words(leak, 7);
     end
@@ -557,7 +628,9 @@ module tb_top;
     end
     mismatch_frames++;
     fail($sformatf("frame of crossing %0d at cycle %0d differs from the model", e.tag, t0));
-    if (other_same) fail($sformatf("crossing %0d objects match the other bank %0d", e.tag, other.bank_index));
+    if (other_same) fail($sformatf("crossing %0d objects match the other bank %0d", e.tag, other.bank_index[0]));
+    if (other1_same)
+      fail($sformatf("crossing %0d objects match the other ensemble-1 bank %0d", e.tag, other1.bank_index[1]));
     if (any_bad && leak_same) fail($sformatf("crossing %0d matches a model that lets bad-frame towers through", e.tag));
     if (first_after_write && same_words(earlier, 7))
       fail($sformatf("crossing %0d matches the registers before the last write, so it took the write one crossing late", e.tag));
@@ -578,12 +651,13 @@ module tb_top;
     names[0][6] = "total ET | HT";
     names[0][7] = "MET | MET phi";
     names[1][6] = "flags | pass count";
-    names[1][7] = "zero";
+    names[1][7] = "list 1 | split";
     names[0][8] = "CRC | ID | status";
     names[1][8] = "CRC | ID | status";
-    $display("  crossing %0d: bank %0d valid %0b, unlocked %0b, bad frame %0b, candidates %0d, pass %0d",
-             e.tag, e.detail.bank_index, e.detail.bank_valid, e.detail.unlocked, e.detail.bad_frame,
-             e.detail.candidates(), e.detail.pass_count);
+    $display("  crossing %0d: banks %0d %0d valid %0b %0b, unlocked %0b, bad frame %0b, candidates %0d, pass %0d %0d, split %0d",
+             e.tag, e.detail.bank_index[0], e.detail.bank_index[1], e.detail.bank_valid[0], e.detail.bank_valid[1],
+             e.detail.unlocked, e.detail.bad_frame, e.detail.candidates(), e.detail.list_count[0],
+             e.detail.list_count[1], e.detail.split);
     for (int i = 0; i < 2; i++)
       for (int j = 0; j < 9; j++)
         if (seen_words[i][j] != e.words[i][j])
@@ -648,36 +722,42 @@ module tb_top;
     apb_write(A_ALIGN_DEPTH, 32'(align_depth));
   endtask
 
-  // Writes a bank into the shadow, checks and seals it.
-  task automatic load_model(mzg_ref_bank bank, bit expect_pass = 1);
+  // Writes a bank into the shadow of ensemble ens, checks and seals it.
+  task automatic load_model(mzg_ref_bank bank, bit expect_pass = 1, int ens = 0);
     bit [31:0] status;
     bit [31:0] crc;
+    int unsigned base;
+    int unsigned regs_base;
     int polls;
-    for (int i = 0; i < REF_NODES; i++) apb_write(A_MODEL_NODE + 4 * i, {12'h0, bank.node[i]});
-    for (int k = 0; k < REF_WPS; k++) apb_write(A_MODEL_WP + 4 * k, {15'h0, bank.wp[k]});
-    for (int i = 0; i < REF_LEAVES; i++) apb_write(A_MODEL_LEAF + 4 * i, {20'h0, bank.leaf[i]});
+    base = (ens == 0) ? A_MODEL_NODE : A_MODEL1_NODE;
+    regs_base = (ens == 0) ? A_MODEL_STATUS : A_MODEL1_STATUS;
+    for (int i = 0; i < REF_NODES; i++) apb_write(base + 4 * i, 32'(bank.node[i]));
+    for (int k = 0; k < REF_WPS; k++) apb_write(base + 32'hF80 + 4 * k, 32'(bank.wp[k]));
+    for (int i = 0; i < REF_LEAVES; i++) apb_write(base + 32'h1000 + 4 * i, 32'(bank.leaf[i]));
     crc = bank.crc32();
-    apb_write(A_MODEL_EXP_CRC, expect_pass ? crc : ~crc);
-    apb_write(A_MODEL_CHECK, 32'h1);
+    apb_write(regs_base + 4, expect_pass ? crc : ~crc);
+    apb_write(regs_base + 8, 32'h1);
     polls = 0;
     do begin
-      apb_read(A_MODEL_STATUS, status);
+      apb_read(regs_base, status);
       polls++;
     end while (status[3] && polls < 2000);
     check(!status[3], "model check finished");
     check(status[4] == expect_pass && status[5] == !expect_pass && status[2] == expect_pass,
-          $sformatf("model check result: MODEL_STATUS %08h, expected pass %0b", status, expect_pass));
-    apb_expect(A_MODEL_CRC, crc, 32'hFFFF_FFFF, "computed model CRC");
+          $sformatf("ensemble %0d model check result: status %08h, expected pass %0b", ens, status, expect_pass));
+    apb_expect(regs_base + 12, crc, 32'hFFFF_FFFF, "computed model CRC");
   endtask
 
   // Spot readback of the shadow bank
-  task automatic readback_model(mzg_ref_bank bank, int count);
+  task automatic readback_model(mzg_ref_bank bank, int count, int ens = 0);
+    int unsigned base;
+    base = (ens == 0) ? A_MODEL_NODE : A_MODEL1_NODE;
     for (int n = 0; n < count; n++) begin
       int i;
       i = int'(test_rng.below(REF_NODES));
-      apb_expect(A_MODEL_NODE + 4 * i, {12'h0, bank.node[i]}, 32'hFFFF_FFFF, "shadow node readback");
+      apb_expect(base + 4 * i, 32'(bank.node[i]), 32'hFFFF_FFFF, "shadow node readback");
       i = int'(test_rng.below(REF_LEAVES));
-      apb_expect(A_MODEL_LEAF + 4 * i, {20'h0, bank.leaf[i]}, 32'hFFFF_FFFF, "shadow leaf readback");
+      apb_expect(base + 32'h1000 + 4 * i, 32'(bank.leaf[i]), 32'hFFFF_FFFF, "shadow leaf readback");
     end
   endtask
 
@@ -749,6 +829,7 @@ module tb_top;
 
   `include "tests/top_tests.svh"
   `include "tests/monitor_tests.svh"
+  `include "tests/ensemble_tests.svh"
 
   // WATCHDOG
   initial begin
@@ -805,6 +886,10 @@ module tb_top;
     aligned_check = 1;
     leak_visible = 0;
     bank_sensitive = 0;
+    bank1_sensitive = 0;
+    corrupt_lane1 = 0;
+    corrupt_start = -100;
+    lane1_crc_errors = 0;
     full_crossings = 0;
     full_seen = 0;
     mismatch_frames = 0;
@@ -828,7 +913,11 @@ module tb_top;
           $sformatf("control outputs known after reset: valid %b sof %b pready %b pslverr %b irq %b",
                     out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq));
 
-    run_test(test_name);
+    begin
+      bit known;
+      run_ensemble_test(test_name, known);
+      if (!known) run_test(test_name);
+    end
 
     $display("frames seen %0d, compared %0d, crossings with 36 candidates %0d", n_frames, n_compared,
              full_crossings);
