@@ -15,7 +15,8 @@ UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorte
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
               registers reset resync resync_edges orbit_change misplaced_marker mask_unmask early_slip reg_writes \
               retime_depths calib_reads early_sof_unlocked mon_spy mon_spy_faults mon_out mon_play mon_play_faults \
-              mon_retime mon_reset mon_regs
+              mon_retime mon_reset mon_regs ens_swap ens_joint_entry ens_resync ens_split ens_wp_mask ens_overflow \
+              ens_lane1_crc ens_invalid ens_reset
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
