@@ -102,6 +102,8 @@ Top-level tests
 
 Invariants checked on every top-level test:
 
+- while the split in force is 0, lane 1 word 7 and bits 27:24 of lane 0 word 7 are zero,
+
 - every output cycle of both lanes matches the model, valid, sof and data, with quiet
   cycles quiet, around register writes, re-timings and resets too,
 - a datapath write taking effect in cycle t is used by exactly the crossings with P(N) > t,
@@ -109,7 +111,7 @@ Invariants checked on every top-level test:
   no calibration write takes effect while an earlier one waits in the holding register,
 - every output frame belongs to exactly the crossing that produced it, after the one
   latency,
-- no crossing is classified by a mix of banks,
+- no crossing is classified by a mix of banks in either ensemble,
 - no bad frame's towers reach any sum.
 
 Cover points
@@ -277,6 +279,82 @@ No port can mistag a crossing, so the tag checker is shown the same way. A delib
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
 ``irq_o`` (``make planted-tag``, outside CI).
+
+Second ensemble
+---------------
+
+The reference model carries both ensembles, each with its own store of two banks, the two
+scores of every candidate, both lists, the object split and the new frame fields. The cycle
+wrapper keeps the joint swap and cancel register with its refusals and the MODEL1 window.
+The release 1.0 tests run unchanged with ensemble 1 never loaded and the split at 0, and
+the scoreboard checks every frame of them against the release 1.0 layout. The tests of the
+second ensemble sit in ``dv/top/tests/ensemble_tests.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - both ensembles loaded with different models and swapped in traffic, alone and
+       jointly, each bank followed by its complement so that the wrong bank changes every
+       candidate's decision
+     - ``ens_swap``
+   * - class bit on a root node kept, bit 20 of another node dropped, score select kept
+     - ``ens_swap``
+   * - joint swap accepted in the cycle its crossing's first candidate enters the engines
+       (fires for both stores an orbit later), and one cycle earlier (fires at once)
+     - ``ens_joint_entry``
+   * - joint swap refused while one store is unsealed by a shadow write or runs a check,
+       nothing armed in either store
+     - ``ens_joint_entry``
+   * - joint cancel with one store pending refused, the pending swap kept, cancels by mask
+       and by MODEL_CANCEL
+     - ``ens_joint_entry``
+   * - swap named for a resync crossing on each ensemble, and a joint one whose crossing is
+       flushed by the re-timing
+     - ``ens_resync``
+   * - every split 0 to 12, split and mask changes at every phase, OBJ_SPLIT 13 to 15
+       refused
+     - ``ens_split``
+   * - WP_MASK1 of 0, of each working point and of all four
+     - ``ens_wp_mask``
+   * - each list at its slots and one above for splits 0, 1, 5, 6, 11 and 12, in the frame
+       and in STATUS bits 5 and 14
+     - ``ens_overflow``
+   * - lane 1 frame failing its CRC, lane 0 decoded alone with the split from lane 0
+     - ``ens_lane1_crc``
+   * - ensemble 1 never loaded with a split above 0
+     - ``ens_invalid``
+   * - reset in mid-traffic with both ensembles loaded and a model-window access in the
+       first cycle after it
+     - ``ens_reset``
+
+The review of the second ensemble maps to these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Test
+   * - T1
+     - ``ens_joint_entry``, a joint swap accepted in the entry cycle of its crossing, a
+       joint swap refused on one unsealed store and a joint cancel refused with one store
+       pending
+   * - T2
+     - ``ens_lane1_crc``, and the split fields of both lanes compared in every frame
+   * - T3
+     - ``ens_overflow``
+   * - T4
+     - every release 1.0 top-level test, unchanged, with the scoreboard's check of the zero
+       fields
+
+Cover points of the second ensemble are cover statements in the top-level bench, counted by
+``make coverage`` like those of the unit benches: every split value, each list at its slots
+and one above, a class-1 tree in a score, a pass decided by select 1, a split with ensemble 1
+invalid, a joint swap accepted, refused and fired, a joint cancel refused with one store
+pending, and a lane 1 frame caught by its CRC.
 
 Monitoring block
 ----------------
