@@ -297,7 +297,15 @@ package mzg_tb_pkg;
           default: s = SCENE_CLUSTERS;
         endcase
       end
-      if (count_plan.size() > 0) scene.count = count_plan[int'(k % count_plan.size())];
+      if (count_plan.size() > 0) begin
+        longint plan_size;
+        int     plan_index;
+        int     seeds;
+        plan_size = longint'(count_plan.size());
+        plan_index = int'(k % plan_size);
+        seeds = count_plan[plan_index];
+        scene.count = seeds;
+      end
       scene.make(s);
       grids[k] = scene.grid;
       // keep the cache short
