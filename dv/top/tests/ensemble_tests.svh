@@ -245,6 +245,9 @@ task automatic test_ens_swap();
   check(predictor.stores[1].swaps_fired == fired1, "mask 0 swapped ensemble 0 alone");
   expect_store(0, 32'h2, 32'h0000_0043, "mask 0 swap to bank 0");
   expect_rates("after the joint swap");
+  apb_write(A_COUNTER_CLEAR, 32'h4);
+  for (int k = 0; k < 8; k++)
+    apb_expect(A_RATE_COUNT0 + 4 * k, 32'(predictor.rate_count[k]), 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d cleared", k));
 
   check(bank_sensitive > 0, $sformatf("%0d crossings would differ under the other ensemble-0 bank", bank_sensitive));
   check(bank1_sensitive > 0, $sformatf("%0d crossings would differ under the other ensemble-1 bank", bank1_sensitive));
@@ -283,6 +286,19 @@ task automatic test_ens_joint_entry();
   wait_cycles(ENS_ORBIT_CYCLES);
   model_window_delay(delay);
   $display("cycles from setup to PREADY of a model-window write: %0d", delay);
+  begin
+    longint t;
+    bit [31:0] data;
+    @(negedge clk);
+    t = predictor.cycle + 1;
+    track_transfers = 1;
+    transfer_done.delete();
+    apb_read(A_MODEL1_STATUS, data);
+    track_transfers = 0;
+    check(transfer_done[transfer_done.size() - 1] - t == longint'(delay),
+          $sformatf("MODEL_CANCEL answered in %0d cycles, a MODEL1_STATUS read in %0d", delay,
+                    transfer_done[transfer_done.size() - 1] - t));
+  end
 
   // a joint swap accepted in the cycle its crossing enters the engines fires an orbit later
   load_model(model0[1], 1, 0);
@@ -313,7 +329,20 @@ task automatic test_ens_joint_entry();
   joint = predictor.joint_fires;
   write_done_at(A_MODEL_SWAP, swap_word(2'b11, target), entry, delay, 0, done);
   check(done == entry, $sformatf("joint swap accepted in cycle %0d, one before the entry cycle %0d", done - 1, entry));
-  wait_cycles(60);
+
+  // in the drain after the fire, shadow writes are refused and a check is taken. It checks
+  // the old bank against the CRC of the new one, so it fails and sets STATUS bit 12.
+  wait_cycles(int'(entry - predictor.cycle) + 1);
+  apb_write(A_MODEL1_LEAF + 4 * 9, 32'h0, 1);
+  apb_write(A_MODEL_NODE + 4 * 9, 32'h0, 1);
+  check(predictor.cycle < entry + longint'(REF_DRAIN), $sformatf("shadow writes inside the drain, cycle %0d after the fire",
+                                                                 predictor.cycle - entry));
+  apb_write(A_MODEL1_CHECK, 32'h1);
+  wait_cycles(CHECK_CYCLES + 40);
+  expect_store(1, 32'h20, 32'h0000_003C, "check taken in the drain fails on the old bank");
+  apb_expect(A_STATUS, 32'h1000, 32'h0000_1080, "ensemble-1 seal failure flagged alone");
+  apb_write(A_STATUS, 32'h1000);
+  apb_expect(A_STATUS, 32'h0, 32'h0000_1000, "ensemble-1 seal failure cleared");
   check(predictor.joint_fires == joint + 1, "swap accepted the cycle before the entry fired at once");
   expect_store(0, 32'h3, 32'h0000_0043, "fired in this orbit");
   expect_store(1, 32'h3, 32'h0000_0043, "fired in this orbit");
@@ -726,6 +755,9 @@ task automatic test_ens_reset();
   for (int k = 4; k < 8; k++)
     apb_expect(A_RATE_COUNT0 + 4 * k, 32'h0, 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d after reset", k));
   apb_write(A_MODEL_SWAP, swap_word(2'b11, 0), 1);
+  apb_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
+  apb_expect(A_IRQ_ENABLE, 32'h7FFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds bits 14:0");
+  apb_write(A_IRQ_ENABLE, 32'h0);
 
   // set up again: both banks invalid at first, then a joint swap to crossing 0
   configure(ENS_ORBIT, 4);
