@@ -574,7 +574,8 @@ package mzg_ref_pkg;
           features[c] = f;
           for (int e = 0; e < REF_ENSEMBLES; e++) begin
             total = '{0, 0};
-            if (cand_valid[c]) banks[e].scores(f, total);
+            // an invalid bank passes nothing, so its scores are left at zero
+            if (cand_valid[c] && bank_valid[e]) banks[e].scores(f, total);
             score[e][c] = total;
             for (int k = 0; k < REF_WPS; k++)
               wp_pass[e][c][k] = cand_valid[c] && bank_valid[e] && banks[e].passes(k, total);

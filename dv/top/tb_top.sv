@@ -590,11 +590,14 @@ module tb_top;
     // bank sensitivity and leak sensitivity of this crossing
     other = other_bank(e, 0);
     other_same = same_words(other, 5);
-    other1 = other_bank(e, 1);
+    // with no valid ensemble-1 bank the other bank gives the same frame
     other1_same = 0;
-    if (objects_differ(other1, e) || other1.out[1][7] != e.words[1][7]) begin
-      bank1_sensitive++;
-      other1_same = same_words(other1, 5);
+    if (predictor.stores[1].bank_valid[0] || predictor.stores[1].bank_valid[1]) begin
+      other1 = other_bank(e, 1);
+      if (objects_differ(other1, e) || other1.out[1][7] != e.words[1][7]) begin
+        bank1_sensitive++;
+        other1_same = same_words(other1, 5);
+      end
     end
     begin
       bit differs;
