@@ -231,6 +231,16 @@ Verification:
   establishes timing, so that branch of the reference model is not run.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
+- STATUS bit 14 is checked by the ensemble tests only with a split above 0. With a split of
+  0 the frame hides list 1, and the specification does not say whether its overflow still
+  sets the STATUS bit. The reference model sets it.
+- A swap accepted during a store's drain while that store is sealed cannot be reached at the
+  ports. A fired swap unseals its store, and a check takes 2,026 cycles against a drain of
+  17, so no test covers that row of the specification. A check taken in the drain is tested
+  (`top-ens_joint_entry`).
+- The reference model fires a swap when its crossing leaves the aligner, before the store
+  does, so a cancel the block takes between those cycles is not followed. The tests cancel
+  only well before the target.
 - A slot word that was never written since reset is unknown in simulation, so playing it
   gives unknown tower words. The specification leaves such contents undefined, and the
   tests play only words they wrote or captured.
