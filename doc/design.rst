@@ -41,8 +41,8 @@ Units
    * - ``mzg_model_swap``
      - model window split over the two stores, joint swap and cancel
    * - ``mzg_tree_engine``
-     - four instances, 992 comparators behind feature selects, leaf select, adder tree,
-       working points
+     - four instances per ensemble, 992 comparators behind feature selects, leaf select,
+       one adder tree per score, working points on the selected score
    * - ``mzg_sorter``
      - two instances, one list per ensemble: running top 12 of the candidates passing a
        working-point mask over the nine cycles of a crossing, pass count against the list's
@@ -349,12 +349,30 @@ layout. The copies are equal, and synthesis would join them into one register th
 992 comparators across the unit. They therefore carry the ``keep`` attribute, which holds
 them apart in synthesis. The leaf stage's bank select is kept per tree for the same reason.
 
+Two scores
+----------
+
+Each engine sums its leaves in two adder trees of the same shape, one for score 0 and one
+for score 1. The leaf stage registers each tree's class bit beside its leaf value. The bit is
+read through the per-tree bank select of the leaves, so a tree's leaf and its class always
+come from one bank and the class mux adds no load to a shared select. In the first adder
+stage a leaf enters the tree of its class and a zero enters the other. Both trees keep the
+three adder stages of release 1.0, so ``tree_stages`` stays at 8.
+
+The score select of each working point is read in the working-point stage, with the
+crossing's bank that also picks the threshold there, and chooses one of the two registered
+sums ahead of the compare. With the select the stage keeps 338 ps of slack at the slow
+corner in ``make synth-mzg_tree_engine``. A bank whose
+class bits and selects are all zero sends every leaf to score 0 and holds score 1 at zero,
+so it classifies exactly as the single sum did.
+
 Timing between units
 --------------------
 
 The block is laid out unit by unit, and each unit is timed alone from the one SDC. That SDC
-assumes 30% of the period (833 ps) before every data input and keeps 30% after every output,
-so a path between two units holds only if the driving unit's output arrives within that 30%.
+assumes 30% of the period (833 ps) before every data input, so a path between two units holds
+only if the driving unit's output arrives within that 30%. The SDC times this directly with an
+output delay of 70% of the period, and synthesis and the layout's timing repair work to it.
 We keep to one rule for this: every unit output leaves from a flop, or from a flop through a
 few gates, and never from an input of the same unit. The layout report of ``make pnr`` times
 every output port of a unit at the slow corner and fails the unit when one arrives later than
