@@ -205,6 +205,8 @@ task automatic test_ens_swap();
   apb_write(A_MODEL_SWAP, swap_word(2'b01, (ens_tag_now() + 12) % ENS_ORBIT));
   expect_store(0, 32'h40, 32'h0000_0040, "ensemble 0 pending");
   expect_store(1, 32'h0, 32'h0000_0040, "ensemble 1 not pending");
+  apb_write(A_MODEL_SWAP, swap_word(2'b11, 0, 1), 1);
+  expect_store(0, 32'h40, 32'h0000_0040, "ensemble 0 still pending after a refused joint cancel");
   wait_cycles(ENS_ORBIT_CYCLES);
   check(predictor.stores[1].swaps_fired == fired1, "ensemble 1 did not swap with ensemble 0");
   expect_store(0, 32'h2, 32'h0000_0043, "ensemble 0 back on bank 0");
