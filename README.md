@@ -237,6 +237,11 @@ Verification:
   establishes timing, so that branch of the reference model is not run.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
+- `top-ens_joint_entry` fails against the RTL. A joint swap accepted in the cycle its
+  crossing's first candidate enters the engines fires at once instead of an orbit later, so
+  the block's boundary is one cycle later than the specified one (case 6 of
+  `dv/top/FAILURES.txt`). The test is listed in `dv/known_failures.txt`, so it does not fail
+  CI and its coverage data is not merged. The stores of a joint swap still fire together.
 - STATUS bit 14 is checked by the ensemble tests only with a split above 0. With a split of
   0 the frame hides list 1, and the specification does not say whether its overflow still
   sets the STATUS bit. The reference model sets it.
