@@ -800,4 +800,10 @@ task automatic run_ensemble_test(string name, output bit known);
     "ens_reset": test_ens_reset();
     default: known = 0;
   endcase
+  if (known)
+    $display("ensemble cover flags: splits %013b, list 0 at/over %0b%0b, list 1 at/over %0b%0b, score 1 %0b, select 1 %0b, invalid %0b, joint accept/refuse/fire %0b%0b%0b, cancel refused %0b, lane 1 CRC %0b",
+             cover_split_seen, cover_list0_at_slots, cover_list0_over_slots, cover_list1_at_slots,
+             cover_list1_over_slots, cover_score1_used, cover_select1_decides, cover_ens1_invalid,
+             cover_joint_accept, cover_joint_refuse, cover_joint_fire, cover_cancel_one_pending,
+             cover_lane1_decoded);
 endtask
