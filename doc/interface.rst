@@ -736,8 +736,9 @@ Outcomes where requests meet
      - every named store fires for that crossing
    * - MODEL_SWAP naming one store while the other has a swap pending
      - accepted when the named store is ready, and the two swaps fire independently
-   * - MODEL_SWAP accepted during a named store's drain
-     - accepted when that store is sealed (a check may run and pass during the drain)
+   * - MODEL_SWAP naming a store in its drain
+     - refused with PSLVERR, because a fired swap unseals its store and a check (2,026
+       cycles) cannot pass before the drain (17 cycles) ends
    * - cancel after the swap fired, or with nothing pending
      - refused with PSLVERR
    * - cancel naming both stores while only one has a swap pending
@@ -943,7 +944,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - sticky: 0 tag error, 1 misplaced marker, 2 bad frame, 3 lane lock lost, 4 cluster
        overflow, 5 list 0 overflow, 6 skew error, 7 ensemble-0 seal check failed, 8
        ensemble-0 swap fired, 9 capture ended, 10 playback ended, 11 test enable ignored,
-       12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow
+       12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow (also
+       while S is 0, when list 1 holds a candidate that the frame does not show)
    * - 0x084
      - IRQ_ENABLE
      - RW
