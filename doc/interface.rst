@@ -512,7 +512,8 @@ score named by the select is at or above the working point. A bank whose class b
 selects are all 0 has score 1 at 0 and classifies exactly as in release 1.0.
 
 A crossing is classified in each ensemble by one bank of that ensemble, chosen when its
-first candidate enters the tree engines. Both ensembles take the candidate in the same cycle.
+first candidate enters the tree engines, which is in cycle T(N)+29 = P(N)+A+37 for crossing
+N in the default configuration. Both ensembles take the candidate in the same cycle.
 If the chosen bank is invalid, none of the crossing's candidates passes any working point of
 that ensemble.
 
