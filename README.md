@@ -192,6 +192,14 @@ Verification:
   compile). The compiler processes of both builds ran at raised priority for part of
   the build, so the wall times are not comparable with the release figure. A whole
   `.ci/run` has not been timed since the change, and no 2-core machine was timed.
+- With each top-level test in an initial block of its own, the simulator runs the processes
+  woken by one clock edge in another order. `make top-mon_play` then ends one cycle later
+  and compares one more output frame (3,688 checks passed against 3,686 before, 1,735 frames
+  against 1,734). The other 24 top-level tests compared in the simulator, and all 29 in
+  Verilator, gave the same counts as before; `top-mon_out`, `top-mon_spy`, `top-reg_writes`
+  and `top-calib_reads` were not compared in the simulator. The likely cause, not confirmed,
+  is a wait whose length is computed from the predictor's cycle count in the cycle the
+  predictor advances it.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
