@@ -28,7 +28,6 @@ module mzg_aligner
   // the timing delayed by ALIGN_DEPTH + rx_stages cycles.
   localparam int unsigned SCHED_DEPTH = MAX_SKEW + CFG.rx_stages;
   localparam int unsigned MASK_DEPTH = (MAX_SKEW + FRAME_WORDS - 2 + CFG.rx_stages) / FRAME_WORDS + 1;
-  localparam int unsigned MASK_IDX_W = (MASK_DEPTH > 1) ? unsigned'($clog2(MASK_DEPTH)) : 1;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
   localparam int unsigned BUF_IDX_W = unsigned'($clog2(TOWER_WORDS));
 
@@ -135,20 +134,18 @@ module mzg_aligner
   end
 
   // Mask of the crossing being read. History entry k holds it when the read comes 9k+1 to
-  // 9k+9 cycles after phase 0.
-  logic [MASK_IDX_W-1:0] mask_back;
-  logic [ NUM_LANES-1:0] read_mask;
+  // 9k+9 cycles after phase 0. The select runs over the MASK_DEPTH entries alone, because an
+  // index of $clog2(MASK_DEPTH) bits could name an entry past the end of the history.
+  logic [NUM_LANES-1:0] read_mask;
 
   always_comb begin
-    mask_back = '0;
+    read_mask = mask_q[0];
     for (int unsigned k = 1; k < MASK_DEPTH; k++) begin
       if (32'(depth) + FRAME_WORDS - 32'd2 + CFG.rx_stages >= FRAME_WORDS * k) begin
-        mask_back = MASK_IDX_W'(k);
+        read_mask = mask_q[k];
       end
     end
   end
-
-  assign read_mask = mask_q[mask_back];
 
   // VERDICT HOLD
   // A locked lane's verdict for crossing N arrives between two reads of word 8, so each lane
