@@ -107,15 +107,20 @@ Each figure names the make target that measured it. Targets are the requirements
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
-equivalence checker.
+equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
+the period. The rows of `mzg_aligner`, `mzg_calib`, `mzg_feature` and `mzg_monitor` come
+from layouts under that SDC, where the WC setup figure is the output rule's slack (the
+budget less the latest output). The other rows come from the layouts of release 1.0, under
+the earlier SDC with an output delay of 30% of the period, and their outputs were held to
+the same budget by the corner report alone.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mzg_link_rx` | full | 59,167 | 1,187.1 | 45.9 | 21.6 | 757.5 | 0 | 0 | pass |
-| `mzg_aligner` | full | 61,513 | 1,349.7 | 55.3 | 22.5 | 460.8 | 0 | 0 | pass |
-| `mzg_calib` | full | 95,897 | 830.8 | 47.5 | 20.1 | 504.6 | 0 | 0 | pass |
+| `mzg_aligner` | full | 61,555 | 417.5 | 61.3 | 28.1 | 415.9 | 0 | 0 | pass |
+| `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
 | `mzg_cluster` | full | 422,908 | 1,185.7 | 56.1 | 24.2 | 759.0 | 0 | 0 | pass |
-| `mzg_feature` | full | 286,749 | 921.1 | 38.5 | 10.9 | 635.7 | 0 | 0 | pass |
+| `mzg_feature` | full | 284,190 | 283.3 | 34.5 | 11.7 | 550.1 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 292,733 | 966.6 | 59.7 | 19.3 | 705.7 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
 | `mzg_model_store_reduced` | 8 of 32 trees | 87,388 | 1,304.1 | 64.4 | 24.0 | 568.5 | 0 | 0 | pass |
@@ -125,7 +130,7 @@ equivalence checker.
 | `mzg_control` | full | 653 | 504.6 | 95.0 | 43.5 | 359.1 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,938 | 1,372.0 | 53.0 | 46.1 | 345.4 | 0 | 0 | pass |
 | `mzg_regfile` | full | 3,533 | 419.9 | 75.6 | 35.2 | 384.9 | 0 | 0 | pass |
-| `mzg_monitor` | full, ten memory macros | 42,111 | 1,131.6 | 54.7 | 15.7 | 701.3 | 0 | 0 | pass |
+| `mzg_monitor` | full, ten memory macros | 41,894 | 366.0 | 54.9 | 19.4 | 467.4 | 0 | 0 | pass |
 
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). The counters' row is from the previous layout of
@@ -165,12 +170,13 @@ Timing closure and layout:
   builder's moment units, all driven from one merged `shift2_q` register. The calibration
   product, the energy sums' threshold compares and the feature builder's seed table read
   were moved across stages for this release without changing L, and every unit layout meets
-  setup with at least 419 ps. A further stage for the calibration (calib_stages 4) would
+  setup at WC with at least 283 ps. A further stage for the calibration (calib_stages 4) would
   change L to 51.
-- The shared SDC puts unit outputs at 30% of the period as an output delay, so the timing
-  repair of a layout may use 70% of the period on an output path while the output rule
-  allows 30%. The cluster finder needed a setup margin (`SETUP_SLACK_MARGIN` 1150) to keep
-  its grid outputs inside the rule. Timing the rule directly in the SDC is not done.
+- The cluster finder has not been laid out under the SDC that times the output rule directly.
+  Its layout without the setup margin (`make pnr-mzg_cluster`) was stopped by the kernel for
+  memory in clock-tree synthesis after 33 minutes, while other layouts shared the machine, and
+  was not repeated. Its row is from release 1.0, under the earlier SDC and with a setup margin
+  of 1,150 ps that kept its outputs inside the rule.
 - Unit inputs are timed for hold from 15% of the period, on the assumption that the driving
   flops sit on the same clock tree with about the insertion delay of the receiving unit.
 - The memory macro's Liberty view has one corner, so the monitoring block's macros are timed
