@@ -108,15 +108,16 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
-the period. The rows of `mzg_aligner`, `mzg_calib`, `mzg_feature` and `mzg_monitor` come
-from layouts under that SDC, where the WC setup figure is the output rule's slack (the
-budget less the latest output). The other rows come from the layouts of release 1.0, under
-the earlier SDC with an output delay of 30% of the period, and their outputs were held to
-the same budget by the corner report alone.
+the period. The rows of `mzg_link_rx`, `mzg_aligner`, `mzg_calib`, `mzg_feature`,
+`mzg_energy_sums`, `mzg_control`, `mzg_counters` and `mzg_monitor` come from layouts under
+that SDC. In each of them but the energy sums, the WC setup figure is the output rule's
+slack (the budget less the latest output). The other rows come from the layouts of release
+1.0, under the earlier SDC with an output delay of 30% of the period, and their outputs were
+held to the same budget by the corner report alone.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mzg_link_rx` | full | 59,167 | 1,187.1 | 45.9 | 21.6 | 757.5 | 0 | 0 | pass |
+| `mzg_link_rx` | full | 60,191 | 147.0 | 42.6 | 21.7 | 686.4 | 0 | 0 | pass |
 | `mzg_aligner` | full | 61,555 | 417.5 | 61.3 | 28.1 | 415.9 | 0 | 0 | pass |
 | `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
 | `mzg_cluster` | full | 422,908 | 1,185.7 | 56.1 | 24.2 | 759.0 | 0 | 0 | pass |
@@ -125,17 +126,17 @@ the same budget by the corner report alone.
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
 | `mzg_model_store_reduced` | 8 of 32 trees | 87,388 | 1,304.1 | 64.4 | 24.0 | 568.5 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,341 | 482.0 | 79.5 | 36.3 | 279.0 | 0 | 0 | pass |
-| `mzg_energy_sums` | full | 115,728 | 448.0 | 42.4 | 14.6 | 530.9 | 0 | 0 | pass |
+| `mzg_energy_sums` | full | 113,709 | 325.1 | 46.3 | 20.8 | 426.7 | 0 | 0 | pass |
 | `mzg_out_framer` | full | 2,968 | 841.0 | 91.5 | 42.0 | 267.2 | 0 | 0 | pass |
-| `mzg_control` | full | 653 | 504.6 | 95.0 | 43.5 | 359.1 | 0 | 0 | pass |
-| `mzg_counters` | full | 22,938 | 1,372.0 | 53.0 | 46.1 | 345.4 | 0 | 0 | pass |
+| `mzg_control` | full | 656 | 454.9 | 96.6 | 42.2 | 378.5 | 0 | 0 | pass |
+| `mzg_counters` | full | 22,713 | 555.8 | 99.8 | 46.2 | 277.6 | 0 | 0 | pass |
 | `mzg_regfile` | full | 3,533 | 419.9 | 75.6 | 35.2 | 384.9 | 0 | 0 | pass |
 | `mzg_monitor` | full, ten memory macros | 41,894 | 366.0 | 54.9 | 19.4 | 467.4 | 0 | 0 | pass |
 
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
-the model store is the 8-tree stand-in). The counters' row is from the previous layout of
-the same RTL. The cluster finder's run was resumed after its final copy step, with placement
-and routing kept, because the disk filled for a moment; its flow steps took 2,552 s.
+the model store is the 8-tree stand-in). The cluster finder's run of release 1.0 was resumed
+after its final copy step, with placement and routing kept, because the disk filled for a
+moment; its flow steps took 2,552 s.
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
 rebuilds the bank images, runs 100,000 generated candidates through the RTL model store and
@@ -170,11 +171,11 @@ Timing closure and layout:
   builder's moment units, all driven from one merged `shift2_q` register. The calibration
   product, the energy sums' threshold compares and the feature builder's seed table read
   were moved across stages for this release without changing L, and every unit layout meets
-  setup at WC with at least 283 ps. A further stage for the calibration (calib_stages 4) would
-  change L to 51.
+  setup at WC with at least 147 ps. A further stage for the calibration (calib_stages 4)
+  would change L to 51.
 - The cluster finder has not been laid out under the SDC that times the output rule directly.
   Its layout without the setup margin (`make pnr-mzg_cluster`) was stopped by the kernel for
-  memory in clock-tree synthesis after 33 minutes, while other layouts shared the machine, and
+  memory 33 minutes into clock-tree synthesis, while other layouts shared the machine, and it
   was not repeated. Its row is from release 1.0, under the earlier SDC and with a setup margin
   of 1,150 ps that kept its outputs inside the rule.
 - Unit inputs are timed for hold from 15% of the period, on the assumption that the driving
