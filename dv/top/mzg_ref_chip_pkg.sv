@@ -359,7 +359,7 @@ package mzg_ref_chip_pkg;
     mzg_ref_slot slots[longint];
     mzg_ref_out  outputs[$];
     mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
-    mzg_ref_out  entering[$];    // crossings past the aligner that have not entered the engines
+    mzg_ref_out  entering[$];    // crossings past the aligner that entered the engines a cycle ago or later
     mzg_ref_played played[longint][int];
     int          class_count[REF_LANES][5];
     mzg_ref_chip_monitor mon;
@@ -517,7 +517,9 @@ package mzg_ref_chip_pkg;
       // model store housekeeping
       for (int e = 0; e < REF_ENSEMBLES; e++)
         if (stores[e].check_busy && cycle >= stores[e].check_done) finish_check(e);
-      while (entering.size() > 0 && entry_of(entering[0]) <= cycle) void'(entering.pop_front());
+      // A window write is dated one cycle back, so a swap seen now can still fire for the
+      // crossing that entered in the previous cycle.
+      while (entering.size() > 0 && entry_of(entering[0]) < cycle - 1) void'(entering.pop_front());
 
       // fast commands and counters
       fast_command(fc_valid, fc_code);
