@@ -288,18 +288,9 @@ Verification:
   only when a crossing's first candidate enters. They are not in the planted table.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
-- `top-ens_joint_entry` fails against the RTL. A joint swap accepted in the cycle its
-  crossing's first candidate enters the engines fires at once instead of an orbit later, so
-  the block's boundary is one cycle later than the specified one (case 6 of
-  `dv/top/FAILURES.txt`). The test is listed in `dv/known_failures.txt`, so it does not fail
-  CI and its coverage data is not merged. The stores of a joint swap still fire together.
-- STATUS bit 14 is checked by the ensemble tests only with a split above 0. With a split of
-  0 the frame hides list 1, and the specification does not say whether its overflow still
-  sets the STATUS bit. The reference model sets it.
-- A swap accepted during a store's drain while that store is sealed cannot be reached at the
-  ports. A fired swap unseals its store, and a check takes 2,026 cycles against a drain of
-  17, so no test covers that row of the specification. A check taken in the drain is tested
-  (`top-ens_joint_entry`).
+- STATUS bit 14 is checked by the ensemble tests only with a split above 0. The
+  specification sets it also while the split is 0 when list 1 holds a candidate, which the
+  reference model follows, but no test reads it in that case.
 - The reference model fires a swap when its crossing leaves the aligner, before the store
   does, so a cancel the block takes between those cycles is not followed. The tests cancel
   only well before the target.
