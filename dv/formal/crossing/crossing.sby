@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv

@@ -8,7 +8,7 @@ module fv_crossing
     input logic [TAG_W-1:0] orbit_len,
     input logic [WORD_IDX_W-1:0] next_depth,  // ALIGN_DEPTH taken at a re-timing
     input mzg_rbus_req_t rbus_req,
-    input mzg_cand_t     cand     [NUM_QUADS],
+    input mzg_cand_t     cand_in  [NUM_QUADS],
     input logic [1:0]    wp_sel
 );
 
@@ -17,7 +17,8 @@ module fv_crossing
     cfg = MZG_CFG_DEFAULT;
     cfg.num_trees = 1;
     cfg.tree_depth = 1;
-    cfg.seeds_per_quad = 3;
+    // Nine seeds as in the block, so the tail of one crossing is still in the engines when the
+    // next crossing enters and a swap turns the store's select.
     return cfg;
   endfunction
 
@@ -105,6 +106,22 @@ module fv_crossing
     end
   end
 
+  // CANDIDATES
+  // Features below 2^FEATURE_BITS keep the score datapath small. The banks are free, so two
+  // banks still give different decisions for the same candidate.
+  localparam int unsigned FEATURE_BITS = 2;
+
+  mzg_cand_t cand[NUM_QUADS];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUADS; q++) begin
+      cand[q] = cand_in[q];
+      for (int f = 0; f < NUM_FEATURES; f++) begin
+        cand[q].features[f] = FEATURE_W'(cand_in[q].features[f][FEATURE_BITS-1:0]);
+      end
+    end
+  end
+
   // DESIGN
   logic                                                crossing_enter;
   mzg_rbus_rsp_t                                       rbus_rsp;
@@ -183,14 +200,20 @@ module fv_crossing
   assign leaf_bank[2] = g_engine[2].u_tree_engine.leaf_bank_q;
   assign leaf_bank[3] = g_engine[3].u_tree_engine.leaf_bank_q;
 
+  // Scores are checked on engine 0, the four engines being copies of one module in lockstep
   mzg_crossing_sva #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .SCORE_ENGINES(1)
   ) u_sva (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush_i     (flush),
       .bank_sel_i  (bank_sel),
       .bank_valid_i(bank_valid),
+      .node_feature_i(node_feature),
+      .node_threshold_i(node_threshold),
+      .leaf_i(leaf_value),
+      .wp_i(working_point),
       .cand_i      (cand),
       .node_bank_i (node_bank),
       .leaf_bank_i (leaf_bank),
@@ -281,6 +304,8 @@ module fv_crossing
       cover (sorted.valid && sorted.bank);
       cover (u_model_store.fire && score[0].active);
       cover (score[0].active && (score[0].slot == LAST_SLOT) && (score[0].bank != bank_sel));
+      cover (u_sva.line[0][1].active && u_sva.line[0][1].last &&
+             (u_sva.line[0][1].bank != bank_sel));
     end
   end
 

@@ -3,13 +3,22 @@ module mzg_crossing_sva
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
-    localparam int unsigned NUM_TREES = CFG.num_trees
+    parameter int unsigned SCORE_ENGINES = NUM_QUADS,  // engines whose scores are checked
+    localparam int unsigned NUM_BANKS = 2,
+    localparam int unsigned NUM_TREES = CFG.num_trees,
+    localparam int unsigned NUM_NODES = num_nodes(CFG),
+    localparam int unsigned NUM_LEAVES = num_leaves(CFG),
+    localparam int unsigned LEAF_W = CFG.leaf_w
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                flush_i,
     input logic                                bank_sel_i,               // store output
     input logic                                bank_valid_i,             // store output
+    input logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_i,    // store output
+    input logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_i,  // store output
+    input logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_i,            // store output
+    input logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_i,              // store output
     input mzg_cand_t                           cand_i     [NUM_QUADS],
     input logic        [NUM_TREES-1:0]         node_bank_i[NUM_QUADS],   // engine internal
     input logic        [NUM_TREES-1:0]         leaf_bank_i[NUM_QUADS],   // engine internal
@@ -26,6 +35,7 @@ module mzg_crossing_sva
   // keep the tag and bank of their crossing.
   typedef struct packed {
     logic             active;
+    logic             valid;
     logic             first;
     logic             last;
     logic [TAG_W-1:0] tag;
@@ -47,6 +57,7 @@ module mzg_crossing_sva
         line[e][0].bank_valid = bank_valid_i;
       end
       line[e][0].active = input_q[e].active;
+      line[e][0].valid  = input_q[e].valid;
       line[e][0].first  = input_q[e].first;
       line[e][0].last   = input_q[e].last;
       for (int k = 1; k < STAGES; k++) begin
@@ -67,6 +78,7 @@ module mzg_crossing_sva
     end else begin
       for (int e = 0; e < NUM_QUADS; e++) begin
         input_q[e].active     <= cand_i[e].active && !flush_i;
+        input_q[e].valid      <= cand_i[e].valid;
         input_q[e].first      <= cand_i[e].slot == '0;
         input_q[e].last       <= cand_i[e].slot == LAST_SLOT;
         input_q[e].tag        <= cand_i[e].tag;
@@ -99,6 +111,103 @@ module mzg_crossing_sva
       out_bank_ok[e] = !at_out.active ||
           ((score_i[e].bank == at_out.bank) && (score_i[e].bank_invalid == !at_out.bank_valid));
       out_tag_ok[e] = !at_out.active || (score_i[e].tag == at_out.tag);
+    end
+  end
+
+  // SCORE CHECKS
+  // The ensemble again on the crossing's bank, at the cycles the engine reads it: node
+  // decisions two cycles after the candidate enters, leaves three cycles after, working points
+  // one cycle before the output. A stage that reads the store's present select instead gives
+  // another score or pass bit once a swap turns the bank under the tail of a crossing.
+  localparam int unsigned DEPTH = CFG.tree_depth;
+  localparam int unsigned TREE_NODES = (1 << DEPTH) - 1;
+  localparam int unsigned TREE_LEAVES = 1 << DEPTH;
+  localparam int unsigned NODE_STAGE = 1;
+  localparam int unsigned LEAF_STAGE = 2;
+  localparam int unsigned WP_STAGE = STAGES - 2;
+
+  typedef logic [NUM_FEATURES-1:0][FEATURE_W-1:0] features_t;
+
+  features_t                                  features_in_q  [NUM_QUADS];
+  features_t                                  features_node_q[NUM_QUADS];
+  logic      [NUM_TREES-1:0][TREE_NODES-1:0]  decision       [NUM_QUADS];
+  logic      [NUM_TREES-1:0][TREE_NODES-1:0]  decision_q     [NUM_QUADS];
+  logic signed [SCORE_W-1:0]                  leaf_sum       [NUM_QUADS];
+  logic signed [SCORE_W-1:0]                  sum_line       [NUM_QUADS][STAGES];
+  logic signed [SCORE_W-1:0]                  sum_line_q     [NUM_QUADS][STAGES];
+  logic      [NUM_WP-1:0]                     wp_pass        [NUM_QUADS];
+  logic      [NUM_WP-1:0]                     wp_pass_q      [NUM_QUADS];
+  logic signed [SCORE_W-1:0]                  score_q        [NUM_QUADS];
+
+  always_comb begin
+    for (int e = 0; e < NUM_QUADS; e++) begin
+      logic                  bank;
+      logic [FEAT_IDX_W-1:0] feature_index;
+
+      // Node decisions
+      bank = line[e][NODE_STAGE].bank;
+      for (int t = 0; t < NUM_TREES; t++) begin
+        for (int n = 0; n < TREE_NODES; n++) begin
+          feature_index = node_feature_i[bank][t*TREE_NODES+n];
+          decision[e][t][n] = features_node_q[e][feature_index] >
+              node_threshold_i[bank][t*TREE_NODES+n];
+        end
+      end
+
+      // Leaf walk, root first
+      bank = line[e][LEAF_STAGE].bank;
+      leaf_sum[e] = '0;
+      for (int t = 0; t < NUM_TREES; t++) begin
+        int node;
+        int leaf;
+        node = 0;
+        leaf = 0;
+        for (int d = 0; d < DEPTH; d++) begin
+          leaf = 2 * leaf + int'(decision_q[e][t][node]);
+          node = 2 * node + 1 + int'(decision_q[e][t][node]);
+        end
+        leaf_sum[e] = leaf_sum[e] + SCORE_W'($signed(leaf_i[bank][t*TREE_LEAVES+leaf]));
+      end
+
+      for (int k = 0; k < STAGES; k++) begin
+        if (k < LEAF_STAGE) begin
+          sum_line[e][k] = '0;
+        end else begin
+          sum_line[e][k] = (k == LEAF_STAGE) ? leaf_sum[e] : sum_line_q[e][k];
+        end
+      end
+
+      // Working points
+      bank = line[e][WP_STAGE].bank;
+      for (int k = 0; k < NUM_WP; k++) begin
+        wp_pass[e][k] = line[e][WP_STAGE].valid && line[e][WP_STAGE].bank_valid &&
+            (sum_line[e][WP_STAGE] >= $signed(wp_i[bank][k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_QUADS; e++) begin
+      features_in_q[e]   <= cand_i[e].features;
+      features_node_q[e] <= features_in_q[e];
+      decision_q[e]      <= decision[e];
+      for (int k = LEAF_STAGE + 1; k < STAGES; k++) begin
+        sum_line_q[e][k] <= sum_line[e][k-1];
+      end
+      wp_pass_q[e] <= wp_pass[e];
+      score_q[e]   <= sum_line[e][WP_STAGE];
+    end
+  end
+
+  logic [NUM_QUADS-1:0] out_score_ok;
+  logic [NUM_QUADS-1:0] out_pass_ok;
+
+  always_comb begin
+    for (int e = 0; e < NUM_QUADS; e++) begin
+      out_score_ok[e] = (e >= SCORE_ENGINES) || !line[e][STAGES-1].active ||
+          ($signed(score_i[e].score[0]) == score_q[e]);
+      out_pass_ok[e] = (e >= SCORE_ENGINES) || !line[e][STAGES-1].active ||
+          (score_i[e].wp_pass == wp_pass_q[e]);
     end
   end
 
@@ -144,6 +253,8 @@ module mzg_crossing_sva
         assert (out_active_ok[e]);
         assert (out_bank_ok[e]);
         assert (out_tag_ok[e]);
+        assert (out_score_ok[e]);
+        assert (out_pass_ok[e]);
       end
       assert (sorted_valid_ok);
       assert (sorted_crossing_ok);
@@ -189,6 +300,24 @@ module mzg_crossing_sva
     else begin
       failures++;
       $error("a_out_bank: engine %0d, crossing %0d", e, score_i[e].tag);
+    end
+
+    a_out_score :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line[e][STAGES-1].active |-> $signed(score_i[e].score[0]) == score_q[e])
+    else begin
+      failures++;
+      $error("a_out_score: engine %0d, score %0d for %0d of crossing %0d", e,
+             $signed(score_i[e].score[0]), score_q[e], line[e][STAGES-1].tag);
+    end
+
+    a_out_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line[e][STAGES-1].active |-> score_i[e].wp_pass == wp_pass_q[e])
+    else begin
+      failures++;
+      $error("a_out_pass: engine %0d, pass bits %b for %b of crossing %0d", e,
+             score_i[e].wp_pass, wp_pass_q[e], line[e][STAGES-1].tag);
     end
 
     a_out_tag :

@@ -2,7 +2,7 @@
 module tb_crossing_sva
   import mzg_pkg::*;
 #(
-    parameter int unsigned CYCLES = 30000,
+    parameter int unsigned CYCLES = 50000,
     parameter int unsigned ORBIT  = 7
 );
 
@@ -109,6 +109,10 @@ module tb_crossing_sva
       .flush_i     (timing.flush),
       .bank_sel_i  (bank_sel),
       .bank_valid_i(bank_valid),
+      .node_feature_i(node_feature),
+      .node_threshold_i(node_threshold),
+      .leaf_i(leaf_value),
+      .wp_i(working_point),
       .cand_i      (cand),
       .node_bank_i (node_bank),
       .leaf_bank_i (leaf_bank),
@@ -270,6 +274,31 @@ module tb_crossing_sva
     wait_check_done();
   endtask
 
+  // Random contents in every word of the shadow, so that the two banks give different scores
+  task automatic fill_shadow();
+    logic [31:0] rdata;
+    logic        err;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      access (1'b1, 14'(n), $urandom, rdata, err);
+    end
+    for (int k = 0; k < NUM_WP; k++) begin
+      access (1'b1, 14'('h3E0 + k), $urandom, rdata, err);
+    end
+    for (int l = 0; l < NUM_LEAVES; l++) begin
+      access (1'b1, 14'('h400 + l), $urandom, rdata, err);
+    end
+  endtask
+
+  task automatic swap_and_wait();
+    logic [31:0] rdata;
+    logic        err;
+    access (1'b1, REG_SWAP, 32'($urandom_range(ORBIT - 1)), rdata, err);
+    if (err) begin
+      $fatal(1, "swap of a sealed shadow refused");
+    end
+    @(posedge clk iff swap_fired);
+  endtask
+
   task automatic random_operation();
     logic        [31:0] rdata;
     logic               err;
@@ -304,6 +333,10 @@ module tb_crossing_sva
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    fill_shadow();
+    seal();
+    swap_and_wait();
+    fill_shadow();
     while (cycle < CYCLES) begin
       random_operation();
     end
