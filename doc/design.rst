@@ -36,18 +36,23 @@ Units
      - four lanes, 5x5 window select, sums, reciprocal with one Newton-Raphson step, 16
        features
    * - ``mzg_model_store``
-     - two flop banks, register window, CRC-32 seal check, swap and cancel, drain lock
+     - one per ensemble: two flop banks with class bits and score selects, register
+       window, CRC-32 seal check, swap state, drain lock
+   * - ``mzg_model_swap``
+     - model window split over the two stores, joint swap and cancel
    * - ``mzg_tree_engine``
-     - four instances, 992 comparators behind feature selects, leaf select, adder tree,
-       working points
+     - four instances per ensemble, 992 comparators behind feature selects, leaf select,
+       one adder tree per score, working points on the selected score
    * - ``mzg_sorter``
-     - running top 12 of passing candidates over the nine cycles of a crossing
+     - two instances, one list per ensemble: running top 12 of the candidates passing a
+       working-point mask over the nine cycles of a crossing, pass count against the list's
+       object slots
    * - ``mzg_crossing_sample``
      - a register value taken at phase 0 and presented where a unit uses it
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_out_framer``
-     - two output lanes with crossing-seeded CRC-16
+     - object split of the two lists, two output lanes with crossing-seeded CRC-16
    * - ``mzg_monitor``, ``mzg_monitor_slot``
      - ten spy and playback slots, capture start at the lane's first ``sof``, playback read
        ahead of the aligner's read slot, MON register window
@@ -55,7 +60,7 @@ Units
      - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
    * - ``mzg_regfile``, ``mzg_counters``
      - APB4 register file, windows to the calibration, counter, model and monitor units,
-       per-lane error counters
+       rate counters of both ensembles, per-lane error counters
 
 Latency
 -------
@@ -241,6 +246,100 @@ answers on the bus six cycles after it was accepted, and a seal check of the 202
 2026 cycles after MODEL_CHECK was accepted when no host read takes the port meanwhile. The bus
 window has a ready handshake, so the depth of the mux only changes the number of wait states.
 
+Each bank also holds one class bit per tree and one score select per working point, as flops
+beside the other fields and written by the same registered write. The class bit is bit 20 of
+the tree's root node word and the select is bit 17 of the working-point word. Both are part of
+the bank view, so a host read returns them and the seal scan feeds them into the CRC-32 like
+every other field. Bit 20 of a node word below the root has no flop and reads 0.
+
+The store keeps its pending flag, target and fire rule, but the swap unit now decides every
+swap and cancel. The store offers two readiness outputs and takes two one-cycle pulses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Meaning
+   * - ``swap_ready_o``
+     - sealed and no swap pending, from two flops
+   * - ``cancel_ready_o``
+     - a swap is pending and does not fire in this cycle
+   * - ``swap_arm_i``
+     - arm with target ``swap_target_i``, taken at the edge that ends the cycle
+   * - ``swap_cancel_i``
+     - drop the pending swap, taken at the same edge
+
+The pending flag and target change at the same edge as they did when the store decoded
+MODEL_SWAP itself, so the fire rule and the crossing that a swap fires on are those of
+release 1.0. The store asserts that a pulse arrives only while it is ready and while no
+request of its own window is open. A bank write taken in the cycle of an arm would otherwise
+land in a bank that is about to fire.
+
+Model window and joint swap
+---------------------------
+
+``mzg_model_swap`` sits between the register file's model window and the two stores. It
+forwards each request to exactly one store, with the address moved into the store's own map,
+and answers MODEL_SWAP, MODEL_CANCEL and every unmapped word itself:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Window word address
+     - Destination
+     - Store word address
+   * - 0x1000 to 0x17FF
+     - store 0, bank words
+     - 0x000 to 0x7FF
+   * - 0x1800 to 0x1803
+     - store 0, registers
+     - 0x800 to 0x803
+   * - 0x1804, 0x1805
+     - swap unit (MODEL_SWAP, MODEL_CANCEL)
+     - none
+   * - 0x1C00 to 0x1C03
+     - store 1, registers
+     - 0x800 to 0x803
+   * - 0x2800 to 0x2FFF
+     - store 1, bank words
+     - 0x000 to 0x7FF
+   * - any other
+     - swap unit, answered with an error
+     - none
+
+The unit answers with the timing a store uses for its own registers. It decides in the cycle
+it first sees the request while idle, pulses ready in the next cycle and then ignores the
+bus for one cycle while the register file drops valid. A swap or cancel is taken only when
+every named store is ready, and it then pulses ``swap_arm_o`` or ``swap_cancel_o`` for all of
+them in the deciding cycle. The stores take the pulse at the same edge at which a single
+store took its own MODEL_SWAP write in release 1.0, so a swap accepted in the cycle its
+crossing enters still fires an orbit later, and both stores fire on the same crossing.
+
+We keep the forward path, the response merge and the arm and cancel pulses combinational.
+A register on any of them would add a wait state to every store access or move the accept
+one cycle later, and the window's timing is part of the specification. These are the
+exceptions to the output rule in this block:
+
+* ``store_req_o`` is the register file's request behind a decode of the upper address bits,
+  and ``rbus_rsp_o`` merges the store responses, each gated by its own ready.
+* ``swap_arm_o`` and ``swap_cancel_o`` come from the held request and the stores' readiness.
+  ``cancel_ready_o`` of each store carries the 12-bit compare of the entering crossing's tag
+  with the target, so the cancel path runs from the crossing tag through both stores' compare
+  and the swap unit back into the stores' pending flags.
+
+The register file drives the request from flops and the crossing tag comes from a
+registered candidate, so each of these paths starts at a flop a few gates away. Synthesized
+alone under the unit SDC, which charges 30% of the period on each side of the unit,
+``make synth-mzg_model_swap`` estimates the clock as met with 582 ps to spare. The unit is not
+laid out on its own. The store is, and its layout check counts ``cancel_ready_o`` as a late
+output, because the unit SDC places the crossing tag 30% into the period and the compare
+follows it. Synthesis of the reduced store alone (``make synth-mzg_model_store_reduced``, with
+``RTL_F`` naming a list of the RTL and the stand-in) puts that output at 1103 ps against a
+budget of 833 ps. The path is intended, and it is the only output of the store that starts at an
+input.
+
 Feature fan-out
 ---------------
 
@@ -250,12 +349,30 @@ layout. The copies are equal, and synthesis would join them into one register th
 992 comparators across the unit. They therefore carry the ``keep`` attribute, which holds
 them apart in synthesis. The leaf stage's bank select is kept per tree for the same reason.
 
+Two scores
+----------
+
+Each engine sums its leaves in two adder trees of the same shape, one for score 0 and one
+for score 1. The leaf stage registers each tree's class bit beside its leaf value. The bit is
+read through the per-tree bank select of the leaves, so a tree's leaf and its class always
+come from one bank and the class mux adds no load to a shared select. In the first adder
+stage a leaf enters the tree of its class and a zero enters the other. Both trees keep the
+three adder stages of release 1.0, so ``tree_stages`` stays at 8.
+
+The score select of each working point is read in the working-point stage, with the
+crossing's bank that also picks the threshold there, and chooses one of the two registered
+sums ahead of the compare. With the select the stage keeps 338 ps of slack at the slow
+corner in ``make synth-mzg_tree_engine``. A bank whose
+class bits and selects are all zero sends every leaf to score 0 and holds score 1 at zero,
+so it classifies exactly as the single sum did.
+
 Timing between units
 --------------------
 
 The block is laid out unit by unit, and each unit is timed alone from the one SDC. That SDC
-assumes 30% of the period (833 ps) before every data input and keeps 30% after every output,
-so a path between two units holds only if the driving unit's output arrives within that 30%.
+assumes 30% of the period (833 ps) before every data input, so a path between two units holds
+only if the driving unit's output arrives within that 30%. The SDC times this directly with an
+output delay of 70% of the period, and synthesis and the layout's timing repair work to it.
 We keep to one rule for this: every unit output leaves from a flop, or from a flop through a
 few gates, and never from an input of the same unit. The layout report of ``make pnr`` times
 every output port of a unit at the slow corner and fails the unit when one arrives later than
@@ -297,13 +414,13 @@ Register writes in traffic
 --------------------------
 
 The datapath registers follow one rule: a crossing uses the value that the register file
-held at its phase 0. The aligner reads LANE_MASK that way. SEED_THR, NOISE_THR, HT_THR and
-WP_SEL are taken at phase 0 by ``mzg_crossing_sample`` and carried to the cycle where their
-unit uses them, which is P(N) + A plus an offset derived from ``mzg_cfg_t`` (the cluster
-status word, the cluster event and slot 0 at the sorter). The history holds one entry per
-crossing in flight, at most six for the sorter, and the entry is picked by comparing A plus
-the offset with multiples of nine, so no divider is needed. Each unit asserts that the entry
-it picked carries the tag of the crossing it is working on.
+held at its phase 0. The aligner reads LANE_MASK that way. SEED_THR, NOISE_THR, HT_THR,
+WP_SEL, WP_MASK1 and OBJ_SPLIT are taken at phase 0 by ``mzg_crossing_sample`` and carried
+to the cycle where their unit uses them, which is P(N) + A plus an offset derived from
+``mzg_cfg_t`` (the cluster status word, the cluster event and slot 0 at the sorters). The
+history holds one entry per crossing in flight, at most six for a sorter, and the entry is
+picked by comparing A plus the offset with multiples of nine, so no divider is needed. Each
+unit asserts that the entry it picked carries the tag of the crossing it is working on.
 
 The calibration table cannot be double-buffered at a sensible cost (384 factors and 15
 edges), so a write is held in one entry and applied between two crossings. The entry is
@@ -323,6 +440,31 @@ ports are then driven straight from the output registers, which keeps the framer
 output rule of the timing between units. The tag checker has judged every frame that started
 before the flush. The frame that starts in the flush cycle meets the checker just after its
 restart, so it is not judged and its tag-error bit stays clear.
+
+Object lists and the split
+--------------------------
+
+Both ensembles classify every candidate in the same cycle, and each has its own sorter
+instance. The top level gives each sorter a working-point mask and a slot count: list 0
+gets the one-hot mask of WP_SEL and 12 - OBJ_SPLIT slots, list 1 gets WP_MASK1 and
+OBJ_SPLIT slots. The sorter samples mask and slots together at phase 0 through one
+``mzg_crossing_sample``, so they always belong to the same crossing. A candidate passes when
+it has a seed, its bank is valid and its working-point bits meet the mask. The mask only
+changes the pass bit in front of the presort, so the merge loop is the same as in release
+1.0. The slots travel with the crossing to the output register, which sets the overflow flag
+when the pass count exceeds them and reports the slots beside the list.
+
+The framer takes list 1's slots as the split S. Object n comes from list 0 when n is below
+12 - S and otherwise from list 1, which is first moved up by 12 - S object positions. The
+shift and the select sit between the sorter's output flops and the frame register, a few
+mux levels in a stage that held only wiring before, so the framer keeps its two stages and
+L stays 50. The list 1 flags of lane 1 word 7 and the split fields are forced to zero while
+S is 0, so that frame is the release 1.0 frame bit for bit.
+
+The register file counts the passes of both ensembles in eight rate counters. The counters
+of ensemble 1 latch and clear with those of ensemble 0, at the first candidate of crossing 0
+as seen on ensemble 0's engine 0, because both ensembles see the same crossings in the
+same cycles.
 
 Monitoring block
 ----------------
@@ -344,9 +486,12 @@ drops the live verdict at word 8 as usual. A flush kills the aligner's slots whe
 a lane is played. The monitor plays whole crossings, and the aligner asserts that the set of
 played lanes does not change within one.
 
-The register file sends every access from 0x8000 to 0xFFFF to the monitor as word address
-``paddr[14:2]``, with wait states until the monitor answers and one more for the registered
-answer. The monitor's three event pulses set STATUS bits 9 to 11.
+The register file sends every access from 0x8000 to 0xFFFF, except the ensemble-1 model
+window at 0xA000 to 0xBFFF, to the monitor as word address ``paddr[14:2]``, with wait states
+until the monitor answers and one more for the registered answer. The monitor maps nothing
+in 0xA000 to 0xBFFF. Both model regions go to the model window with the whole word address
+``paddr[15:2]``, so the swap unit can tell the two ensembles apart. The monitor's three
+event pulses set STATUS bits 9 to 11.
 
 Design rules
 ------------
