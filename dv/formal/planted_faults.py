@@ -24,9 +24,11 @@ def main():
         rows.append(fields)
 
     results = []
-    for fault_id, unit, rtl_file, original, replacement in rows:
+    for fault_id, unit_task, rtl_file, original, replacement in rows:
         if only and fault_id not in only:
             continue
+        # A unit may name its proof task after a colon, for example crossing:prove_ensemble1
+        unit, _, task = unit_task.partition(":")
         work = build / fault_id
         fault_dir = work / "fault"
         fault_dir.mkdir(parents=True, exist_ok=True)
@@ -48,10 +50,12 @@ def main():
         tasks = re.search(r"^\[tasks\]\n(.*?)\n\n", sby_file.read_text(), re.M | re.S)
         names = [t.strip() for t in tasks.group(1).splitlines() if t.strip()] if tasks else []
         proofs = [t for t in names if t != "cover"]
+        if task:
+            proofs = [t for t in proofs if t.split()[0] == task]
         if not proofs:
-            results.append((fault_id, "not applied", f"no proof task in {unit}.sby"))
+            results.append((fault_id, "not applied", f"no proof task {task} in {unit}.sby"))
             continue
-        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0]]
+        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0].split()[0]]
         try:
             run = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_S)
             log = run.stdout

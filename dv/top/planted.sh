@@ -16,6 +16,7 @@ pattern_of() {
     "STATUS tag-error bit") echo 'FAIL STATUS tag-error bit clear: register 0080 reads [0-9a-f]{7}[13579bdf],' ;;
     "TAG_ERR_COUNT") echo 'FAIL no tag errors: register 0088 reads' ;;
     "irq") echo 'FAIL (irq raised at cycle [0-9]+ with only the tag-error bit enabled|no interrupt with the tag-error bit enabled)' ;;
+    "frame word") echo 'FAIL lane [01] cycle [0-9]+: word [0-9]+ of the frame from cycle [0-9]+ is' ;;
     *) return 1 ;;
   esac
 }

@@ -1,10 +1,11 @@
 [tasks]
-prove
+prove proof
+prove_ensemble1 proof
 cover
 
 [options]
-prove: mode prove
-prove: depth 20
+proof: mode prove
+proof: depth 20
 cover: mode cover
 cover: depth 30
 
@@ -12,7 +13,8 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv fv_crossing.sv
+prove_ensemble1: read_slang -DFORMAL -G CHECKED=2 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+~prove_ensemble1: read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 prep -top fv_crossing
 # Split the wide score and list registers, so that the bits no property reads are dropped
 flatten
@@ -23,8 +25,10 @@ opt_clean -purge
 [files]
 rtl/mzg_pkg.sv
 stripped/mzg_model_store.sv
+stripped/mzg_model_swap.sv
 stripped/mzg_tree_engine.sv
 stripped/mzg_crossing_sample.sv
 stripped/mzg_sorter.sv
 dv/formal/crossing/mzg_crossing_sva.sv
+dv/formal/crossing/mzg_joint_swap_sva.sv
 dv/formal/crossing/fv_crossing.sv

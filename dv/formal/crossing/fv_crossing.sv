@@ -1,7 +1,9 @@
-// Proof wrapper of the model store, four tree engines and the sorter with one tree of depth one.
+// Proof wrapper of both ensembles, the swap unit and both sorter lists with one tree of depth one.
 module fv_crossing
   import mzg_pkg::*;
-(
+#(
+    parameter logic [NUM_ENSEMBLES-1:0] CHECKED = '1  // ensembles whose properties are asserted
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          flush,
@@ -9,7 +11,9 @@ module fv_crossing
     input logic [WORD_IDX_W-1:0] next_depth,  // ALIGN_DEPTH taken at a re-timing
     input mzg_rbus_req_t rbus_req,
     input mzg_cand_t     cand_in  [NUM_QUADS],
-    input logic [1:0]    wp_sel
+    input logic [1:0]    wp_sel,
+    input logic [NUM_WP-1:0] wp_mask1,
+    input logic [SPLIT_W-1:0] split
 );
 
   function automatic mzg_cfg_t proof_cfg();
@@ -125,100 +129,156 @@ module fv_crossing
   // DESIGN
   logic                                                crossing_enter;
   mzg_rbus_rsp_t                                       rbus_rsp;
-  logic                                                bank_sel;
-  logic                                                bank_valid;
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
-  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_value;
-  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] working_point;
-  logic                                                seal_fail;
-  logic                                                swap_fired;
-  mzg_score_t                                          score[NUM_QUADS];
-  mzg_sorted_t                                         sorted;
+  mzg_rbus_req_t                                       store_req   [NUM_ENSEMBLES];
+  mzg_rbus_rsp_t                                       store_rsp   [NUM_ENSEMBLES];
+  logic [NUM_ENSEMBLES-1:0]                            swap_ready;
+  logic [NUM_ENSEMBLES-1:0]                            cancel_ready;
+  logic [NUM_ENSEMBLES-1:0]                            swap_arm;
+  logic [NUM_ENSEMBLES-1:0]                            swap_cancel;
+  logic [        TAG_W-1:0]                            swap_target;
+  logic [NUM_ENSEMBLES-1:0]                            seal_fail;
+  logic [NUM_ENSEMBLES-1:0]                            swap_fired;
+  logic [NUM_ENSEMBLES-1:0]                            bank_sel;
+  mzg_score_t                                          score       [NUM_ENSEMBLES][NUM_QUADS];
+  mzg_sorted_t                                         sorted      [NUM_ENSEMBLES];
+  logic [NUM_ENSEMBLES-1:0][NUM_WP-1:0]                list_wp_mask;
+  logic [NUM_ENSEMBLES-1:0][SPLIT_W-1:0]               list_slots;
 
   assign crossing_enter = cand[0].active && (cand[0].slot == '0);
 
-  mzg_model_store #(
+  mzg_model_swap #(
       .CFG(CFG)
-  ) u_model_store (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .timing_i        (timing),
-      .rbus_req_i      (rbus_req),
-      .rbus_rsp_o      (rbus_rsp),
-      .xing_enter_i    (crossing_enter),
-      .xing_tag_i      (cand[0].tag),
-      .bank_sel_o      (bank_sel),
-      .bank_valid_o    (bank_valid),
-      .node_feature_o  (node_feature),
-      .node_threshold_o(node_threshold),
-      .leaf_o          (leaf_value),
-      .wp_o            (working_point),
-      .check_fail_o    (seal_fail),
-      .swap_fired_o    (swap_fired)
+  ) u_model_swap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .timing_i      (timing),
+      .rbus_req_i    (rbus_req),
+      .rbus_rsp_o    (rbus_rsp),
+      .store_req_o   (store_req),
+      .store_rsp_i   (store_rsp),
+      .swap_ready_i  (swap_ready),
+      .cancel_ready_i(cancel_ready),
+      .swap_arm_o    (swap_arm),
+      .swap_cancel_o (swap_cancel),
+      .swap_target_o (swap_target)
   );
 
-  for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
-    mzg_tree_engine #(
+  for (genvar ensemble = 0; ensemble < NUM_ENSEMBLES; ensemble++) begin : g_ensemble
+    logic                                                 bank_valid;
+    logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature;
+    logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold;
+    logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_value;
+    logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] working_point;
+    logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class;
+    logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select;
+    logic [NUM_TREES-1:0]                                 node_bank  [NUM_QUADS];
+    logic [NUM_TREES-1:0]                                 leaf_bank  [NUM_QUADS];
+
+    mzg_model_store #(
         .CFG(CFG)
-    ) u_tree_engine (
+    ) u_model_store (
         .clk             (clk),
         .rst_n           (rst_n),
         .timing_i        (timing),
-        .cand_i          (cand[engine]),
-        .bank_sel_i      (bank_sel),
+        .rbus_req_i      (store_req[ensemble]),
+        .rbus_rsp_o      (store_rsp[ensemble]),
+        .xing_enter_i    (crossing_enter),
+        .xing_tag_i      (cand[0].tag),
+        .swap_arm_i      (swap_arm[ensemble]),
+        .swap_cancel_i   (swap_cancel[ensemble]),
+        .swap_target_i   (swap_target),
+        .swap_ready_o    (swap_ready[ensemble]),
+        .cancel_ready_o  (cancel_ready[ensemble]),
+        .bank_sel_o      (bank_sel[ensemble]),
+        .bank_valid_o    (bank_valid),
+        .node_feature_o  (node_feature),
+        .node_threshold_o(node_threshold),
+        .leaf_o          (leaf_value),
+        .wp_o            (working_point),
+        .tree_class_o    (tree_class),
+        .wp_select_o     (wp_select),
+        .check_fail_o    (seal_fail[ensemble]),
+        .swap_fired_o    (swap_fired[ensemble])
+    );
+
+    for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
+      mzg_tree_engine #(
+          .CFG(CFG)
+      ) u_tree_engine (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .timing_i        (timing),
+          .cand_i          (cand[engine]),
+          .bank_sel_i      (bank_sel[ensemble]),
+          .bank_valid_i    (bank_valid),
+          .node_feature_i  (node_feature),
+          .node_threshold_i(node_threshold),
+          .leaf_i          (leaf_value),
+          .wp_i            (working_point),
+          .tree_class_i    (tree_class),
+          .wp_select_i     (wp_select),
+          .score_o         (score[ensemble][engine])
+      );
+
+      assign node_bank[engine] = u_tree_engine.node_bank_q;
+      assign leaf_bank[engine] = u_tree_engine.leaf_bank_q;
+    end
+
+    mzg_sorter #(
+        .CFG(CFG)
+    ) u_sorter (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .timing_i (timing),
+        .score_i  (score[ensemble]),
+        .wp_mask_i(list_wp_mask[ensemble]),
+        .slots_i  (list_slots[ensemble]),
+        .sorted_o (sorted[ensemble])
+    );
+
+    // CHECKER
+    // Scores are checked on engine 0, the four engines being copies of one module in lockstep
+    mzg_crossing_sva #(
+        .CFG(CFG),
+        .SCORE_ENGINES(1),
+        .ASSERT_ON(CHECKED[ensemble])
+    ) u_sva (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .flush_i         (flush),
+        .bank_sel_i      (bank_sel[ensemble]),
         .bank_valid_i    (bank_valid),
         .node_feature_i  (node_feature),
         .node_threshold_i(node_threshold),
         .leaf_i          (leaf_value),
         .wp_i            (working_point),
-        .score_o         (score[engine])
+        .tree_class_i    (tree_class),
+        .wp_select_i     (wp_select),
+        .cand_i          (cand),
+        .node_bank_i     (node_bank),
+        .leaf_bank_i     (leaf_bank),
+        .score_i         (score[ensemble]),
+        .sorted_i        (sorted[ensemble])
     );
   end
 
-  mzg_sorter #(
-      .CFG(CFG)
-  ) u_sorter (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .timing_i(timing),
-      .score_i (score),
-      .wp_sel_i(wp_sel),
-      .sorted_o(sorted)
-  );
+  assign list_wp_mask[0] = NUM_WP'(1) << wp_sel;
+  assign list_wp_mask[1] = wp_mask1;
+  assign list_slots[0]   = SPLIT_W'(NUM_OBJECTS) - split;
+  assign list_slots[1]   = split;
 
-  // CHECKER
-  logic [NUM_TREES-1:0] node_bank[NUM_QUADS];
-  logic [NUM_TREES-1:0] leaf_bank[NUM_QUADS];
-
-  assign node_bank[0] = g_engine[0].u_tree_engine.node_bank_q;
-  assign node_bank[1] = g_engine[1].u_tree_engine.node_bank_q;
-  assign node_bank[2] = g_engine[2].u_tree_engine.node_bank_q;
-  assign node_bank[3] = g_engine[3].u_tree_engine.node_bank_q;
-  assign leaf_bank[0] = g_engine[0].u_tree_engine.leaf_bank_q;
-  assign leaf_bank[1] = g_engine[1].u_tree_engine.leaf_bank_q;
-  assign leaf_bank[2] = g_engine[2].u_tree_engine.leaf_bank_q;
-  assign leaf_bank[3] = g_engine[3].u_tree_engine.leaf_bank_q;
-
-  // Scores are checked on engine 0, the four engines being copies of one module in lockstep
-  mzg_crossing_sva #(
-      .CFG(CFG),
-      .SCORE_ENGINES(1)
-  ) u_sva (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush_i     (flush),
-      .bank_sel_i  (bank_sel),
-      .bank_valid_i(bank_valid),
-      .node_feature_i(node_feature),
-      .node_threshold_i(node_threshold),
-      .leaf_i(leaf_value),
-      .wp_i(working_point),
-      .cand_i      (cand),
-      .node_bank_i (node_bank),
-      .leaf_bank_i (leaf_bank),
-      .score_i     (score),
-      .sorted_i    (sorted)
+  mzg_joint_swap_sva #(
+      .ASSERT_ON(CHECKED == '1)
+  ) u_joint_sva (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .swap_ready_i  (swap_ready),
+      .cancel_ready_i(cancel_ready),
+      .swap_arm_i    (swap_arm),
+      .swap_cancel_i (swap_cancel),
+      .swap_fired_i  (swap_fired),
+      .bank_sel_i    (bank_sel),
+      .sorted_i      (sorted)
   );
 
   // ENVIRONMENT
@@ -259,6 +319,7 @@ module fv_crossing
       assume (rbus_req == req_q);
     end
     assume (orbit_len != '0);
+    assume (split <= SPLIT_W'(NUM_OBJECTS));
     if (past_valid_q) begin
       assume (orbit_len == orbit_len_q);
     end
@@ -299,13 +360,18 @@ module fv_crossing
   // REACHABILITY
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (sorted.valid && sorted.bank_invalid);
-      cover (sorted.valid && !sorted.bank_invalid);
-      cover (sorted.valid && sorted.bank);
-      cover (u_model_store.fire && score[0].active);
-      cover (score[0].active && (score[0].slot == LAST_SLOT) && (score[0].bank != bank_sel));
-      cover (u_sva.line[0][1].active && u_sva.line[0][1].last &&
-             (u_sva.line[0][1].bank != bank_sel));
+      for (int e = 0; e < NUM_ENSEMBLES; e++) begin
+        cover (sorted[e].valid && sorted[e].bank_invalid);
+        cover (sorted[e].valid && !sorted[e].bank_invalid);
+        cover (sorted[e].valid && sorted[e].bank);
+        cover (swap_fired[e] && score[e][0].active);
+      end
+      cover (&swap_fired);
+      cover (swap_fired[1] && !swap_fired[0]);
+      cover (g_ensemble[0].u_sva.line[0][1].active && g_ensemble[0].u_sva.line[0][1].last &&
+             (g_ensemble[0].u_sva.line[0][1].bank != bank_sel[0]));
+      cover (g_ensemble[1].u_sva.line[0][1].active && g_ensemble[1].u_sva.line[0][1].last &&
+             (g_ensemble[1].u_sva.line[0][1].bank != bank_sel[1]));
     end
   end
 

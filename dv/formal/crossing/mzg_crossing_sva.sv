@@ -4,6 +4,7 @@ module mzg_crossing_sva
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter int unsigned SCORE_ENGINES = NUM_QUADS,  // engines whose scores are checked
+    parameter bit ASSERT_ON = 1'b1,
     localparam int unsigned NUM_BANKS = 2,
     localparam int unsigned NUM_TREES = CFG.num_trees,
     localparam int unsigned NUM_NODES = num_nodes(CFG),
@@ -19,6 +20,8 @@ module mzg_crossing_sva
     input logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] node_threshold_i,  // store output
     input logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_i,            // store output
     input logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_i,              // store output
+    input logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_i,      // store output
+    input logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_i,       // store output
     input mzg_cand_t                           cand_i     [NUM_QUADS],
     input logic        [NUM_TREES-1:0]         node_bank_i[NUM_QUADS],   // engine internal
     input logic        [NUM_TREES-1:0]         leaf_bank_i[NUM_QUADS],   // engine internal
@@ -116,9 +119,10 @@ module mzg_crossing_sva
 
   // SCORE CHECKS
   // The ensemble again on the crossing's bank, at the cycles the engine reads it: node
-  // decisions two cycles after the candidate enters, leaves three cycles after, working points
-  // one cycle before the output. A stage that reads the store's present select instead gives
-  // another score or pass bit once a swap turns the bank under the tail of a crossing.
+  // decisions two cycles after the candidate enters, leaves and class bits three cycles after,
+  // working points and score selects one cycle before the output. A stage that reads the
+  // store's present select instead gives another score or pass bit once a swap turns the bank
+  // under the tail of a crossing.
   localparam int unsigned DEPTH = CFG.tree_depth;
   localparam int unsigned TREE_NODES = (1 << DEPTH) - 1;
   localparam int unsigned TREE_LEAVES = 1 << DEPTH;
@@ -127,22 +131,24 @@ module mzg_crossing_sva
   localparam int unsigned WP_STAGE = STAGES - 2;
 
   typedef logic [NUM_FEATURES-1:0][FEATURE_W-1:0] features_t;
+  typedef logic signed [SCORE_W-1:0] score_t;
 
-  features_t                                  features_in_q  [NUM_QUADS];
-  features_t                                  features_node_q[NUM_QUADS];
-  logic      [NUM_TREES-1:0][TREE_NODES-1:0]  decision       [NUM_QUADS];
-  logic      [NUM_TREES-1:0][TREE_NODES-1:0]  decision_q     [NUM_QUADS];
-  logic signed [SCORE_W-1:0]                  leaf_sum       [NUM_QUADS];
-  logic signed [SCORE_W-1:0]                  sum_line       [NUM_QUADS][STAGES];
-  logic signed [SCORE_W-1:0]                  sum_line_q     [NUM_QUADS][STAGES];
-  logic      [NUM_WP-1:0]                     wp_pass        [NUM_QUADS];
-  logic      [NUM_WP-1:0]                     wp_pass_q      [NUM_QUADS];
-  logic signed [SCORE_W-1:0]                  score_q        [NUM_QUADS];
+  features_t                                 features_in_q  [NUM_QUADS];
+  features_t                                 features_node_q[NUM_QUADS];
+  logic      [NUM_TREES-1:0][TREE_NODES-1:0] decision       [NUM_QUADS];
+  logic      [NUM_TREES-1:0][TREE_NODES-1:0] decision_q     [NUM_QUADS];
+  score_t                                    leaf_sum       [NUM_QUADS][NUM_SCORES];
+  score_t                                    sum_line       [NUM_QUADS][STAGES][NUM_SCORES];
+  score_t                                    sum_line_q     [NUM_QUADS][STAGES][NUM_SCORES];
+  logic      [NUM_WP-1:0]                    wp_pass        [NUM_QUADS];
+  logic      [NUM_WP-1:0]                    wp_pass_q      [NUM_QUADS];
+  score_t                                    score_q        [NUM_QUADS][NUM_SCORES];
 
   always_comb begin
     for (int e = 0; e < NUM_QUADS; e++) begin
       logic                  bank;
       logic [FEAT_IDX_W-1:0] feature_index;
+      logic                  select;
 
       // Node decisions
       bank = line[e][NODE_STAGE].bank;
@@ -154,9 +160,11 @@ module mzg_crossing_sva
         end
       end
 
-      // Leaf walk, root first
+      // Leaf walk, root first, into the score of the tree's class
       bank = line[e][LEAF_STAGE].bank;
-      leaf_sum[e] = '0;
+      for (int c = 0; c < NUM_SCORES; c++) begin
+        leaf_sum[e][c] = '0;
+      end
       for (int t = 0; t < NUM_TREES; t++) begin
         int node;
         int leaf;
@@ -166,22 +174,29 @@ module mzg_crossing_sva
           leaf = 2 * leaf + int'(decision_q[e][t][node]);
           node = 2 * node + 1 + int'(decision_q[e][t][node]);
         end
-        leaf_sum[e] = leaf_sum[e] + SCORE_W'($signed(leaf_i[bank][t*TREE_LEAVES+leaf]));
-      end
-
-      for (int k = 0; k < STAGES; k++) begin
-        if (k < LEAF_STAGE) begin
-          sum_line[e][k] = '0;
-        end else begin
-          sum_line[e][k] = (k == LEAF_STAGE) ? leaf_sum[e] : sum_line_q[e][k];
+        for (int c = 0; c < NUM_SCORES; c++) begin
+          if (tree_class_i[bank][t] == 1'(c)) begin
+            leaf_sum[e][c] = leaf_sum[e][c] + SCORE_W'($signed(leaf_i[bank][t*TREE_LEAVES+leaf]));
+          end
         end
       end
 
-      // Working points
+      for (int k = 0; k < STAGES; k++) begin
+        for (int c = 0; c < NUM_SCORES; c++) begin
+          if (k < LEAF_STAGE) begin
+            sum_line[e][k][c] = '0;
+          end else begin
+            sum_line[e][k][c] = (k == LEAF_STAGE) ? leaf_sum[e][c] : sum_line_q[e][k][c];
+          end
+        end
+      end
+
+      // Working points on the score each one selects
       bank = line[e][WP_STAGE].bank;
       for (int k = 0; k < NUM_WP; k++) begin
+        select = wp_select_i[bank][k];
         wp_pass[e][k] = line[e][WP_STAGE].valid && line[e][WP_STAGE].bank_valid &&
-            (sum_line[e][WP_STAGE] >= $signed(wp_i[bank][k]));
+            (sum_line[e][WP_STAGE][select] >= $signed(wp_i[bank][k]));
       end
     end
   end
@@ -205,7 +220,8 @@ module mzg_crossing_sva
   always_comb begin
     for (int e = 0; e < NUM_QUADS; e++) begin
       out_score_ok[e] = (e >= SCORE_ENGINES) || !line[e][STAGES-1].active ||
-          ($signed(score_i[e].score[0]) == score_q[e]);
+          (($signed(score_i[e].score[0]) == score_q[e][0]) &&
+           ($signed(score_i[e].score[1]) == score_q[e][1]));
       out_pass_ok[e] = (e >= SCORE_ENGINES) || !line[e][STAGES-1].active ||
           (score_i[e].wp_pass == wp_pass_q[e]);
     end
@@ -246,7 +262,7 @@ module mzg_crossing_sva
   // ASSERTIONS
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && ASSERT_ON) begin
       for (int e = 0; e < NUM_QUADS; e++) begin
         assert (node_ok[e]);
         assert (leaf_ok[e]);
@@ -304,11 +320,14 @@ module mzg_crossing_sva
 
     a_out_score :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line[e][STAGES-1].active |-> $signed(score_i[e].score[0]) == score_q[e])
+        line[e][STAGES-1].active |->
+        $signed(score_i[e].score[0]) == score_q[e][0] &&
+        $signed(score_i[e].score[1]) == score_q[e][1])
     else begin
       failures++;
-      $error("a_out_score: engine %0d, score %0d for %0d of crossing %0d", e,
-             $signed(score_i[e].score[0]), score_q[e], line[e][STAGES-1].tag);
+      $error("a_out_score: engine %0d, scores %0d and %0d for %0d and %0d of crossing %0d", e,
+             $signed(score_i[e].score[0]), $signed(score_i[e].score[1]), score_q[e][0],
+             score_q[e][1], line[e][STAGES-1].tag);
     end
 
     a_out_pass :

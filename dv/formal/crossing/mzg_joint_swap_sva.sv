@@ -1,7 +1,9 @@
 // Joint swap properties of the two model stores and their sorted lists.
 module mzg_joint_swap_sva
   import mzg_pkg::*;
-(
+#(
+    parameter bit ASSERT_ON = 1'b1
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic        [NUM_ENSEMBLES-1:0] swap_ready_i,   // store output
@@ -43,7 +45,7 @@ module mzg_joint_swap_sva
   // ASSERTIONS
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && ASSERT_ON) begin
       assert (arm_ok);
       assert (cancel_ok);
       assert (joint_fire_ok);
