@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
 # Draws one-line faults into dv/mutants/mutants.tsv, half in control logic.
-# Usage: dv/mutants/draw.sh [-f PATTERN]... [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
+# Usage: dv/mutants/draw.sh [-f PATTERN]... [-s REVISION] [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
 # -f limits the draw to RTL files matching PATTERN, for example -f 'rtl/mzg_monitor*.sv'.
+# -s limits it to lines that are new or changed since a git revision.
 # A first call writes the table. Later calls only append rows on lines not yet drawn.
 set -euo pipefail
 
 patterns=()
-while getopts "f:" option; do
+since=()
+while getopts "f:s:" option; do
   case $option in
     f) patterns+=("$OPTARG") ;;
-    *) echo "usage: dv/mutants/draw.sh [-f PATTERN]... [CONTROL_ROWS [DATAPATH_ROWS]]" >&2; exit 1 ;;
+    s) since=(--since "$OPTARG") ;;
+    *) echo "usage: dv/mutants/draw.sh [-f PATTERN]... [-s REVISION] [CONTROL_ROWS [DATAPATH_ROWS]]" >&2; exit 1 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -31,7 +34,7 @@ random_source() {
 for kind in control datapath; do
   rows=$CONTROL_ROWS
   [ "$kind" = control ] || rows=$DATAPATH_ROWS
-  python3 dv/mutants/mutate.py lines "$kind" "${files[@]}" >"$WORK/$kind.txt"
+  python3 dv/mutants/mutate.py lines "$kind" "${files[@]}" "${since[@]}" >"$WORK/$kind.txt"
   shuf --random-source=<(random_source "$kind") "$WORK/$kind.txt" >"$WORK/$kind.shuffled"
   python3 dv/mutants/mutate.py table "$TABLE" --kind "$kind" --count "$rows" <"$WORK/$kind.shuffled"
 done

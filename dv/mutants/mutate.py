@@ -6,6 +6,7 @@ import fnmatch
 import glob
 import os
 import re
+import subprocess
 import sys
 
 HEADER = (
@@ -164,7 +165,19 @@ def mutate(text, start):
 
 
 # CANDIDATE LINES
-def candidates(root, patterns=None):
+def changed_lines(root, path, revision):
+    """Line numbers of path that are new or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=root, check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(m.group(1))
+        count = 1 if m.group(2) is None else int(m.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(root, patterns=None, since=None):
     owner = unit_tests(root)
     rows = []
     for path in sorted(owner):
@@ -174,6 +187,7 @@ def candidates(root, patterns=None):
             continue
         with open(os.path.join(root, path)) as src:
             lines = src.read().split("\n")
+        changed = changed_lines(root, path, since) if since else None
         in_block = False
         registered = False
         depth = 0
@@ -202,6 +216,8 @@ def candidates(root, patterns=None):
                 continue
             if mutate(text, 0)[0] is None:
                 continue
+            if changed is not None and number not in changed:
+                continue
             lhs = re.match(r"^\s*([\w.\[\]]+)\s*(<=|=)(?!=)", code)
             kind = "datapath"
             if block_line and lhs:
@@ -221,6 +237,8 @@ def main():
     lines_cmd.add_argument("kind", choices=["control", "datapath"])
     lines_cmd.add_argument("--files", nargs="+", metavar="PATTERN",
                            help="draw only from RTL files matching these patterns, such as 'rtl/mzg_monitor*.sv'")
+    lines_cmd.add_argument("--since", metavar="REVISION",
+                           help="draw only lines that are new or changed since this git revision")
     table_cmd = sub.add_parser("table", help="append rows for drawn file:line picks read on stdin")
     table_cmd.add_argument("table")
     table_cmd.add_argument("--kind", required=True)
@@ -229,7 +247,7 @@ def main():
     root = os.getcwd()
 
     if args.command == "lines":
-        picked = candidates(root, args.files)
+        picked = candidates(root, args.files, args.since)
         if args.files and not picked:
             print(f"no candidate lines in {' '.join(args.files)}", file=sys.stderr)
             return 1
