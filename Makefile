@@ -179,8 +179,11 @@ agreement:
 agreement-heldout:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) heldout
 
+# MUTANT_IDS limits the run to some rows, for example MUTANT_IDS="m54 m55"
+MUTANT_IDS ?=
+
 mutants:
-	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh
+	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh $(MUTANT_IDS)
 
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02

@@ -210,15 +210,20 @@ runs a cover task, which must reach each of its cover statements.
        carrying each lane's verdict for its own crossing, a lane marked good only when its
        watched word was released in that crossing, the unlocked and bad-frame flags
    * - crossing
-     - model store, four tree engines and the sorter with one tree of depth 1 and three
-       seeds per quadrant, legal bus traffic, candidates in lockstep with one tag per
-       crossing on consecutive slots, slot 0 of crossing N entering at P(N) + ALIGN_DEPTH +
-       37 as in the full block, at most one crossing every nine cycles, a flush with phase 0
-       of the new crossing 0 in any cycle
-     - node and leaf banks of every candidate equal to the store's bank select in the cycle
-       after its crossing's first candidate entered, engine outputs carrying that bank, its
-       validity and the crossing's tag, every sorted list on time with its crossing's tag
-       and bank
+     - both ensembles (the swap unit, two model stores with one tree of depth 1, eight tree
+       engines and both sorter lists), nine seeds per quadrant, feature values below 4, any
+       WP_SEL, WP_MASK1 and split, legal bus traffic on the model window, candidates in
+       lockstep with one tag per crossing on consecutive slots, slot 0 of crossing N
+       entering at P(N) + ALIGN_DEPTH + 37 as in the full block, at most one crossing every
+       nine cycles, a flush with phase 0 of the new crossing 0 in any cycle
+     - per ensemble: node and leaf banks of every candidate equal to its store's bank select
+       in the cycle after its crossing's first candidate entered, engine outputs carrying
+       that bank, its validity and the crossing's tag, both scores and the pass bits of
+       engine 0 equal to the ensemble worked out again on the crossing's bank at the cycles
+       the engine reads it, every sorted list on time with its crossing's tag and bank;
+       across ensembles: both lists of a crossing leaving in the same cycle, a store armed
+       or cancelled only when it is ready, and a swap that armed both stores firing both in
+       the same cycle
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
@@ -253,7 +258,16 @@ slot's capture (about 60 cycles after its crossing begins) lie beyond the cover 
 
 ``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
 RTL file and expects the proof to fail on a named assertion. The rows are deliberate test
-bugs and never part of the product.
+bugs and never part of the product. A row may name a proof task after its unit. The rows
+named ``crossing:prove_ensemble1`` run a task that asserts only ensemble 1's properties, so
+they show that ensemble 1's checks catch a fault in the engine module both ensembles use.
+
+The crossing proof needs the full nine seeds for the bank-mix rows. A stage that reads the
+store's present select in place of the crossing's reads another bank only while the tail of
+one crossing is in the engine when a swap fires for the next. The node stage holds the last
+slot of the previous crossing one cycle after that swap, so fewer seeds would leave it out.
+The engine's bank registers stay right under such a fault, so only the score and pass-bit
+checks see it.
 
 Measurements
 ------------
@@ -272,6 +286,11 @@ Thirty one-line faults drawn once across the units, half in control logic, are k
 table with old text, new text and the unit test that should catch each. They are deliberate
 test bugs, applied to a copy of the tree and never to the product. A build error is no
 kill, the testbench's cycle watchdog is.
+
+Release 1.1 adds rows on the lines it added or changed in the tree engine, model store, swap
+unit, sorter, framer and register file, drawn with ``dv/mutants/draw.sh -s`` from the last
+commit of release 1.0. Rows that do not build leave for ``dv/mutants/removed.tsv`` and new
+rows are drawn in their place. ``make mutants MUTANT_IDS="..."`` runs some rows alone.
 
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level

@@ -32,6 +32,8 @@ module engine_reduced
     input  logic        [1:0][ NODES-1:0][     THRESH_W-1:0] node_threshold_i,
     input  logic        [1:0][LEAVES-1:0][CFG.leaf_w-1:0]    leaf_i,
     input  logic        [1:0][NUM_WP-1:0][      SCORE_W-1:0] wp_i,
+    input  logic        [1:0][CFG.num_trees-1:0]                 tree_class_i,
+    input  logic        [1:0][NUM_WP-1:0]                        wp_select_i,
     output mzg_score_t                                           score_o
 );
 
@@ -48,6 +50,8 @@ module engine_reduced
       .node_threshold_i(node_threshold_i),
       .leaf_i          (leaf_i),
       .wp_i            (wp_i),
+      .tree_class_i    (tree_class_i),
+      .wp_select_i     (wp_select_i),
       .score_o         (score_o)
   );
 

@@ -79,8 +79,9 @@ Outside CI: `make synth` synthesizes the whole block and prints its worst paths,
 `make pnr` lays out the units named in `PNR_UNITS` and checks each routed netlist against its
 RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
 `make mutant-proofs` reruns the four equivalence proofs of the mutation table,
-`make formal-planted` runs the proofs against deliberate faults, and `make planted-tag` runs a
-top-level test on a copy of the RTL with a deliberate tag fault.
+`make formal-planted` runs the proofs against deliberate faults, and `make planted-tag` runs
+top-level tests on copies of the RTL with deliberate faults (the tag fault and three bank-mix
+faults).
 
 ## Measured results
 
@@ -98,7 +99,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 2,141,558 cells (ten of them 2048x39 memory macros), 260,324 registers, area 285,259 um^2 with the macros, clock met with 8 ps by the tool's layout estimate (worst endpoint -799 ps before buffering) | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,489 frames compared, 12,765 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 40 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 40 rows of release 1.0 (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived. They were not run again with the rows of release 1.1 | `make mutants` |
+| Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m63 waived, m62 survived its unit test | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached | `make formal` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
@@ -211,24 +213,42 @@ Verification:
 - Mutation rows m02, m17, m35 and m45 survive their tests because the faults do not change
   the ports. All four are proved equivalent (`make mutant-proofs`), m17 only at one tree, and
   m35 and m45 with both aligners or both monitoring slots read without their concurrent
-  assertions. No row is waived. Rows m07 and m33 left the table because their tree-engine
+  assertions. Rows m07 and m33 left the table because their tree-engine
   lines changed when the engine began to register its candidates, and four rows drawn on the
   monitoring slot did not build; all six are in `dv/mutants/removed.tsv` with the reason.
   Row m25 moved with its line when the energy sums began to register the tower ET ahead of
   the partial sums, and keeps its fault (a noise partial-sum term stuck at zero).
+- Rows m51 to m64 were drawn on the lines that release 1.1 added or changed in the tree
+  engine, model store, swap unit, sorter, framer and register file (`dv/mutants/draw.sh -s`).
+  The draw found only four control lines among them, all in the swap unit, and three of those
+  set an enum state to '0, which does not build. Rows m51, m52, m53 and m57 did not build and
+  are in `dv/mutants/removed.tsv`, and four datapath rows took their place, so one of the ten
+  rows of release 1.1 is in control logic. Row m63 ties a lint sink of the store to zero and
+  is waived, because the sink drives nothing.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush, and the sorter proof takes the working point the sorter sampled at phase 0,
   so the carry of WP_SEL is checked by `make unit-sorter` only. The aligner is checked with
   two lanes locked and the other 46 masked and silent, ORBIT_LEN 1 to 3, and the receiver's
-  timing taken as an assumption. The crossing proof runs one tree of depth 1 and three seeds
-  per quadrant and leaves the feature builder out. The monitoring proof keeps no memory
-  contents and takes its timing from a copy of the control block's rules.
+  timing taken as an assumption. The crossing proof runs both ensembles, the swap unit and
+  both lists with one tree of depth 1 in each store, nine seeds per quadrant as in the block
+  and feature values below 4. It checks scores and pass bits on engine 0 of each ensemble
+  only, and leaves the feature builder out. The monitoring proof keeps no memory contents and
+  takes its timing from a copy of the control block's rules.
 - The aligner's release is checked to a bound of 23 cycles from reset and is not proved
   beyond it. k-induction at depth 16 still fails from a start state that reset cannot reach.
-- Two faults that make the tree engines take the store's bank select for every slot instead
-  of the one latched at slot 0 pass the crossing proof, because the store moves its select
-  only when a crossing's first candidate enters. They are not in the planted table.
+- The bank-mix faults of the planted tables make one stage of the tree engine (node
+  decisions, leaf select or working points) read the store's present bank select instead of
+  the crossing's. A stage reads another bank only while the tail of one crossing is in the
+  engine and a swap fires for the next, so the crossing proof needs nine seeds per quadrant.
+  From reset the node and working-point faults change a result only after both banks have
+  been written, sealed and swapped in, which takes longer than the proof depth of 20 cycles.
+  The proof catches those two as induction failures on the score and pass-bit assertions,
+  from a start state that reset may not reach, and not as a trace from reset.
+- The top-level test `swap` misses the node-stage bank-mix fault (`dv/top/planted_faults.tsv`,
+  run by `make planted-tag` outside CI, which therefore fails). It catches the leaf and
+  working-point faults. The node fault changes at most the last slot of the crossing before
+  each swap, and no frame of the test differed with it.
 - The specification does not say what a `sof` in word slots 1 to 7 of a frame does on an
   unlocked lane, so the top-level tests leave it unchecked.
 - No test writes a calibration entry that takes effect in the marker cycle that first
