@@ -100,9 +100,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block, ASAP7 slow corner | 360 MHz | 2,141,558 cells (ten of them 2048x39 memory macros), 260,324 registers, area 285,259 um^2 with the macros, clock met with 8 ps by the tool's layout estimate (worst endpoint -799 ps before buffering) | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,489 frames compared, 12,765 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 40 rows of release 1.0 (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived. They were not run again with the rows of release 1.1 | `make mutants` |
-| Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m63 waived, m62 survived its unit test | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
+| Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m62 and m63 survived and are waived | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached (release 1.0) | `make formal` |
+| Crossing proof of both ensembles | proved | no verdict: base case passed to 20 cycles from reset, k-induction unfinished after 50 minutes (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 27.6 minutes (1,657 s) on an otherwise idle machine, every target passed (101 test targets, 6 proofs, 40 mutation rows); an earlier run of the same targets took 30.9 minutes while a unit layout and whole-block synthesis shared the machine | `.ci/run` |
 
@@ -223,8 +224,9 @@ Verification:
   The draw found only four control lines among them, all in the swap unit, and three of those
   set an enum state to '0, which does not build. Rows m51, m52, m53 and m57 did not build and
   are in `dv/mutants/removed.tsv`, and four datapath rows took their place, so one of the ten
-  rows of release 1.1 is in control logic. Row m63 ties a lint sink of the store to zero and
-  is waived, because the sink drives nothing.
+  rows of release 1.1 is in control logic. Rows m62 and m63 tie lint sinks of the framer and
+  the store to zero and are waived, because the sinks drive nothing. That uses both waivers
+  the table allows.
 - The proofs remove each module's own concurrent assertions from the proof copies. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush, and the sorter proof takes the working point the sorter sampled at phase 0,
@@ -240,11 +242,18 @@ Verification:
 - The bank-mix faults of the planted tables make one stage of the tree engine (node
   decisions, leaf select or working points) read the store's present bank select instead of
   the crossing's. A stage reads another bank only while the tail of one crossing is in the
-  engine and a swap fires for the next, so the crossing proof needs nine seeds per quadrant.
-  From reset the node and working-point faults change a result only after both banks have
-  been written, sealed and swapped in, which takes longer than the proof depth of 20 cycles.
-  The proof catches those two as induction failures on the score and pass-bit assertions,
-  from a start state that reset may not reach, and not as a trace from reset.
+  engine and a swap fires for the next, so the crossing proof now runs nine seeds per
+  quadrant and checks scores and pass bits. From reset the node and working-point faults
+  change a result only after both banks have been written, sealed and swapped in, which
+  takes longer than the proof depth of 20 cycles, so only an induction failure can catch
+  them. `make sva-crossing` catches all three on random stimulus. Against the proof of both
+  ensembles only the leaf row has been run (see the next item), and the six bank-mix rows of
+  `make formal-planted` have no verdict yet.
+- The crossing proof of both ensembles has not finished. Its base case (every property for
+  20 cycles from reset) passed, and its k-induction was still running after 50 minutes on a
+  machine with a load near 80, so `make formal-crossing` has no verdict. A one-ensemble
+  version of the same properties on the release 1.0 engine closed by k-induction at depth 20
+  in about 7 minutes.
 - The top-level test `swap` misses the node-stage bank-mix fault (`dv/top/planted_faults.tsv`,
   run by `make planted-tag` outside CI, which therefore fails). It catches the leaf and
   working-point faults. The node fault changes at most the last slot of the crossing before
