@@ -222,8 +222,9 @@ runs a cover task, which must reach each of its cover statements.
        engine 0 equal to the ensemble worked out again on the crossing's bank at the cycles
        the engine reads it, every sorted list on time with its crossing's tag and bank;
        across ensembles: both lists of a crossing leaving in the same cycle, a store armed
-       or cancelled only when it is ready, and a swap that armed both stores firing both in
-       the same cycle
+       or cancelled only when it is ready, and a swap that armed both stores leaving both
+       with the same pending flag and target while it waits and firing both in the same
+       cycle
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a

@@ -12,6 +12,8 @@ module mzg_joint_swap_sva
     input logic        [NUM_ENSEMBLES-1:0] swap_cancel_i,  // swap unit output
     input logic        [NUM_ENSEMBLES-1:0] swap_fired_i,   // store output
     input logic        [NUM_ENSEMBLES-1:0] bank_sel_i,     // store output
+    input logic        [NUM_ENSEMBLES-1:0] pending_i,      // store internal
+    input logic        [        TAG_W-1:0] target_i[NUM_ENSEMBLES],  // store internal
     input mzg_sorted_t                     sorted_i[NUM_ENSEMBLES]
 );
 
@@ -34,11 +36,17 @@ module mzg_joint_swap_sva
   logic arm_ok;
   logic cancel_ok;
   logic joint_fire_ok;
+  logic joint_state_ok;
   logic lists_ok;
 
   assign arm_ok = (swap_arm_i & ~swap_ready_i) == '0;
   assign cancel_ok = (swap_cancel_i & ~cancel_ready_i) == '0;
   assign joint_fire_ok = !joint_q || (swap_fired_i[0] == swap_fired_i[1]);
+
+  // A joint swap can wait an orbit, longer than any proof depth, so the stores' own swap
+  // state is held equal while it waits. Both fire from that state on the same crossing input.
+  assign joint_state_ok = !joint_q ||
+      ((pending_i[0] == pending_i[1]) && (target_i[0] == target_i[1]));
   assign lists_ok = (sorted_i[0].valid == sorted_i[1].valid) &&
       (!sorted_i[0].valid || (sorted_i[0].tag == sorted_i[1].tag));
 
@@ -49,6 +57,7 @@ module mzg_joint_swap_sva
       assert (arm_ok);
       assert (cancel_ok);
       assert (joint_fire_ok);
+      assert (joint_state_ok);
       assert (lists_ok);
     end
   end
@@ -76,6 +85,14 @@ module mzg_joint_swap_sva
   else begin
     failures++;
     $error("a_joint_fire: fired %b, bank select %b", swap_fired_i, bank_sel_i);
+  end
+
+  a_joint_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      joint_q |-> pending_i[0] == pending_i[1] && target_i[0] == target_i[1])
+  else begin
+    failures++;
+    $error("a_joint_state: pending %b, targets %0d and %0d", pending_i, target_i[0], target_i[1]);
   end
 
   a_lists_together :

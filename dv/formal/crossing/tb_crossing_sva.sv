@@ -166,6 +166,14 @@ module tb_crossing_sva
     );
   end
 
+  logic [NUM_ENSEMBLES-1:0] swap_pending;
+  logic [        TAG_W-1:0] swap_target_held[NUM_ENSEMBLES];
+
+  assign swap_pending[0] = g_ensemble[0].u_model_store.pending_q;
+  assign swap_pending[1] = g_ensemble[1].u_model_store.pending_q;
+  assign swap_target_held[0] = g_ensemble[0].u_model_store.target_q;
+  assign swap_target_held[1] = g_ensemble[1].u_model_store.target_q;
+
   assign list_wp_mask[0] = NUM_WP'(1) << wp_sel;
   assign list_wp_mask[1] = wp_mask1;
   assign list_slots[0]   = SPLIT_W'(NUM_OBJECTS) - split;
@@ -180,6 +188,8 @@ module tb_crossing_sva
       .swap_cancel_i (swap_cancel),
       .swap_fired_i  (swap_fired),
       .bank_sel_i    (bank_sel),
+      .pending_i     (swap_pending),
+      .target_i      (swap_target_held),
       .sorted_i      (sorted)
   );
 

@@ -103,7 +103,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m62 and m63 survived and are waived | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached (release 1.0) | `make formal` |
-| Crossing proof of both ensembles | proved | no verdict: base case passed to 20 cycles from reset, k-induction unfinished after 50 minutes (see Known issues) | `make formal-crossing` |
+| Crossing proof of both ensembles | proved | not proved: base case passed to 20 cycles from reset, k-induction failed on the joint-fire assertion before the checker held the stores' swap state equal, and the proof has not been run since (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 27.6 minutes (1,657 s) on an otherwise idle machine, every target passed (101 test targets, 6 proofs, 40 mutation rows); an earlier run of the same targets took 30.9 minutes while a unit layout and whole-block synthesis shared the machine | `.ci/run` |
 
@@ -249,11 +249,14 @@ Verification:
   them. `make sva-crossing` catches all three on random stimulus. Against the proof of both
   ensembles only the leaf row has been run (see the next item), and the six bank-mix rows of
   `make formal-planted` have no verdict yet.
-- The crossing proof of both ensembles has not finished. Its base case (every property for
-  20 cycles from reset) passed, and its k-induction was still running after 50 minutes on a
-  machine with a load near 80, so `make formal-crossing` has no verdict. A one-ensemble
-  version of the same properties on the release 1.0 engine closed by k-induction at depth 20
-  in about 7 minutes.
+- The crossing proof of both ensembles has no passing run. Its base case (every property for
+  20 cycles from reset) passed. Its k-induction failed after 52 minutes on the joint-fire
+  assertion, from a start state in which the joint flag of the checker was set while the two
+  stores held different swap state. A joint swap can wait an orbit, longer than any proof
+  depth, so the checker now also asserts that both stores hold the same pending flag and
+  target while a joint swap waits. That version passed `make sva-crossing` and has not been
+  proved yet, so `formal-crossing` is in `dv/known_failures.txt`. A one-ensemble version of the score properties on the release 1.0 engine closed
+  by k-induction at depth 20 in about 7 minutes.
 - The top-level test `swap` misses the node-stage bank-mix fault (`dv/top/planted_faults.tsv`,
   run by `make planted-tag` outside CI, which therefore fails). It catches the leaf and
   working-point faults. The node fault changes at most the last slot of the crossing before
