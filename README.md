@@ -246,17 +246,20 @@ Verification:
   quadrant and checks scores and pass bits. From reset the node and working-point faults
   change a result only after both banks have been written, sealed and swapped in, which
   takes longer than the proof depth of 20 cycles, so only an induction failure can catch
-  them. `make sva-crossing` catches all three on random stimulus. Against the proof of both
-  ensembles only the leaf row has been run (see the next item), and the six bank-mix rows of
-  `make formal-planted` have no verdict yet.
+  them. `make sva-crossing` catches all three on random stimulus, through the score and
+  pass-bit assertions (and the leaf fault also through the leaf-bank assertion). None of the
+  six bank-mix rows of `make formal-planted` has a verdict against the proof of both
+  ensembles yet. Only the leaf row was started, and its base case had passed 17 cycles
+  without a failure when it was stopped.
 - The crossing proof of both ensembles has no passing run. Its base case (every property for
   20 cycles from reset) passed. Its k-induction failed after 52 minutes on the joint-fire
   assertion, from a start state in which the joint flag of the checker was set while the two
   stores held different swap state. A joint swap can wait an orbit, longer than any proof
   depth, so the checker now also asserts that both stores hold the same pending flag and
   target while a joint swap waits. That version passed `make sva-crossing` and has not been
-  proved yet, so `formal-crossing` is in `dv/known_failures.txt`. A one-ensemble version of the score properties on the release 1.0 engine closed
-  by k-induction at depth 20 in about 7 minutes.
+  proved yet, so `formal-crossing` is in `dv/known_failures.txt`. A one-ensemble version of
+  the score properties on the release 1.0 engine closed by k-induction at depth 20 in about
+  7 minutes.
 - The top-level test `swap` misses the node-stage bank-mix fault (`dv/top/planted_faults.tsv`,
   run by `make planted-tag` outside CI, which therefore fails). It catches the leaf and
   working-point faults. The node fault changes at most the last slot of the crossing before
