@@ -236,8 +236,9 @@ runs a cover task, which must reach each of its cover statements.
        starts and below address 1,152, every window write the second cycle of a read of the
        same word, one playback session on the shared read address at a time
 
-The model store, sorter, register file, crossing and monitoring proofs close by k-induction
-at depths 8, 4, 4, 20 and 3. The aligner is checked to a bound of 23 cycles from reset,
+The model store, sorter, register file and monitoring proofs close by k-induction at depths
+8, 4, 4 and 3. The crossing proof runs at depth 20. Its one-ensemble form closed there, and
+the form with both ensembles has not closed yet (the README's known issues give its state). The aligner is checked to a bound of 23 cycles from reset,
 which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
 offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
 its wrapper.
