@@ -249,8 +249,8 @@ Verification:
   them. `make sva-crossing` catches all three on random stimulus, through the score and
   pass-bit assertions (and the leaf fault also through the leaf-bank assertion). None of the
   six bank-mix rows of `make formal-planted` has a verdict against the proof of both
-  ensembles yet. Only the leaf row was started, and its base case had passed 17 cycles
-  without a failure when it was stopped.
+  ensembles yet. Only the leaf row was run, and it ended at the table's 30-minute limit with
+  no verdict, its base case having checked 17 cycles from reset without a failure.
 - The crossing proof of both ensembles has no passing run. Its base case (every property for
   20 cycles from reset) passed. Its k-induction failed after 52 minutes on the joint-fire
   assertion, from a start state in which the joint flag of the checker was set while the two
