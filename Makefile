@@ -188,8 +188,11 @@ agreement-ens1:
 agreement-ens1-heldout:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1-heldout
 
+# MUTANT_IDS limits the run to some rows, for example MUTANT_IDS="m54 m55"
+MUTANT_IDS ?=
+
 mutants:
-	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh
+	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh $(MUTANT_IDS)
 
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
