@@ -151,10 +151,19 @@ formal:
 # The aligner is checked to a bound only, because its k-induction does not close yet
 FORMAL_CHECK_aligner := bmc
 
+# The crossing proof has a task for each ensemble's properties and one for the joint swap,
+# run side by side
+FORMAL_TASKS_crossing := prove prove_ensemble1 prove_joint
+
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*
 	$(PYTHON) dv/formal/prepare.py dv/formal/$*/$*.sby $(BUILD)/formal/$*
-	sby -f -d $(BUILD)/formal/$*_$(or $(FORMAL_CHECK_$*),prove) $(BUILD)/formal/$*/$*.sby $(or $(FORMAL_CHECK_$*),prove)
+	status=0; pids=; \
+	for task in $(or $(FORMAL_TASKS_$*),$(or $(FORMAL_CHECK_$*),prove)); do \
+	  sby -f -d $(BUILD)/formal/$*_$$task $(BUILD)/formal/$*/$*.sby $$task & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	exit $$status
 	sby -f -d $(BUILD)/formal/$*_cover $(BUILD)/formal/$*/$*.sby cover
 
 formal-planted:

@@ -1,6 +1,7 @@
 [tasks]
 prove proof
 prove_ensemble1 proof
+prove_joint proof
 cover
 
 [options]
@@ -13,8 +14,12 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-prove_ensemble1: read_slang -DFORMAL -G CHECKED=2 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-~prove_ensemble1: read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+# Each ensemble's crossing properties and the joint swap are proved as tasks of their own, so
+# the logic that only another task observes is dropped from each proof.
+prove: read_slang -DFORMAL -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+prove_ensemble1: read_slang -DFORMAL -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+prove_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+cover: read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 prep -top fv_crossing
 # Split the wide score and list registers, so that the bits no property reads are dropped
 flatten

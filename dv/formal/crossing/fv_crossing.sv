@@ -2,7 +2,8 @@
 module fv_crossing
   import mzg_pkg::*;
 #(
-    parameter logic [NUM_ENSEMBLES-1:0] CHECKED = '1  // ensembles whose properties are asserted
+    parameter logic [NUM_ENSEMBLES-1:0] CHECKED = '1,  // ensembles whose properties are asserted
+    parameter bit JOINT = 1'b1  // joint swap properties asserted
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -276,7 +277,7 @@ module fv_crossing
   assign list_slots[1]   = split;
 
   mzg_joint_swap_sva #(
-      .ASSERT_ON(CHECKED == '1)
+      .ASSERT_ON(JOINT)
   ) u_joint_sva (
       .clk           (clk),
       .rst_n         (rst_n),
