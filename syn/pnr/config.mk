@@ -67,8 +67,10 @@ ifneq ($(filter $(DESIGN_NAME),mzg_model_store_reduced mzg_tree_engine_reduced),
   export DIE_AREA  = 0 0 300 300
   export CORE_AREA = 2 2 298 298
 endif
+# The register file is among these: its 1,586 ports need two more pin places than every second
+# track of its die offers.
 ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums mzg_cluster mzg_feature mzg_model_store \
-                                mzg_tree_engine mzg_model_store_reduced mzg_tree_engine_reduced),)
+                                mzg_tree_engine mzg_model_store_reduced mzg_tree_engine_reduced mzg_regfile),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
