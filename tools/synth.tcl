@@ -22,6 +22,10 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 set_design_rules -same_polarity
+# Modules named in SYNTH_KEEP keep the ports of the text and are built once for all their instances
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc

@@ -32,9 +32,13 @@ ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                    $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                    $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
 
-# $(1) file list, $(2) top, $(3) sdc, $(4) netlist out; the log carries the estimate and the worst paths
+# $(1) file list, $(2) top, $(3) sdc, $(4) netlist out; the log carries the estimate and the worst paths.
+# In the whole block the eight tree engines and the two model stores stay modules, each built once for
+# all its instances, because the flat build of release 1.1 was stopped twice by the kernel for memory
+# on a shared machine.
+SYNTH_KEEP_TOP ?= mzg_tree_engine mzg_model_store
 define synth_report_run
-$(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
+SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
 endef
 
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
