@@ -329,16 +329,31 @@ exceptions to the output rule in this block:
   with the target, so the cancel path runs from the crossing tag through both stores' compare
   and the swap unit back into the stores' pending flags.
 
-The register file drives the request from flops and the crossing tag comes from a
-registered candidate, so each of these paths starts at a flop a few gates away. Synthesized
-alone under the unit SDC, which charges 30% of the period on each side of the unit,
-``make synth-mzg_model_swap`` estimates the clock as met with 582 ps to spare. The unit is not
-laid out on its own. The store is, and its layout check counts ``cancel_ready_o`` as a late
-output, because the unit SDC places the crossing tag 30% into the period and the compare
-follows it. Synthesis of the reduced store alone (``make synth-mzg_model_store_reduced``, with
-``RTL_F`` naming a list of the RTL and the stand-in) puts that output at 1103 ps against a
-budget of 833 ps. The path is intended, and it is the only output of the store that starts at an
-input.
+The register file drives the request from flops and the crossing tag comes from a registered
+candidate, so each of these paths starts at a flop a few gates away. Because the unit layouts
+cannot time a path that crosses three units, the SDC gives each unit on these paths 15% of the
+period in place of the output rule, and times the receiving ports with the later arrival:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Output
+     - Arrives by
+     - Received at
+   * - ``store_req_o``, ``rbus_rsp_o`` of the swap unit
+     - 45% (1,250 ps)
+     - ``rbus_req_i`` of the stores, ``model_rsp_i`` of the register file
+   * - ``cancel_ready_o`` of the store
+     - 45% (1,250 ps)
+     - ``cancel_ready_i`` of the swap unit
+   * - ``swap_arm_o``, ``swap_cancel_o``, ``swap_target_o`` of the swap unit
+     - 60% (1,667 ps)
+     - ``swap_arm_i``, ``swap_cancel_i``, ``swap_target_i`` of the stores, which load only the
+       pending flag and the target
+
+The layout report checks these ports against their own budgets and lists them apart from the
+other outputs. Whole-block synthesis times the same paths from flop to flop without the split.
 
 Feature fan-out
 ---------------
