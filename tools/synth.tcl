@@ -31,7 +31,9 @@ link_design $top
 read_sdc $sdc
 
 # BUILD
+# The netlist is written ahead of the reports, whose path searches on the whole block take minutes
 synthesize
+write_netlist $netlist
 
 # REPORTS
 puts "=== results"
@@ -44,5 +46,3 @@ puts "=== worst paths"
 report_checks -path_count 12
 puts "=== worst slack"
 report_worst_slack -max
-
-write_netlist $netlist
