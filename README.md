@@ -96,8 +96,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,130 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.528 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
-| Synthesis, whole block, ASAP7 slow corner | 360 MHz | 2,141,558 cells (ten of them 2048x39 memory macros), 260,324 registers, area 285,259 um^2 with the macros, clock met with 8 ps by the tool's layout estimate (worst endpoint -799 ps before buffering) | `make synth` |
-| Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,489 frames compared, 12,765 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
+| Synthesis, whole block with both ensembles, ASAP7 slow corner | 360 MHz | 3,833,073 cells, 376,902 registers, area 448,842 um^2, clock missed by 329 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q` to `scaled_q`), worst endpoint -657 ps before buffering (the feature builder's reciprocal), 705 s CPU and 3.5 GB with the tree engines and model stores kept as modules; no netlist was written, because the kernel stopped the run for memory in its last report | `make synth` |
+| Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | not run on release 1.1, because the synthesis row above left no netlist | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 40 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached | `make formal` |
@@ -118,14 +118,15 @@ equivalence checker.
 | `mzg_feature` | full | 286,749 | 921.1 | 38.5 | 10.9 | 635.7 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 292,733 | 966.6 | 59.7 | 19.3 | 705.7 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
-| `mzg_model_store_reduced` | 8 of 32 trees | 87,388 | 1,304.1 | 64.4 | 24.0 | 568.5 | 0 | 0 | pass |
-| `mzg_sorter` | full | 8,341 | 482.0 | 79.5 | 36.3 | 279.0 | 0 | 0 | pass |
+| `mzg_model_store_reduced` | 8 of 32 trees | 88,697 | 124.6 | 56.3 | 22.6 | 582.3, `cancel_ready_o` 1,125.5 of 1,250.1 | 0 | 0 | pass |
+| `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
 | `mzg_energy_sums` | full | 115,728 | 448.0 | 42.4 | 14.6 | 530.9 | 0 | 0 | pass |
-| `mzg_out_framer` | full | 2,968 | 841.0 | 91.5 | 42.0 | 267.2 | 0 | 0 | pass |
+| `mzg_out_framer` | full | 4,553 | 574.2 | 90.8 | 41.3 | 259.2 | 0 | 0 | pass |
 | `mzg_control` | full | 653 | 504.6 | 95.0 | 43.5 | 359.1 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,938 | 1,372.0 | 53.0 | 46.1 | 345.4 | 0 | 0 | pass |
 | `mzg_regfile` | full | 3,533 | 419.9 | 75.6 | 35.2 | 384.9 | 0 | 0 | pass |
 | `mzg_monitor` | full, ten memory macros | 42,111 | 1,131.6 | 54.7 | 15.7 | 701.3 | 0 | 0 | pass |
+| `mzg_model_swap` | full | 328 | 61.4 | 106.0 | 47.1 | forward and response 1,188.7 of 1,250.1, arm and cancel 1,412.1 of 1,666.8 | 0 | 0 | pass |
 
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). The counters' row is from the previous layout of
@@ -159,24 +160,35 @@ Timing closure and layout:
   slots, and 98% of the overflow lay within 20 um of the die edge. The full tree engine
   passed afterwards with its pins spread over four edges of a 560 um die at 79% of the slots,
   which was not tried on the store.
-- Whole-block synthesis meets the clock by only 8 ps on the tool's layout estimate. The
-  estimate's latest path is the calibration's factor select and product (`s1_bin_q` to
-  `s2_product_q`), and the worst endpoints before buffering (-799 ps) are in the feature
-  builder's moment units, all driven from one merged `shift2_q` register. The calibration
-  product, the energy sums' threshold compares and the feature builder's seed table read
-  were moved across stages for this release without changing L, and every unit layout meets
-  setup with at least 419 ps. A further stage for the calibration (calib_stages 4) would
-  change L to 51.
+- Whole-block synthesis of release 1.1 misses the clock by 329 ps (11.8%) on the tool's
+  layout estimate, where release 1.0 met it by 8 ps. The estimate's latest path is the
+  energy sums' CORDIC scaling (`rot_q[15]` to `scaled_q`), a unit that release 1.1 did not
+  change, and the worst endpoints before buffering (-657 ps) are in the feature builder's
+  reciprocal and moment units, as before. The block has 79% more cells and the estimate's
+  clock tree is 342 ps deep. Why the CORDIC path became the latest was not analysed, and no
+  RTL was changed for it.
+- Whole-block synthesis was stopped by the kernel for memory three times on the shared
+  machine: twice in the flat build (at 6.8 GB and 4.2 GB) and once with the tree engines and
+  model stores kept as modules (at 3.5 GB, in the last report, before the netlist was
+  written). The script now writes the netlist before its reports. Without a netlist,
+  `make netlist-sim` was not run on release 1.1.
 - The shared SDC puts unit outputs at 30% of the period as an output delay, so the timing
   repair of a layout may use 70% of the period on an output path while the output rule
   allows 30%. The cluster finder needed a setup margin (`SETUP_SLACK_MARGIN` 1150) to keep
   its grid outputs inside the rule. Timing the rule directly in the SDC is not done.
 - The model store's `cancel_ready_o` starts at the crossing tag input, because a cancel must
-  be refused in the cycle its swap fires and the swap unit decides in that cycle. The store's
-  layout check will count it as a late output (1,103 ps against 833 ps in synthesis of the
-  reduced store). The swap unit's arm, cancel, forward and response paths are also
-  combinational, to keep the wait states and the accept cycle of the model window (design
-  notes, Model window and joint swap).
+  be refused in the cycle its swap fires and the swap unit decides in that cycle. The swap
+  unit's arm, cancel, forward and response paths are also combinational, to keep the wait
+  states and the accept cycle of the model window. These ports cannot keep the output rule,
+  so the SDC gives them later budgets (45% and 60% of the period) and times their receivers
+  with the later arrival (design notes, Model window and joint swap). Each unit layout checks
+  its own part. Whole-block synthesis, which keeps the model stores as modules, splits these
+  paths at the store's ports by budgets of its own, and there the register file's request
+  into the store's window misses by 102.5 ps (`u_regfile.req_addr_q` to the store's
+  `rbus_req_i`, `make synth`). The
+  reduced store's `cancel_ready_o` arrives at 1,125.5 ps against 1,250.1 ps, and the swap
+  unit's ports at 1,188.7 ps against 1,250.1 ps (`make pnr-mzg_model_store_reduced`,
+  `make pnr-mzg_model_swap`).
 - Unit inputs are timed for hold from 15% of the period, on the assumption that the driving
   flops sit on the same clock tree with about the insertion delay of the receiving unit.
 - The memory macro's Liberty view has one corner, so the monitoring block's macros are timed
