@@ -124,12 +124,14 @@ equivalence checker.
 | `mzg_out_framer` | full | 4,553 | 574.2 | 90.8 | 41.3 | 259.2 | 0 | 0 | pass |
 | `mzg_control` | full | 653 | 504.6 | 95.0 | 43.5 | 359.1 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,938 | 1,372.0 | 53.0 | 46.1 | 345.4 | 0 | 0 | pass |
-| `mzg_regfile` | full | 3,533 | 419.9 | 75.6 | 35.2 | 384.9 | 0 | 0 | pass |
+| `mzg_regfile` | full | 4,863 | 355.2 | 80.9 | 35.6 | 383.4 | 0 | 0 | pass |
 | `mzg_monitor` | full, ten memory macros | 42,111 | 1,131.6 | 54.7 | 15.7 | 701.3 | 0 | 0 | pass |
 | `mzg_model_swap` | full | 328 | 61.4 | 106.0 | 47.1 | forward and response 1,188.7 of 1,250.1, arm and cancel 1,412.1 of 1,666.8 | 0 | 0 | pass |
 
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
-the model store is the 8-tree stand-in). The counters' row is from the previous layout of
+the model store is the 8-tree stand-in). The swap unit's outputs and the store's
+`cancel_ready_o` are judged against the later budgets of the model window (1,250.1 ps, and
+1,666.8 ps for the arm and cancel pulses), as the design notes give them. The counters' row is from the previous layout of
 the same RTL. The cluster finder's run was resumed after its final copy step, with placement
 and routing kept, because the disk filled for a moment; its flow steps took 2,552 s.
 
