@@ -353,7 +353,8 @@ period in place of the output rule, and times the receiving ports with the later
        pending flag and the target
 
 The layout report checks these ports against their own budgets and lists them apart from the
-other outputs. Whole-block synthesis times the same paths from flop to flop without the split.
+other outputs. Whole-block synthesis times the same paths across the units, but it keeps the
+model stores as modules and splits the paths at their ports by budgets of its own.
 
 Feature fan-out
 ---------------
