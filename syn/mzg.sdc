@@ -29,8 +29,8 @@ set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
 # cannot keep the output rule. Each unit on them gets 15% of the period instead: the swap unit's forward and
 # response paths and the store's compare must end by 45% of the period, and the arm and cancel pulses, which
 # only load the stores' pending flags and targets, by 60%. The units that receive them are timed with those
-# later inputs. The ports are found by name, because the unit
-# is only known by its ports here, and the top has none of them.
+# later inputs. The ports are found by name, because the unit is only known by its ports here, and the top
+# has none of them.
 proc mzg_ports_matching {ports patterns} {
   set found [list]
   foreach port $ports {
