@@ -22,12 +22,18 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 set_design_rules -same_polarity
+# Modules named in SYNTH_KEEP keep the ports of the text and are built once for all their instances
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc
 
 # BUILD
+# The netlist is written ahead of the reports, whose path searches on the whole block take minutes
 synthesize
+write_netlist $netlist
 
 # REPORTS
 puts "=== results"
@@ -40,5 +46,3 @@ puts "=== worst paths"
 report_checks -path_count 12
 puts "=== worst slack"
 report_worst_slack -max
-
-write_netlist $netlist
