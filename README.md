@@ -116,7 +116,7 @@ equivalence checker.
 | `mzg_calib` | full | 95,897 | 830.8 | 47.5 | 20.1 | 504.6 | 0 | 0 | pass |
 | `mzg_cluster` | full | 422,908 | 1,185.7 | 56.1 | 24.2 | 759.0 | 0 | 0 | pass |
 | `mzg_feature` | full | 286,749 | 921.1 | 38.5 | 10.9 | 635.7 | 0 | 0 | pass |
-| `mzg_tree_engine` | full, 32 trees | 292,733 | 966.6 | 59.7 | 19.3 | 705.7 | 0 | 0 | pass |
+| `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
 | `mzg_model_store_reduced` | 8 of 32 trees | 88,697 | 124.6 | 56.3 | 22.6 | 582.3, `cancel_ready_o` 1,125.5 of 1,250.1 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
@@ -131,7 +131,9 @@ equivalence checker.
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). The swap unit's outputs and the store's
 `cancel_ready_o` are judged against the later budgets of the model window (1,250.1 ps, and
-1,666.8 ps for the arm and cancel pulses), as the design notes give them. The counters' row is from the previous layout of
+1,666.8 ps for the arm and cancel pulses), as the design notes give them. The tree engine's
+release 1.1 run was stopped by the kernel for memory in clock-tree synthesis and resumed from
+its placement, and its flow steps from clock-tree synthesis on took 1,868 s. The counters' row is from the previous layout of
 the same RTL. The cluster finder's run was resumed after its final copy step, with placement
 and routing kept, because the disk filled for a moment; its flow steps took 2,552 s.
 
