@@ -129,7 +129,7 @@ held to the same budget by the corner report alone.
 | `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
 | `mzg_cluster` | full | 422,908 | 1,185.7 | 56.1 | 24.2 | 759.0 | 0 | 0 | pass |
 | `mzg_feature` | full | 284,190 | 283.3 | 34.5 | 11.7 | 550.1 | 0 | 0 | pass |
-| `mzg_tree_engine` | full, 32 trees | 292,733 | 966.6 | 59.7 | 19.3 | 705.7 | 0 | 0 | pass |
+| `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
 | `mzg_model_store_reduced` | 8 of 32 trees | 88,697 | 124.6 | 56.3 | 22.6 | 582.3, `cancel_ready_o` 1,125.5 of 1,250.1 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
@@ -144,9 +144,12 @@ held to the same budget by the corner report alone.
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). The swap unit's outputs and the store's
 `cancel_ready_o` are judged against the later budgets of the model window (1,250.1 ps, and
-1,666.8 ps for the arm and cancel pulses), as the design notes give them. The cluster
-finder's run of release 1.0 was resumed after its final copy step, with placement and routing
-kept, because the disk filled for a moment; its flow steps took 2,552 s.
+1,666.8 ps for the arm and cancel pulses), as the design notes give them. The tree engine's
+release 1.1 run was stopped by the kernel for memory in clock-tree synthesis and resumed from
+its placement by a copy of the layout script kept outside the repository, and its flow steps
+from clock-tree synthesis on took 1,868 s. The cluster finder's run of release 1.0 was resumed
+after its final copy step, with placement and routing kept, because the disk filled for a
+moment; its flow steps took 2,552 s.
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
 rebuilds the bank images, runs 100,000 generated candidates through the RTL model store and
