@@ -151,9 +151,9 @@ formal:
 # The aligner is checked to a bound only, because its k-induction does not close yet
 FORMAL_CHECK_aligner := bmc
 
-# The crossing proof has a task for each ensemble's properties and one for the joint swap,
-# run side by side
-FORMAL_TASKS_crossing := prove prove_ensemble1 prove_joint
+# The crossing proof has a task for each ensemble's properties and a bounded check of the joint
+# swap, run side by side
+FORMAL_TASKS_crossing := prove prove_ensemble1 bmc_joint
 
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*

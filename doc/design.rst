@@ -157,12 +157,15 @@ the cluster event, so the rule for register writes in traffic is unchanged.
      - vector sums, total ET and HT saturated to 16 bits
    * - 7
      - negated vector scaled to 1/64 GeV
-   * - 8 to 25
-     - CORDIC
+   * - 8 to 26
+     - CORDIC: 16 iterations, the gain correction as two byte products and their sum, the
+       rounding
 
-``sums_stages`` is 25 and must equal these stages, which the unit checks at elaboration.
-The balancing delay fills the remaining ten cycles up to the sorted list, 35 cycles after the
-cluster event.
+``sums_stages`` is 26 and must equal these stages, which the unit checks at elaboration.
+The balancing delay fills the remaining nine cycles up to the sorted list, 35 cycles after the
+cluster event. The gain correction took one stage in release 1.0. Its whole constant multiply
+became the latest path in synthesis of the block with both ensembles, so it is now split in
+two stages, which costs one cycle of the balancing delay and leaves L unchanged.
 
 Reciprocal and quotient stages
 ------------------------------

@@ -27,9 +27,20 @@ module mzg_cordic
   } scaled_t;
 
   localparam int unsigned QUOT_W = GAIN_PROD_W - 1 - GAIN_SHIFT;
+  localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
+  localparam int unsigned HALF_PROD_W = CORDIC_W - 1 + GAIN_HALF_W;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]       tag;
+    logic [HALF_PROD_W-1:0] high;  // X times the upper byte of the gain correction
+    logic [HALF_PROD_W-1:0] low;   // X times the lower byte
+    logic [ANGLE_W-1:0]     z;
+  } partial_t;
 
   logic        [CORDIC_ITER-1:0] rot_valid_q;
   rotation_t                     rot_q          [CORDIC_ITER];
+  logic                          partial_valid_q;
+  partial_t                      partial_q;
   logic                          scaled_valid_q;
   scaled_t                       scaled_q;
 
@@ -87,7 +98,9 @@ module mzg_cordic
   end
 
   // GAIN CORRECTION
-  // X never goes negative after the pre-rotation, so its sign bit is dropped.
+  // X never goes negative after the pre-rotation, so its sign bit is dropped. The product is
+  // formed from two byte products in one stage and their sum in the next, because the whole
+  // constant multiply missed the clock in synthesis of the block.
   rotation_t last_rot;
   logic      unused_last_y;
 
@@ -95,9 +108,17 @@ module mzg_cordic
   assign unused_last_y = ^last_rot.y;
 
   always_ff @(posedge clk) begin
-    scaled_q.tag       <= last_rot.tag;
-    scaled_q.magnitude <= last_rot.x[CORDIC_W-2:0] * CORDIC_GAIN;
-    scaled_q.z         <= last_rot.z;
+    partial_q.tag  <= last_rot.tag;
+    partial_q.high <= last_rot.x[CORDIC_W-2:0] * CORDIC_GAIN[GAIN_W-1:GAIN_HALF_W];
+    partial_q.low  <= last_rot.x[CORDIC_W-2:0] * CORDIC_GAIN[GAIN_HALF_W-1:0];
+    partial_q.z    <= last_rot.z;
+  end
+
+  always_ff @(posedge clk) begin
+    scaled_q.tag       <= partial_q.tag;
+    scaled_q.magnitude <= ((GAIN_PROD_W - 1)'(partial_q.high) << GAIN_HALF_W) +
+        (GAIN_PROD_W - 1)'(partial_q.low);
+    scaled_q.z         <= partial_q.z;
   end
 
   // ROUNDING AND SATURATION
@@ -129,17 +150,20 @@ module mzg_cordic
   // VALID CHAIN
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_valid_q    <= '0;
-      scaled_valid_q <= 1'b0;
-      result_valid_q <= 1'b0;
+      rot_valid_q     <= '0;
+      partial_valid_q <= 1'b0;
+      scaled_valid_q  <= 1'b0;
+      result_valid_q  <= 1'b0;
     end else if (flush_i) begin
-      rot_valid_q    <= '0;
-      scaled_valid_q <= 1'b0;
-      result_valid_q <= 1'b0;
+      rot_valid_q     <= '0;
+      partial_valid_q <= 1'b0;
+      scaled_valid_q  <= 1'b0;
+      result_valid_q  <= 1'b0;
     end else begin
-      rot_valid_q    <= {rot_valid_q[CORDIC_ITER-2:0], req_i.valid};
-      scaled_valid_q <= rot_valid_q[CORDIC_ITER-1];
-      result_valid_q <= scaled_valid_q;
+      rot_valid_q     <= {rot_valid_q[CORDIC_ITER-2:0], req_i.valid};
+      partial_valid_q <= rot_valid_q[CORDIC_ITER-1];
+      scaled_valid_q  <= partial_valid_q;
+      result_valid_q  <= scaled_valid_q;
     end
   end
 

@@ -109,7 +109,7 @@ package mzg_pkg;
     feature_stages: 16,
     tree_stages:    8,
     sorter_stages:  3,
-    sums_stages:    25,
+    sums_stages:    26,
     framer_stages:  2
   };
 

@@ -25,7 +25,7 @@ package mzg_sums_pkg;
 
   // Cycles of logic from the cluster event to the sums, CORDIC included
   localparam int unsigned SUMS_FRONT_STAGES = 7;
-  localparam int unsigned CORDIC_STAGES = CORDIC_ITER + 2;
+  localparam int unsigned CORDIC_STAGES = CORDIC_ITER + 3;  // iterations, two gain steps, rounding
   localparam int unsigned SUMS_LOGIC_STAGES = SUMS_FRONT_STAGES + CORDIC_STAGES;
 
   // CONSTANTS
