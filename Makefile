@@ -152,19 +152,19 @@ formal:
 FORMAL_CHECK_aligner := bmc
 
 # The crossing proof has a task for each ensemble's properties and a bounded check of the joint
-# swap, run side by side
-FORMAL_TASKS_crossing := prove prove_ensemble1 bmc_joint
+# swap, and a cover task for each of the three, run side by side
+FORMAL_TASKS_crossing  := prove prove_ensemble1 bmc_joint
+FORMAL_COVERS_crossing := cover cover_ensemble1 cover_joint
 
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*
 	$(PYTHON) dv/formal/prepare.py dv/formal/$*/$*.sby $(BUILD)/formal/$*
 	status=0; pids=; \
-	for task in $(or $(FORMAL_TASKS_$*),$(or $(FORMAL_CHECK_$*),prove)); do \
+	for task in $(or $(FORMAL_TASKS_$*),$(or $(FORMAL_CHECK_$*),prove)) $(or $(FORMAL_COVERS_$*),cover); do \
 	  sby -f -d $(BUILD)/formal/$*_$$task $(BUILD)/formal/$*/$*.sby $$task & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid || status=1; done; \
 	exit $$status
-	sby -f -d $(BUILD)/formal/$*_cover $(BUILD)/formal/$*/$*.sby cover
 
 formal-planted:
 	$(PYTHON) dv/formal/planted_faults.py $(BUILD)/formal/planted

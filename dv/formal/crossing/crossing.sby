@@ -2,7 +2,9 @@
 prove proof
 prove_ensemble1 proof
 bmc_joint
-cover
+cover cover_tasks
+cover_ensemble1 cover_tasks
+cover_joint cover_tasks
 
 [options]
 proof: mode prove
@@ -11,8 +13,8 @@ proof: depth 20
 # state that reset cannot reach (the checker's joint flag set while the stores differ)
 bmc_joint: mode bmc
 bmc_joint: depth 20
-cover: mode cover
-cover: depth 30
+cover_tasks: mode cover
+cover_tasks: depth 30
 
 [engines]
 smtbmc bitwuzla
@@ -23,7 +25,9 @@ smtbmc bitwuzla
 prove: read_slang -DFORMAL -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 prove_ensemble1: read_slang -DFORMAL -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 bmc_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-cover: read_slang -DFORMAL --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+cover: read_slang -DFORMAL -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+cover_ensemble1: read_slang -DFORMAL -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+cover_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 prep -top fv_crossing
 # Split the wide score and list registers, so that the bits no property reads are dropped
 flatten

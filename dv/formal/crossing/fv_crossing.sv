@@ -372,17 +372,25 @@ module fv_crossing
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_ENSEMBLES; e++) begin
-        cover (sorted[e].valid && sorted[e].bank_invalid);
-        cover (sorted[e].valid && !sorted[e].bank_invalid);
-        cover (sorted[e].valid && sorted[e].bank);
-        cover (swap_fired[e] && score[e][0].active);
+        if (CHECKED[e]) begin
+          cover (sorted[e].valid && sorted[e].bank_invalid);
+          cover (sorted[e].valid && !sorted[e].bank_invalid);
+          cover (sorted[e].valid && sorted[e].bank);
+          cover (swap_fired[e] && score[e][0].active);
+        end
       end
-      cover (&swap_fired);
-      cover (swap_fired[1] && !swap_fired[0]);
-      cover (g_ensemble[0].u_sva.line[0][1].active && g_ensemble[0].u_sva.line[0][1].last &&
-             (g_ensemble[0].u_sva.line[0][1].bank != bank_sel[0]));
-      cover (g_ensemble[1].u_sva.line[0][1].active && g_ensemble[1].u_sva.line[0][1].last &&
-             (g_ensemble[1].u_sva.line[0][1].bank != bank_sel[1]));
+      if (JOINT) begin
+        cover (&swap_fired);
+        cover (swap_fired[1] && !swap_fired[0]);
+      end
+      if (CHECKED[0]) begin
+        cover (g_ensemble[0].u_sva.line[0][1].active && g_ensemble[0].u_sva.line[0][1].last &&
+               (g_ensemble[0].u_sva.line[0][1].bank != bank_sel[0]));
+      end
+      if (CHECKED[1]) begin
+        cover (g_ensemble[1].u_sva.line[0][1].active && g_ensemble[1].u_sva.line[0][1].last &&
+               (g_ensemble[1].u_sva.line[0][1].bank != bank_sel[1]));
+      end
     end
   end
 
