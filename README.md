@@ -1,22 +1,23 @@
 # Merzig-BDT
 
-Merzig-BDT release 1.0 is the decision stage of a level-one calorimeter trigger, written in
+Merzig-BDT release 1.1 is the decision stage of a level-one calorimeter trigger, written in
 SystemVerilog for ASAP7 at 360 MHz. Every 40 MHz bunch crossing it takes 48 link frames
 (768 towers), checks each frame with a CRC seeded by the crossing number, deskews and
-calibrates the towers, finds up to 36 cluster candidates, builds 16 features for each,
-classifies them with a 32-tree depth-5 boosted decision tree ensemble held in run-time
-registers, and sends the 12 highest passing objects and the energy sums on two output lanes
-at one fixed latency.
+calibrates the towers, finds up to 36 cluster candidates, builds 16 features for each, and
+classifies them with two 32-tree depth-5 boosted decision tree ensembles held in run-time
+registers: ensemble 0 of release 1.0 and ensemble 1 for taus and photons. It sends the 12
+highest passing objects, shared between the two ensembles' lists by a split, and the energy
+sums on two output lanes at one fixed latency.
 
 ```
- 48 lanes                                                                         2 lanes
- ---+----> link rx -> aligner -> calib -> cluster -> feature x4 -> tree x4 -> sorter -> framer ---+--->
-    |        |  CRC,     ^  ^        |        |  gated grid        ^             ^                |
-    |        |  classes  |  |   factor table  +-> energy sums -----|-------------+                |
-    |        |           |  played frames                          |                              |
-    |        v           |                                   model store (2 banks)                |
-    |   +-----------------------------------------------------+                                   |
-    +-->| monitoring block: 8 input and 2 output spy slots,   |<----------------------------------+
+ 48 lanes                                                                              2 lanes
+ ---+----> link rx -> aligner -> calib -> cluster -> feature x4 -+-> ensemble 0: tree x4 -> sorter, list 0 -+-> framer ---+--->
+    |        |  CRC,     ^  ^        |        |  gated grid      +-> ensemble 1: tree x4 -> sorter, list 1 -+   (split)   |
+    |        |  classes  |  |   factor table  +-> energy sums -----------|----------------------|---------------+             |
+    |        |           |  played frames                         model store 0, model store 1 (2 banks each)            |
+    |        v           |                                        joint swap and cancel                                  |
+    |   +-----------------------------------------------------+                                                         |
+    +-->| monitoring block: 8 input and 2 output spy slots,   |<--------------------------------------------------------+
         | playback, lane error counters, rate counters        |
         +-----------------------------------------------------+
  fast commands -> control (timing, re-timing, test enable, tag checker)   APB4 -> register file -> windows
@@ -24,7 +25,7 @@ at one fixed latency.
 
 ## Features
 
-Release 1.0. Every feature below is built in the RTL and run by the tests named beside it,
+Release 1.1. Every feature below is built in the RTL and run by the tests named beside it,
 all of which are part of `make ci` except where the row says otherwise.
 
 | Feature | Tested by |
@@ -35,8 +36,8 @@ all of which are part of `make ci` except where the row says otherwise.
 | Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker` |
 | 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step | `unit-feature`, `unit-recip` |
-| Four tree engines of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two model banks swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `formal-model_store`, `formal-crossing` |
-| Top 12 objects by 3x3 ET among those passing a selected working point | `unit-sorter`, `formal-sorter` |
+| Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `formal-model_store`, `formal-crossing` |
+| Top 12 objects by 3x3 ET among those passing a selected working point, in each list | `unit-sorter`, `formal-sorter` |
 | Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset` |
 | Two sorter lists (WP_SEL of ensemble 0, WP_MASK1 of ensemble 1) sharing the 12 objects by OBJ_SPLIT, each list's overflow against its own slots, the split sent on both lanes | `top-ens_split`, `top-ens_wp_mask`, `top-ens_overflow`, `top-ens_lane1_crc` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
@@ -44,7 +45,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths`, `top-calib_first_marker` |
 | Output framer with the CRC, flags and tag checker on two lanes | `unit-framer`, every top-level test; the tag checker by a deliberate test bug in `make planted-tag`, outside CI |
 | Monitoring block with ten slots of 128 crossings: spy on eight selectable input lanes and both output lanes, playback of stored frames after the aligner from the test-enable command, per-lane error counters and per-working-point rate counters | `unit-monitor`, `top-mon_spy`, `top-mon_spy_faults`, `top-mon_out`, `top-mon_play`, `top-mon_play_faults`, `top-mon_retime`, `top-mon_reset`, `top-mon_regs`, `formal-monitor` |
-| APB4 register file with an interrupt and the VERSION register reading 0x00010000 (release 1.0), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `formal-regfile` |
+| APB4 register file with an interrupt and the VERSION register reading 0x00010001 (release 1.1), eight rate counters, C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `formal-regfile` |
 | Asynchronous reset with every control output known after it | `top-reset`, `top-random-reset`, and `make netlist-sim` on the synthesized netlist, outside CI |
 
 The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
@@ -101,7 +102,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,130 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.528 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
-| Synthesis, whole block with both ensembles, ASAP7 slow corner | 360 MHz | 3,833,073 cells, 376,902 registers, area 448,842 um^2, clock missed by 329 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q` to `scaled_q`), worst endpoint -657 ps before buffering (the feature builder's reciprocal), 705 s CPU and 3.5 GB with the tree engines and model stores kept as modules; no netlist was written, because the kernel stopped the run for memory in its last report | `make synth` |
+| Synthesis, whole block with both ensembles, ASAP7 slow corner | 360 MHz | 3,827,474 cells, 376,955 registers, area 448,618 um^2, clock missed by 331 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`), worst endpoint -614 ps before buffering (the feature builder's reciprocal), 708 s CPU and 4.2 GB with the tree engines and model stores kept as modules | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | not run on release 1.1, because the synthesis row above left no netlist | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 40 rows of release 1.0 (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived. They were not run again with the rows of release 1.1 | `make mutants` |
 | Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m62 and m63 survived and are waived | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
@@ -193,18 +194,22 @@ Timing closure and layout:
   slots, and 98% of the overflow lay within 20 um of the die edge. The full tree engine
   passed afterwards with its pins spread over four edges of a 560 um die at 79% of the slots,
   which was not tried on the store.
-- Whole-block synthesis of release 1.1 misses the clock by 329 ps (11.8%) on the tool's
-  layout estimate, where release 1.0 met it by 8 ps. The estimate's latest path is the
-  energy sums' CORDIC scaling (`rot_q[15]` to `scaled_q`), a unit that release 1.1 did not
-  change, and the worst endpoints before buffering (-657 ps) are in the feature builder's
-  reciprocal and moment units, as before. The block has 79% more cells and the estimate's
-  clock tree is 342 ps deep. Why the CORDIC path became the latest was not analysed, and no
-  RTL was changed for it.
+- Whole-block synthesis of release 1.1 misses the clock on the tool's layout estimate, where
+  release 1.0 met it by 8 ps. Its latest path was the energy sums' CORDIC gain correction, a
+  27-bit by 16-bit constant product in one stage (`rot_q[15]` to `scaled_q`, missed by 329 ps
+  and 386 ps in two runs). The product was split into two byte products and their sum in the
+  next stage (`sums_stages` 26, which takes one cycle from the energy sums' balancing delay
+  and leaves L at 50), and the estimate still misses by 331 ps, now on the byte products
+  (`rot_q[15]` to `partial_q`). Such a product takes well under the period on its own, and
+  the energy sums' own layout met setup with 325 ps before the split, so the miss is likely
+  the estimate's wires across a die of 3.8 million cells rather than the logic, but this was
+  not analysed further. After these two attempts the miss stands at 331 ps (`make synth`).
+  The worst endpoints before buffering (-614 ps) are in the feature builder's reciprocal, as
+  in release 1.0.
 - Whole-block synthesis was stopped by the kernel for memory three times on the shared
   machine: twice in the flat build (at 6.8 GB and 4.2 GB) and once with the tree engines and
-  model stores kept as modules (at 3.5 GB, in the last report, before the netlist was
-  written). The script now writes the netlist before its reports. Without a netlist,
-  `make netlist-sim` was not run on release 1.1.
+  model stores kept as modules (at 3.5 GB, in its last report). The script now keeps those
+  modules and writes the netlist before its reports, and the later runs finished in 4.2 GB.
 - The cluster finder has not been laid out under the SDC that times the output rule directly.
   Its layout without the setup margin (`make pnr-mzg_cluster`) was stopped by the kernel for
   memory 33 minutes into clock-tree synthesis, while other layouts shared the machine, and it
