@@ -116,25 +116,23 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
-the period. The rows of `mzg_link_rx`, `mzg_aligner`, `mzg_calib`, `mzg_feature`,
-`mzg_energy_sums`, `mzg_control`, `mzg_counters` and `mzg_monitor` come from layouts under
-that SDC. In each of them but the energy sums, the WC setup figure is the output rule's
-slack (the budget less the latest output). The other rows come from the layouts of release
-1.0, under the earlier SDC with an output delay of 30% of the period, and their outputs were
-held to the same budget by the corner report alone.
+the period, and every row below comes from a layout under it, except the full-size model
+store's, which is the second attempt of release 1.0. In most rows the WC setup figure is the
+output rule's slack (the budget less the latest output). The energy sums' row is from the
+RTL with the CORDIC gain correction split over two stages.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mzg_link_rx` | full | 60,191 | 147.0 | 42.6 | 21.7 | 686.4 | 0 | 0 | pass |
 | `mzg_aligner` | full | 61,555 | 417.5 | 61.3 | 28.1 | 415.9 | 0 | 0 | pass |
 | `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
-| `mzg_cluster` | full | 422,908 | 1,185.7 | 56.1 | 24.2 | 759.0 | 0 | 0 | pass |
+| `mzg_cluster` | full | 422,275 | 136.2 | 39.2 | 17.5 | 697.2 | 0 | 0 | pass |
 | `mzg_feature` | full | 284,190 | 283.3 | 34.5 | 11.7 | 550.1 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
 | `mzg_model_store_reduced` | 8 of 32 trees | 88,697 | 124.6 | 56.3 | 22.6 | 582.3, `cancel_ready_o` 1,125.5 of 1,250.1 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
-| `mzg_energy_sums` | full | 113,709 | 325.1 | 46.3 | 20.8 | 426.7 | 0 | 0 | pass |
+| `mzg_energy_sums` | full | 113,770 | 347.3 | 44.6 | 18.7 | 486.1 | 0 | 0 | pass |
 | `mzg_out_framer` | full | 4,553 | 574.2 | 90.8 | 41.3 | 259.2 | 0 | 0 | pass |
 | `mzg_control` | full | 656 | 454.9 | 96.6 | 42.2 | 378.5 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,713 | 555.8 | 99.8 | 46.2 | 277.6 | 0 | 0 | pass |
@@ -148,9 +146,9 @@ the model store is the 8-tree stand-in). The swap unit's outputs and the store's
 1,666.8 ps for the arm and cancel pulses), as the design notes give them. The tree engine's
 release 1.1 run was stopped by the kernel for memory in clock-tree synthesis and resumed from
 its placement by a copy of the layout script kept outside the repository, and its flow steps
-from clock-tree synthesis on took 1,868 s. The cluster finder's run of release 1.0 was resumed
-after its final copy step, with placement and routing kept, because the disk filled for a
-moment; its flow steps took 2,552 s.
+from clock-tree synthesis on took 1,868 s. The cluster finder's first run under this SDC was
+stopped by the kernel for memory in clock-tree synthesis, and its second run, without the
+setup margin that release 1.0 needed, passed in 2,001 s.
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
 rebuilds the bank images, runs 100,000 generated candidates through the RTL model store and
@@ -210,11 +208,6 @@ Timing closure and layout:
   machine: twice in the flat build (at 6.8 GB and 4.2 GB) and once with the tree engines and
   model stores kept as modules (at 3.5 GB, in its last report). The script now keeps those
   modules and writes the netlist before its reports, and the later runs finished in 4.2 GB.
-- The cluster finder has not been laid out under the SDC that times the output rule directly.
-  Its layout without the setup margin (`make pnr-mzg_cluster`) was stopped by the kernel for
-  memory 33 minutes into clock-tree synthesis, while other layouts shared the machine, and it
-  was not repeated. Its row is from release 1.0, under the earlier SDC and with a setup margin
-  of 1,150 ps that kept its outputs inside the rule.
 - The model store's `cancel_ready_o` starts at the crossing tag input, because a cancel must
   be refused in the cycle its swap fires and the swap unit decides in that cycle. The swap
   unit's arm, cancel, forward and response paths are also combinational, to keep the wait
