@@ -85,6 +85,16 @@ function automatic bit [31:0] swap_word(bit [1:0] named, int target, bit cancel 
   return {cancel, 13'h0, named, 4'h0, 12'(target)};
 endfunction
 
+// Every node compares 3x3 ET with one threshold, so a candidate with a seed goes to leaf 31 when
+// the threshold is 0 and to leaf 0 when it is 0xFFFF. The passing model routes right and has
+// every leaf at +2047, the failing one routes left onto leaf 0 at -2048. The two differ in their
+// nodes as well as in every decision, which a pair of complements cannot.
+function automatic void route_model(mzg_ref_bank bank, bit pass_all);
+  for (int n = 0; n < REF_NODES; n++) bank.node[n] = {1'b0, 4'd1, pass_all ? 16'h0000 : 16'hFFFF};
+  for (int l = 0; l < REF_LEAVES; l++) bank.leaf[l] = (!pass_all && (l % 32 == 0)) ? 12'h800 : 12'h7FF;
+  for (int k = 0; k < REF_WPS; k++) bank.wp[k] = '0;
+endfunction
+
 function automatic int unsigned store_status_addr(int ens);
   return (ens == 0) ? A_MODEL_STATUS : A_MODEL1_STATUS;
 endfunction
@@ -165,6 +175,8 @@ endtask
 task automatic test_ens_swap();
   mzg_ref_bank model0[2];
   mzg_ref_bank model1[2];
+  mzg_ref_bank route_fail;
+  mzg_ref_bank route_pass;
   int fired0;
   int fired1;
   int joint;
@@ -172,6 +184,8 @@ task automatic test_ens_swap();
     model0[b] = new();
     model1[b] = new();
   end
+  route_fail = new();
+  route_pass = new();
   random_ensemble_model(test_rng, model0[0]);
   complement_model(model0[0], model0[1]);
   random_ensemble_model(test_rng, model1[0]);
@@ -250,6 +264,26 @@ task automatic test_ens_swap();
   apb_write(A_COUNTER_CLEAR, 32'h4);
   for (int k = 0; k < 8; k++)
     apb_expect(A_RATE_COUNT0 + 4 * k, 32'(predictor.rate_count[k]), 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d cleared", k));
+
+  // Joint swaps between banks that differ in their nodes. The crossing ahead of each swap has
+  // its last slot in the node stage when the next crossing fires the swap, so it shows whether
+  // that stage keeps its own crossing's bank.
+  route_model(route_fail, 0);
+  route_model(route_pass, 1);
+  apb_write(A_WP_SEL, 32'd0);
+  apb_write(A_WP_MASK1, 32'h1);
+  for (int r = 0; r < 3; r++) begin
+    load_model(route_fail, 1, 0);
+    load_model(route_fail, 1, 1);
+    apb_write(A_MODEL_SWAP, swap_word(2'b11, (ens_tag_now() + 6) % ENS_ORBIT));
+    wait_cycles(ENS_ORBIT_CYCLES);
+    load_model(route_pass, 1, 0);
+    load_model(route_pass, 1, 1);
+    apb_write(A_MODEL_SWAP, swap_word(2'b11, (ens_tag_now() + 6 + 7 * r) % ENS_ORBIT));
+    wait_cycles(ENS_ORBIT_CYCLES);
+  end
+  expect_store(0, 32'h0, 32'h0000_0040, "no swap pending after the node-bank swaps");
+  expect_store(1, 32'h0, 32'h0000_0040, "no swap pending after the node-bank swaps");
 
   check(bank_sensitive > 0, $sformatf("%0d crossings would differ under the other ensemble-0 bank", bank_sensitive));
   check(bank1_sensitive > 0, $sformatf("%0d crossings would differ under the other ensemble-1 bank", bank1_sensitive));
