@@ -57,7 +57,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout \
+.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
         agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
         planted-tag netlist-sim
 all: lint elab test
@@ -152,16 +152,28 @@ formal:
 FORMAL_CHECK_aligner := bmc
 
 # The crossing proof has a task for each ensemble's properties and a bounded check of the joint
-# swap, and a cover task for each of the three, run side by side
+# swap, run side by side. Its cover tasks (cover, cover_ensemble1, cover_joint) stay out of this
+# target: each reached its first covers at step 17 and then ran past 25 minutes without a
+# verdict, so make formal-crossing-cover runs them alone, outside CI.
 FORMAL_TASKS_crossing  := prove prove_ensemble1 bmc_joint
-FORMAL_COVERS_crossing := cover cover_ensemble1 cover_joint
+FORMAL_COVERS_crossing := none
 
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*
 	$(PYTHON) dv/formal/prepare.py dv/formal/$*/$*.sby $(BUILD)/formal/$*
 	status=0; pids=; \
-	for task in $(or $(FORMAL_TASKS_$*),$(or $(FORMAL_CHECK_$*),prove)) $(or $(FORMAL_COVERS_$*),cover); do \
+	for task in $(or $(FORMAL_TASKS_$*),$(or $(FORMAL_CHECK_$*),prove)) $(filter-out none,$(or $(FORMAL_COVERS_$*),cover)); do \
 	  sby -f -d $(BUILD)/formal/$*_$$task $(BUILD)/formal/$*/$*.sby $$task & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	exit $$status
+
+formal-crossing-cover:
+	@mkdir -p $(BUILD)/formal/crossing
+	$(PYTHON) dv/formal/prepare.py dv/formal/crossing/crossing.sby $(BUILD)/formal/crossing
+	status=0; pids=; \
+	for task in cover cover_ensemble1 cover_joint; do \
+	  sby -f -d $(BUILD)/formal/crossing_$$task $(BUILD)/formal/crossing/crossing.sby $$task & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid || status=1; done; \
 	exit $$status
