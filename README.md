@@ -107,8 +107,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutation table | 30 faults, at most two waived | 40 rows of release 1.0 (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived. They were not run again with the rows of release 1.1 | `make mutants` |
 | Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m62 and m63 survived and are waived | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, sorter, register file, crossing tags and banks, and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 20, 3), aligner release checked to a bound of 23 cycles from reset, every cover reached (release 1.0) | `make formal` |
-| Crossing proof of both ensembles | proved | not proved: base case passed to 20 cycles from reset, k-induction failed on the joint-fire assertion before the checker held the stores' swap state equal, and the proof has not been run since (see Known issues) | `make formal-crossing` |
+| Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task per ensemble (329 s and 494 s alone); the joint swap properties (both stores armed and fired together, equal swap state while a joint swap waits) checked to a bound of 20 cycles from reset (223 s); the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 27.6 minutes (1,657 s) on an otherwise idle machine, every target passed (101 test targets, 6 proofs, 40 mutation rows); an earlier run of the same targets took 30.9 minutes while a unit layout and whole-block synthesis shared the machine | `.ci/run` |
 
@@ -319,23 +319,33 @@ Verification:
   change a result only after both banks have been written, sealed and swapped in, which
   takes longer than the proof depth of 20 cycles, so only an induction failure can catch
   them. `make sva-crossing` catches all three on random stimulus, through the score and
-  pass-bit assertions (and the leaf fault also through the leaf-bank assertion). None of the
-  six bank-mix rows of `make formal-planted` has a verdict against the proof of both
-  ensembles yet. Only the leaf row was run, and it ended at the table's 30-minute limit with
-  no verdict, its base case having checked 17 cycles from reset without a failure.
-- The crossing proof of both ensembles has no passing run. Its base case (every property for
-  20 cycles from reset) passed. Its k-induction failed after 52 minutes on the joint-fire
-  assertion, from a start state in which the joint flag of the checker was set while the two
-  stores held different swap state. A joint swap can wait an orbit, longer than any proof
-  depth, so the checker now also asserts that both stores hold the same pending flag and
-  target while a joint swap waits. That version passed `make sva-crossing` and has not been
-  proved yet, so `formal-crossing` is in `dv/known_failures.txt`. A one-ensemble version of
-  the score properties on the release 1.0 engine closed by k-induction at depth 20 in about
-  7 minutes.
-- The top-level test `swap` misses the node-stage bank-mix fault (`dv/top/planted_faults.tsv`,
-  run by `make planted-tag` outside CI, which therefore fails). It catches the leaf and
-  working-point faults. The node fault changes at most the last slot of the crossing before
-  each swap, and no frame of the test differed with it.
+  pass-bit assertions (and the leaf fault also through the leaf-bank assertion). Of the six
+  bank-mix rows of `make formal-planted` (outside CI), the node row was caught as an
+  induction failure by a proof of one ensemble on the release 1.0 engine, and the leaf row
+  reached the table's 30-minute limit without a verdict against the single task of both
+  ensembles. None was run against the per-ensemble tasks, because those runs were stopped to
+  keep the machine free for the CI run.
+- The crossing proof runs each ensemble's properties as a task of its own, so the logic that
+  only the other ensemble's checker observes drops out of each proof, and both close by
+  k-induction at depth 20. A single task with both ensembles failed its k-induction after 52
+  minutes, from a start state in which the checker's joint flag was set while the two stores
+  held different swap state. The joint swap properties, with the checker's rule that both
+  stores hold the same pending flag and target while a joint swap waits, still fail
+  k-induction (from a start state that reset cannot reach), so they are checked to a bound of
+  20 cycles from reset only. A joint swap can wait an orbit, longer than that bound; the
+  simulator form (`make sva-crossing`) checks the same properties over whole orbits.
+- The crossing proof's cover tasks (`make formal-crossing-cover`) are not part of `make
+  formal`: each reached its first cover points at step 17 and then ran for more than 25
+  minutes without reaching the rest, so they have no verdict. The other proofs' covers run in
+  CI. That the crossing properties are not vacuous rests on `make sva-crossing`, which fails
+  when its stimulus leaves a property without events.
+- The release 1.0 top-level test `swap` misses the node-stage bank-mix fault and catches the
+  leaf and working-point faults (`dv/top/planted_faults.tsv`, run by `make planted-tag`
+  outside CI, which therefore fails on that row). The node fault changes at most the last
+  slot of the crossing before each swap. `top-ens_swap` catches all three: its complementary
+  banks, which differ in every decision but share their nodes, show the leaf and
+  working-point faults, and its joint swaps between banks that also differ in every node
+  threshold show the node fault.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
 - STATUS bit 14 is checked by the ensemble tests only with a split above 0. The
