@@ -289,6 +289,11 @@ slot of the previous crossing one cycle after that swap, so fewer seeds would le
 The engine's bank registers stay right under such a fault, so only the score and pass-bit
 checks see it.
 
+The crossing proof runs as three tasks: each ensemble's properties, proved by k-induction,
+and the joint swap properties, checked to a bound of 20 cycles from reset because their
+k-induction fails from a state that reset cannot reach. Its cover tasks run alone in
+``make formal-crossing-cover``, outside CI, because they did not finish in 25 minutes.
+
 Measurements
 ------------
 
@@ -368,6 +373,10 @@ second ensemble sit in ``dv/top/tests/ensemble_tests.svh``.
        candidate's decision
      - ``ens_swap``
    * - class bit on a root node kept, bit 20 of another node dropped, score select kept
+     - ``ens_swap``
+   * - joint swaps between banks that differ in every node threshold as well as in every
+       decision, so a crossing whose last slot reads the next crossing's nodes is seen (the
+       node-stage bank-mix fault of ``dv/top/planted_faults.tsv``)
      - ``ens_swap``
    * - joint swap accepted in the cycle its crossing's first candidate enters the engines
        (fires for both stores an orbit later), and one cycle earlier (fires at once)
