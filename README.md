@@ -82,7 +82,8 @@ Outside CI: `make synth` synthesizes the whole block and prints its worst paths,
 `make pnr` lays out the units named in `PNR_UNITS` and checks each routed netlist against its
 RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
 `make mutant-proofs` reruns the four equivalence proofs of the mutation table,
-`make formal-planted` runs the proofs against deliberate faults, and `make planted-tag` runs
+`make formal-planted` runs the proofs against deliberate faults, `make formal-crossing-cover`
+runs the cover tasks of the crossing proof, and `make planted-tag` runs
 top-level tests on copies of the RTL with deliberate faults (the tag fault and three bank-mix
 faults).
 
