@@ -105,8 +105,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Synthesis, whole block with both ensembles, ASAP7 slow corner | 360 MHz | 3,827,474 cells, 376,955 registers, area 448,618 um^2, clock missed by 331 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`), worst endpoint -614 ps before buffering (the feature builder's reciprocal), 708 s CPU and 4.2 GB with the tree engines and model stores kept as modules | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,491 frames compared, 14,279 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 40 rows of release 1.0 (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, less 2 whose lines changed): 36 killed, 4 proved equivalent, 0 waived. They were not run again with the rows of release 1.1 | `make mutants` |
-| Mutation rows of release 1.1 | at most two waived in the whole table | 10 rows (m54 to m56, m58 to m64): 8 killed, m62 and m63 survived and are waived | `make mutants MUTANT_IDS="m54 m55 m56 m58 m59 m60 m61 m62 m63 m64"` |
+| Mutation table | 30 faults, at most two waived | 49 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block and 10 on the lines of release 1.1, less 3 whose lines changed): 43 killed, 4 proved equivalent, 2 waived (m62 and m63, lint sinks) | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task per ensemble (329 s and 494 s alone); the joint swap properties (both stores armed and fired together, equal swap state while a joint swap waits) checked to a bound of 20 cycles from reset (223 s); the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
