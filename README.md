@@ -106,11 +106,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block with both ensembles, ASAP7 slow corner | 360 MHz | 3,827,474 cells, 376,955 registers, area 448,618 um^2, clock missed by 331 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`), worst endpoint -614 ps before buffering (the feature builder's reciprocal), 708 s CPU and 4.2 GB with the tree engines and model stores kept as modules | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models: 1,491 frames compared, 14,279 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 49 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block and 10 on the lines of release 1.1, less 3 whose lines changed): 43 killed, 4 proved equivalent, 2 waived (m62 and m63, lint sinks) | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.73% of branches, 91 of 91 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines, 98.79% of branches, 111 of 111 cover points hit (merged from the CI run below after its one exclusion line was moved) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file and monitoring slot ownership proved by k-induction (depths 8, 4, 4, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task per ensemble (329 s and 494 s alone); the joint swap properties (both stores armed and fired together, equal swap state while a joint swap waits) checked to a bound of 20 cycles from reset (223 s); the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 27.6 minutes (1,657 s) on an otherwise idle machine, every target passed (101 test targets, 6 proofs, 40 mutation rows); an earlier run of the same targets took 30.9 minutes while a unit layout and whole-block synthesis shared the machine | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 41.2 minutes (2,473 s) with no other job on the machine: 124 of 125 test targets passed (agreement-ens1-heldout a listed known failure), 7 proofs and 49 mutation rows passed; `make coverage` failed on an exclusion whose aligner lines had moved, mended after the run (the figure above is the same data merged again), and the whole run was not repeated | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -230,18 +230,15 @@ Timing closure and layout:
 
 Verification:
 
-- CI took 27.6 minutes for release 1.0, close to its half-hour aim. Its serial step was the
-  top-level Verilator build with coverage (1,193 s), because one coroutine of about 129,000
-  lines of C++ held the testbench's tests and one core compiled it. Each test now runs in an
-  initial block of its own (`dv/top/README.rst`), so the largest test coroutine is about
-  14,000 lines and the C++ is compiled in as many groups as `NPROC` gives. On the shared
-  8-core machine, with `NPROC=4` and a load average of 25 to 58 from other jobs,
-  `make vl-top-build` took 2,962 s before the change (1,582 s of CPU, about 990 s of it in
-  the one file that held the coroutine) and 1,172 s after it, with the tests
-  `sof_mid_unlocked` and `calib_first_marker` added (974 s of CPU, at most about 340 s in one
-  compile). The compiler processes of both builds ran at raised priority for part of
-  the build, so the wall times are not comparable with the release figure. A whole
-  `.ci/run` has not been timed since the change, and no 2-core machine was timed.
+- CI takes 41.2 minutes with the second ensemble (`.ci/run`, 2,473 s), over its half-hour
+  aim. Its test step is the long one: 125 targets, four at a time, where release 1.0 had
+  101. The top-level Verilator build took 793 s, and the top-level tests of both ensembles
+  run longer in both simulators, for example `top-ens_swap` 361 s and `top-ens_joint_entry`
+  241 s in the simulator. Each top-level test now runs in an initial block of its own
+  (`dv/top/README.rst`), so the largest test coroutine is about 14,000 lines of C++ instead of
+  129,000, and the build's C++ is compiled in as many groups as `NPROC` gives; the build took
+  2,962 s before that change and 1,172 s after it on a loaded machine (`make vl-top-build`,
+  NPROC 4).
 - With each top-level test in an initial block of its own, the simulator runs the processes
   woken by one clock edge in another order. `make top-mon_play` then ends one cycle later
   and compares one more output frame (3,688 checks passed against 3,686 before, 1,735 frames
