@@ -428,11 +428,11 @@ E, H3 and H5 the exact sums of E*h over the same windows.
      - 5x5 ET sum
      - sat16(E5)
    * - 3
-     - 3x3 hadronic ET
-     - sat16(rne(H3/8))
+     - 3x3 hadronic ET, 1/8 count
+     - sat16(H3)
    * - 4
-     - 5x5 hadronic ET
-     - sat16(rne(H5/8))
+     - 5x5 hadronic ET, 1/8 count
+     - sat16(H5)
    * - 5
      - isolation, Q8.8
      - sat16(RQ(E5-E3, E3, 8))
@@ -466,6 +466,15 @@ E, H3 and H5 the exact sums of E*h over the same windows.
    * - 15
      - quality count
      - towers of the 5x5 with quality other than 0
+
+Features 0 to 4 and 12 to 15 are exact sums and counts and are never rounded. The hadronic
+sums keep the eighths that the hadronic code gives, so their unit is 1/8 of an ET count
+(1/16 GeV), and they saturate at 65535, which is 8,191.875 counts of hadronic ET.
+
+Features 5 to 11 are rounded, the ratios by RQ and the second moments by RQ and
+rne(m1*m1/8192), as written below. A tie is a candidate whose exact feature value lies halfway
+between two steps. RQ can round a tie either way, because it rounds the product with the
+reciprocal y1 and not the exact quotient.
 
 The second moments use d, the offset of a tower from the seed (-2 to 2) in eta or in phi.
 With S1 = sum of E*d and S2 = sum of E*d*d over the 5x5:

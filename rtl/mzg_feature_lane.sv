@@ -105,13 +105,6 @@ module mzg_feature_lane
     return $signed({{(MOM1_W + 1 - LINE_W) {1'b0}}, line});
   endfunction
 
-  // Round half to even of value / 8
-  function automatic logic [31:0] rne_eighth(logic [31:0] value);
-    logic up;
-    up = value[2] && (value[1] || value[0] || value[3]);
-    return (value >> 3) + 32'(up);
-  endfunction
-
   // SLOT SEQUENCER AND 5x5 WINDOW
   slot_t window_slot;
   mzg_ctower_t win_q[SPAN][SPAN];
@@ -317,8 +310,8 @@ module mzg_feature_lane
     direct_d.seed_et   = FEATURE_W'(seed_et_5_q);
     direct_d.et3       = sat16(32'(et3_5_q));
     direct_d.et5       = sat16(32'(et5_5_q));
-    direct_d.had3      = sat16(rne_eighth(32'(had3_5_q)));
-    direct_d.had5      = sat16(rne_eighth(32'(had5_5_q)));
+    direct_d.had3      = sat16(32'(had3_5_q));
+    direct_d.had5      = sat16(32'(had5_5_q));
     direct_d.block     = FEATURE_W'(block_5_q);
     direct_d.ring      = ring_5_q;
     direct_d.fine      = FEATURE_W'(fine_5_q);

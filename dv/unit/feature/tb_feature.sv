@@ -180,8 +180,8 @@ module tb_feature;
     f[0] = FEATURE_W'(seed_et);
     f[1] = FEATURE_W'(sat16(e3));
     f[2] = FEATURE_W'(sat16(e5));
-    f[3] = FEATURE_W'(sat16(rne_div(h3, 8)));
-    f[4] = FEATURE_W'(sat16(rne_div(h5, 8)));
+    f[3] = FEATURE_W'(sat16(h3));
+    f[4] = FEATURE_W'(sat16(h5));
     f[5] = FEATURE_W'(sat16(rq(e5 - e3, e3, 8)));
     f[6] = FEATURE_W'(rq(h3, 8 * e3, 15));
     f[7] = FEATURE_W'(rq(h5, 8 * e5, 15));
@@ -252,6 +252,7 @@ module tb_feature;
   int seen_empty;
   int seen_sat[NUM_FEATURES];
   int seen_one;
+  int seen_eighths;
   int flushed_slots;
   int met_flush_events;
 
@@ -289,6 +290,7 @@ module tb_feature;
                 seen_sat[i] += (cand[q].features[i] == FEATURE_W'(FEATURE_MAX));
               end
               seen_one += (cand[q].features[11] == FEATURE_W'(1 << 15));
+              seen_eighths += (cand[q].features[4][2:0] != '0);
             end else begin
               seen_empty++;
             end
@@ -607,6 +609,7 @@ module tb_feature;
     seen_valid = 0;
     seen_empty = 0;
     seen_one = 0;
+    seen_eighths = 0;
     flushed_slots = 0;
     met_flush_events = 0;
     for (int i = 0; i < NUM_FEATURES; i++) begin
@@ -648,7 +651,9 @@ module tb_feature;
     $display("every slot checked at cluster event + slot + %0d", STAGES);
     $display("candidates with a seed: %0d, empty slots: %0d, seed over 3x3 at 1.0: %0d",
              seen_valid, seen_empty, seen_one);
-    $display("saturated features 2, 4, 5: %0d, %0d, %0d", seen_sat[2], seen_sat[4], seen_sat[5]);
+    $display("saturated features 2, 3, 4, 5: %0d, %0d, %0d, %0d", seen_sat[2], seen_sat[3],
+             seen_sat[4], seen_sat[5]);
+    $display("5x5 hadronic sums off a whole count: %0d", seen_eighths);
     $display("slots dropped by the flush: %0d, events that met the flush: %0d", flushed_slots,
              met_flush_events);
     $display("padded instance (%0d stages): %0d lane cycles compared, %0d mismatches",
@@ -656,7 +661,8 @@ module tb_feature;
     if (padded_failed != 0) begin
       fail("padded instance differs from the delayed candidates");
     end
-    if (seen_sat[2] == 0 || seen_sat[4] == 0 || seen_sat[5] == 0 || seen_one == 0
+    if (seen_sat[2] == 0 || seen_sat[3] == 0 || seen_sat[4] == 0 || seen_sat[5] == 0
+        || seen_one == 0 || seen_eighths == 0
         || flushed_slots == 0 || met_flush_events == 0) begin
       fail("a directed limit case was not reached");
     end
@@ -668,7 +674,7 @@ module tb_feature;
   end
 
   // COVER POINTS
-  // Only the 5x5 sum, the 5x5 hadronic sum and the isolation ratio can reach 0xFFFF. The other
+  // Only the 5x5 sum, both hadronic sums and the isolation ratio can reach 0xFFFF. The other
   // features are bounded below it, and a part over its whole is at most 32768.
   logic [NUM_FEATURES-1:0] cover_saturated;
   logic [NUM_FEATURES-1:0] cover_unity;
@@ -687,6 +693,7 @@ module tb_feature;
   end
 
   cp_features_e5_saturated: cover property (@(posedge clk) cover_saturated[2]);
+  cp_features_h3_saturated: cover property (@(posedge clk) cover_saturated[3]);
   cp_features_h5_saturated: cover property (@(posedge clk) cover_saturated[4]);
   cp_features_isolation_saturated: cover property (@(posedge clk) cover_saturated[5]);
   cp_features_e3_over_e5_unity: cover property (@(posedge clk) cover_unity[10]);
