@@ -11,6 +11,7 @@ import onnxruntime
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 import bank  # noqa: E402
+import candidates  # noqa: E402
 
 TARGET = 0.999
 FEATURE_NAMES = (
@@ -35,7 +36,6 @@ FEATURE_NAMES = (
 
 RATIOS = (5, 6, 7, 10, 11)
 MOMENTS = (8, 9)
-EIGHTHS = (3, 4)
 
 
 def flip_cause(feature, real, real32, fixed, threshold):
@@ -50,8 +50,6 @@ def flip_cause(feature, real, real32, fixed, threshold):
         return "ratio rounding"
     if feature in MOMENTS:
         return "moment rounding"
-    if feature in EIGHTHS:
-        return "rounding of a sum / 8"
     return "integer threshold"
 
 
@@ -179,6 +177,24 @@ def main():
     feature_of = np.broadcast_to(image["feature"][None], flipped.shape)
     print(f"Decision agreement, model {args.model}, {count} candidates, fixed point from the {source}")
     print(f"node decisions compared: {int(real_node.sum()) * count}")
+    # Rounding ties per feature
+    exact_ties, cast_ties = candidates.ties(real)
+    print("rounding ties per feature (float64 value on a tie / put on a tie by the float32 cast / either")
+    print("one on a split threshold of this model):")
+    for f in range(len(FEATURE_NAMES)):
+        thresholds = float_fields["float_threshold"][(float_fields["feature"] == f) & real_node[0]]
+        tied = exact_ties[:, f] | cast_ties[:, f]
+        on_split = int(np.isin(real32[tied, f], thresholds).sum())
+        rule = "rounded" if f in candidates.ROUNDED else "exact"
+        print(
+            f"  feature {f:2d} {FEATURE_NAMES[f]:<13} {rule:<7} {int(exact_ties[:, f].sum()):6d} / "
+            f"{int(cast_ties[:, f].sum()):6d} / {on_split}"
+        )
+    exact_columns = [f for f in range(len(FEATURE_NAMES)) if f not in candidates.ROUNDED]
+    checks += 1
+    if np.any((exact_ties | cast_ties)[:, exact_columns]) or np.any(fixed[:, exact_columns] != real[:, exact_columns]):
+        failures.append("an unrounded feature differs from its float value or lies on a tie")
+
     print("node flips per feature (all real nodes / on the float path):")
     for f in range(len(FEATURE_NAMES)):
         total = int((flipped & (feature_of == f)).sum())

@@ -7,6 +7,9 @@ ETA_ROWS = 24
 ET_MAX = 4095
 FEATURE_MAX = 65535
 NUM_FEATURES = 16
+# Features formed by a rounded quotient, so a float value can sit on a tie between two steps.
+# Every other feature is an exact sum or count and equals its float value below the clamp.
+ROUNDED = (5, 6, 7, 8, 9, 10, 11)
 
 def _rne_div_int(num, den):
     """Round num/den to nearest, ties to even, for Python ints num >= 0, den > 0."""
@@ -307,8 +310,8 @@ def features_fixed(towers, eta):
     f[:, 0] = s["e0"]
     f[:, 1] = sat16(s["e3"])
     f[:, 2] = sat16(s["e5"])
-    f[:, 3] = sat16(rne_shift(s["h3"], 3))
-    f[:, 4] = sat16(rne_shift(s["h5"], 3))
+    f[:, 3] = sat16(s["h3"])
+    f[:, 4] = sat16(s["h5"])
     f[:, 5] = sat16(rq(s["e5"] - s["e3"], s["e3"], 8))
     f[:, 6] = rq(s["h3"], 8 * s["e3"], 15)
     f[:, 7] = rq(s["h5"], 8 * s["e5"], 15)
@@ -338,8 +341,8 @@ def features_float(towers, eta):
     f[:, 0] = s["e0"]
     f[:, 1] = np.minimum(s["e3"], FEATURE_MAX)
     f[:, 2] = np.minimum(s["e5"], FEATURE_MAX)
-    f[:, 3] = np.minimum(s["h3"] / 8.0, FEATURE_MAX)
-    f[:, 4] = np.minimum(s["h5"] / 8.0, FEATURE_MAX)
+    f[:, 3] = np.minimum(s["h3"], FEATURE_MAX)
+    f[:, 4] = np.minimum(s["h5"], FEATURE_MAX)
     f[:, 5] = np.minimum((s["e5"] - s["e3"]) / s["e3"] * 256.0, FEATURE_MAX)
     f[:, 6] = s["h3"] / (8.0 * s["e3"]) * 32768.0
     f[:, 7] = s["h5"] / (8.0 * s["e5"]) * 32768.0
@@ -352,3 +355,16 @@ def features_float(towers, eta):
     f[:, 14] = s["fine3"]
     f[:, 15] = s["qual5"]
     return f
+
+
+# ROUNDING TIES
+def ties(real):
+    """Per feature, the candidates whose float value lies exactly halfway between two steps.
+
+    Returns two boolean arrays of the shape of real: ties of the float64 value, and values that
+    only the float32 cast of the onnxruntime input puts on a tie.
+    """
+    exact = (real - np.floor(real)) == 0.5
+    real32 = real.astype(np.float32)
+    cast = ((real32 - np.floor(real32)) == np.float32(0.5)) & ~exact
+    return exact, cast

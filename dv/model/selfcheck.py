@@ -50,10 +50,12 @@ def main():
     towers, eta, _ = candidates.generate(20_000, 5)
     fixed = candidates.features_fixed(towers, eta)
     real = candidates.features_float(towers, eta)
-    exact_columns = [0, 1, 2, 12, 13, 14, 15]
-    check(bool(np.all(fixed[:, exact_columns] == real[:, exact_columns])), "integer features identical")
+    exact_columns = [i for i in range(candidates.NUM_FEATURES) if i not in candidates.ROUNDED]
+    check(exact_columns == [0, 1, 2, 3, 4, 12, 13, 14, 15], f"unrounded features: {exact_columns}")
+    check(bool(np.all(fixed[:, exact_columns] == real[:, exact_columns])), "unrounded features identical")
+    exact_ties, cast_ties = candidates.ties(real)
+    check(not np.any((exact_ties | cast_ties)[:, exact_columns]), "no tie on an unrounded feature")
     spread = np.abs(fixed - real).max(axis=0)
-    check(bool(np.all(spread[[3, 4]] <= 0.5)), f"hadronic sums within half an LSB: {spread[[3, 4]]}")
     check(bool(np.all(spread[[5, 6, 7, 10, 11]] <= 1.5)), f"ratios within 1.5 LSB: {spread[[5, 6, 7, 10, 11]]}")
     check(bool(np.all(spread[[8, 9]] <= 4.0)), f"moments within 4 LSB: {spread[[8, 9]]}")
 
@@ -63,11 +65,14 @@ def main():
     corner["had"][0] = 7
     corner["et"][1, 2, 2] = 9
     corner["et"][2, :, 2] = 100
+    corner["had"][2, 2, 2] = 3
     f = candidates.features_fixed(corner, np.array([10, 10, 10]))
-    check(f[0, 2] == 65535 and f[0, 4] == 65535 and f[0, 1] == 36855, "saturated 5x5 with h 7")
+    check(f[0, 2] == 65535 and f[0, 3] == 65535 and f[0, 4] == 65535 and f[0, 1] == 36855, "saturated 5x5 with h 7")
+    check(f[1, 3] == 0 and f[1, 4] == 0, "hadronic sums of a tower with h 0")
     check(f[1, 10] == 32768 and f[1, 11] == 32768 and f[1, 5] == 0, "single tower ratios are 1.0")
     check(f[1, 8] == 0 and f[1, 9] == 0, "single tower moments are zero")
     check(f[2, 9] == 0 and f[2, 8] == 16384, f"eta line moments: {f[2, 8]}, {f[2, 9]}")
+    check(f[2, 3] == 300 and f[2, 4] == 300, f"hadronic sums in eighths: {f[2, 3]}, {f[2, 4]}")
 
     # Bank layout
     zero = np.zeros(bank.IMAGE_WORDS, dtype=np.int64)

@@ -38,10 +38,10 @@ SETTINGS_CLASS = {**SETTINGS_A, "n_estimators": bank.NUM_TREES // bank.NUM_CLASS
 # mixed candidates.
 #
 # Ensemble-1 models learn on the integer features of the feature builder, not on the float
-# ones. Their split thresholds then fall halfway between two integers, which is where the
-# feature builder's rounding changes a decision. Trained on float features, model D's photon
-# classifier split the hadronic sums (features 3 and 4, steps of 1/8) between the rounding
-# points and reached 99.711% and 99.691% agreement at working points 2 and 3.
+# ones. Their split thresholds then fall halfway between two integers, which is where a rounded
+# feature changes a decision. Trained on float features, model D's photon classifier split the
+# hadronic sums, then rounded to whole counts, between their rounding points and reached 99.711%
+# and 99.691% agreement at working points 2 and 3.
 MODELS = {
     "a": {
         "train_seed": 101,
@@ -72,7 +72,7 @@ MODELS = {
             "photon": {**SETTINGS_CLASS, "random_state": 42},
         },
     },
-    # Held out like model C: model D's choices from seeds no other run uses
+    # Model D's choices from seeds of its own
     "e": {
         "train_seed": 505,
         "classes": {
