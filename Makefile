@@ -51,14 +51,14 @@ SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor
 FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor
 
 # Measurements of the stated targets run as tests too
-MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout coverage
+MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout agreement-ens1-f coverage
 
 TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TESTS)) \
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
+        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy synth pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -202,12 +202,16 @@ agreement:
 agreement-heldout:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) heldout
 
-# Ensemble 1: model D on the mixed candidates with taus and photons, and model E held out like model C
+# Ensemble 1: models D and E on mixed candidates with taus and photons, each set of its own seed
 agreement-ens1:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1
 
 agreement-ens1-heldout:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1-heldout
+
+# Model F and its candidates come from seeds no other run uses
+agreement-ens1-f:
+	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) ens1-f
 
 # MUTANT_IDS limits the run to some rows, for example MUTANT_IDS="m54 m55"
 MUTANT_IDS ?=

@@ -46,9 +46,9 @@ Unit testbenches
        nine seeds, eta 0 and 23, gating, random grids, a flush in every cycle of a crossing
        up to and including the cycle its event leaves
    * - feature builder
-     - ratio exactly 1.0, isolation above 255, saturated 5x5 with h 7, eta 0 and 23, phi
-       wrap, empty slots, random windows back to back, a flush inside a crossing, an event
-       that meets a flush
+     - ratio exactly 1.0, isolation above 255, saturated 5x5 with h 7, hadronic sums off a
+       whole count, eta 0 and 23, phi wrap, empty slots, random windows back to back, a flush
+       inside a crossing, an event that meets a flush
    * - reciprocal
      - sweep of denominators with worst-case numerators against exact rational arithmetic
    * - energy sums
@@ -142,7 +142,7 @@ fails when one is never hit.
      - each tie direction, overflow in each quadrant, seed at eta 0 and 23, seed at the phi
        wrap
    * - features
-     - 5x5 sum, 5x5 hadronic sum and isolation saturated, ratios 10 and 11 at exactly 1.0
+     - 5x5 sum, both hadronic sums and isolation saturated, ratios 10 and 11 at exactly 1.0
        (the other features cannot reach 0xFFFF, and the clamp of a moment at zero was not
        reached in about seven million searched windows)
    * - model
@@ -298,8 +298,8 @@ Measurements
 ------------
 
 - Decision agreement on 100,000 candidates against onnxruntime on float features, with every
-  disagreement printed with its distance to the deciding threshold and the node-level flips
-  counted. Target 99.9% at each working point.
+  disagreement printed with its distance to the deciding threshold, the node-level flips
+  counted and the rounding ties of each feature counted. Target 99.9% at each working point.
 - The same measurement for ensemble 1, with its own candidates and models.
 - Missing ET within 1% of double precision above 20 GeV and phi within one 8-bit step.
 - Latency L at most 54 cycles and the same for every mask, model and occupancy.
@@ -330,9 +330,15 @@ to 31 with class bit 1. Working points 0 and 1 are the tau classifier's at 95% a
 its training signal on score 0, and working points 2 and 3 the photon classifier's on score
 1. Each classifier has its own leaf scale, and its own base score is folded into its own
 working points. The ensemble-1 classifiers are trained on the integer features that the
-feature builder forms, so their thresholds fall halfway between integers, where the rounding
-of the feature builder changes a decision. Model D is the main model and model E the
-held-out one, from seeds that no other run uses.
+feature builder forms, so their thresholds fall halfway between integers. A float feature
+exactly on such a threshold is a tie of a rounded feature, and its fixed-point value can lie
+on either side. Models D and E are measured on sets of their own seeds, and model F is held
+out, trained from seeds that no run used before the hadronic sums kept their eighths.
+
+Each report counts the ties of every feature on its candidate set: float values halfway
+between two steps, values that only the float32 cast of the onnxruntime input puts there, and
+those of either kind that sit on a split threshold of the model. The unrounded features must
+equal their float values and have no tie, or the run fails.
 
 Mutation
 --------

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Decision agreement of the RTL tree engines with onnxruntime, for one candidate set and its models.
 # Usage: dv/agreement/run.sh [BUILD_DIR [SET]]   (run from the repository root; SET is main,
-# heldout, ens1 or ens1-heldout)
+# heldout, ens1, ens1-heldout or ens1-f)
 set -euo pipefail
 
 BUILD=${1:-build}
@@ -11,6 +11,7 @@ case $SET in
   heldout) MODELS="c"; OUT=$BUILD/model_heldout ;;
   ens1) MODELS="d"; OUT=$BUILD/model_ens1 ;;
   ens1-heldout) MODELS="e"; OUT=$BUILD/model_ens1_heldout ;;
+  ens1-f) MODELS="f"; OUT=$BUILD/model_ens1_f ;;
   *) echo "unknown candidate set $SET"; exit 1 ;;
 esac
 JOBS=${NPROC:-2}

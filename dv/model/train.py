@@ -80,6 +80,15 @@ MODELS = {
             "photon": {**SETTINGS_CLASS, "random_state": 52},
         },
     },
+    # Held out: model D's choices from seeds that no run used before the hadronic sums kept
+    # their eighths
+    "f": {
+        "train_seed": 606,
+        "classes": {
+            "tau": {**SETTINGS_CLASS, "random_state": 61},
+            "photon": {**SETTINGS_CLASS, "random_state": 62},
+        },
+    },
 }
 
 # Score class of each ensemble-1 classifier, in class order
@@ -91,6 +100,7 @@ SETS = {
     "heldout": {"eval_seed": 30000, "models": ("c",), "mixed": False},
     "ens1": {"eval_seed": 40000, "models": ("d",), "mixed": True},
     "ens1-heldout": {"eval_seed": 50000, "models": ("e",), "mixed": True},
+    "ens1-f": {"eval_seed": 60000, "models": ("f",), "mixed": True},
 }
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
