@@ -41,6 +41,12 @@ define synth_report_run
 SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
 endef
 
+# $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) endpoint pins; paths into those pins with and
+# without wires
+define synth_paths_run
+SYNTH_PATHS='$(5)' SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth_paths.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
+endef
+
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) extra options
 define synth_run
 $(GATESYN) --top $(2) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) --threads $(NPROC) --sdc $(3) --same-polarity -o $(4) $(5) -f $(1)
@@ -79,6 +85,16 @@ define pnr_run
 rm -rf $(2) && mkdir -p $(2)
 set -o pipefail; $(call synth_run,$(PNR_F),$(1),syn/mzg.sdc,$(2)/$(1).v,--stages $(2)/stages $(PNR_DONT_USE)) 2>&1 | tee $(2)/synth.log
 NUM_CORES=$(PNR_CORES) LAYPNR=$(LAYPNR) bash tools/pnr.sh $(1) $(2)
+endef
+
+# $(1) unit, $(2) build folder left by pnr_run, $(3) cell names; the routed paths into those cells at WC
+define pnr_paths_run
+cd $(2)/flow && PNR_PATH_CELLS='$(3)' make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(realpath $(2))/$(1).v NUM_CORES=$(PNR_CORES) \
+  run RUN_SCRIPT=$(CURDIR)/syn/pnr/paths.tcl RUN_LOG_NAME_STEM=paths >$(realpath $(2))/paths.log 2>&1 \
+  || { tail -n 20 $(realpath $(2))/paths.log; exit 1; }
+grep -q '^=== path to' $(2)/flow/logs/asap7/$(1)/base/paths.log || { echo "pnr paths: no path report"; exit 1; }
+cat $(2)/flow/logs/asap7/$(1)/base/paths.log
 endef
 
 # $(1) unit, $(2) build folder left by pnr_run
