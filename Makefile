@@ -58,7 +58,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy synth pnr \
+        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy synth synth-paths pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -231,6 +231,24 @@ synth: synth-$(TOP)
 synth-%:
 	@mkdir -p $(BUILD)/synth
 	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
+
+# Paths of the whole-block estimate into named endpoints, with and without wires (outside CI), and the
+# same paths in a unit's layout. The endpoints are those of the known issue on the whole-block estimate.
+SYNTH_PATHS_TOP ?= u_energy_sums.u_cordic.partial_q[85]$$_DFF_P_/D u_energy_sums.u_cordic.rot_q[11][70]$$_DFF_P_/D \
+                   u_feature.g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D u_calib.s2_product_q[2283]$$_DFF_P_/D
+SYNTH_PATHS_mzg_energy_sums ?= u_cordic.partial_q[85]$$_DFF_P_/D u_cordic.rot_q[11][70]$$_DFF_P_/D
+SYNTH_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D
+PNR_PATHS_mzg_energy_sums ?= partial_q[85] rot_q[11][70]
+PNR_PATHS_mzg_feature ?= u_recip5.part3_q[76]
+
+synth-paths: synth-paths-$(TOP)
+
+synth-paths-%:
+	@mkdir -p $(BUILD)/synth_paths
+	set -o pipefail; $(call synth_paths_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth_paths/$*.v,$(or $(SYNTH_PATHS_$*),$(SYNTH_PATHS_TOP))) 2>&1 | tee $(BUILD)/synth_paths/$*.log
+
+pnr-paths-%:
+	$(call pnr_paths_run,$*,$(BUILD)/pnr/$*,$(PNR_PATHS_$*))
 
 # PLACE AND ROUTE (outside CI)
 # Each unit is synthesized, laid out and checked for equivalence alone, from one flow config and one SDC.
