@@ -12,6 +12,12 @@ known_file="dv/known_failures.txt"
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
+# Seconds from the m and s fields that the times builtin prints
+seconds_of() {
+  awk -v text="$1" 'BEGIN { split(text, part, /[ms]/); printf "%.1f", part[1] * 60 + part[2] }'
+}
+
+# One target: result, wall seconds and the CPU seconds (user and system) of all its processes
 run_one() {
   target="$1"
   start=$(date +%s)
@@ -20,9 +26,13 @@ run_one() {
   else
     result=fail
   fi
-  echo "$result $(( $(date +%s) - start ))" >"$logs/$target.result"
+  # times runs in this shell, because a subshell would count no children
+  times >"$logs/$target.times"
+  read -r user kernel < <(tail -n 1 "$logs/$target.times")
+  cpu=$(awk -v user="$(seconds_of "$user")" -v kernel="$(seconds_of "$kernel")" 'BEGIN { printf "%.0f", user + kernel }')
+  echo "$result $(( $(date +%s) - start )) $cpu" >"$logs/$target.result"
 }
-export -f run_one
+export -f seconds_of run_one
 export logs limit
 
 first=()
@@ -45,28 +55,45 @@ for group in first later; do
   fi
 done
 
+# SUMMARY
+# A listed target that passes fails the run, so that the list stays true
 passed=0
 failed=0
 known=()
 failures=()
+unlisted=()
+printf 'target                           result      wall    cpu\n' >"$logs/times.txt"
 for target in "${first[@]}" "${later[@]}"; do
-  read -r result seconds <"$logs/$target.result" || { result=fail; seconds=0; }
-  if [ "$result" = pass ]; then
+  read -r result seconds cpu <"$logs/$target.result" || { result=fail; seconds=0; cpu=0; }
+  listed=0
+  if [ -f "$known_file" ] && grep -qx "$target" "$known_file"; then
+    listed=1
+  fi
+  if [ "$result" = pass ] && [ "$listed" -eq 0 ]; then
     passed=$((passed + 1))
-    printf '%-32s pass   %4ss\n' "$target" "$seconds"
-  elif [ -f "$known_file" ] && grep -qx "$target" "$known_file"; then
+    printf '%-32s pass          %5ss %5ss cpu\n' "$target" "$seconds" "$cpu"
+  elif [ "$result" = pass ]; then
+    failed=$((failed + 1))
+    unlisted+=("$target")
+    printf '%-32s FAIL          %5ss %5ss cpu: listed as a known failure but passed (%s)\n' \
+      "$target" "$seconds" "$cpu" "$known_file"
+  elif [ "$listed" -eq 1 ]; then
     known+=("$target")
-    printf '%-32s known failure %4ss (log %s)\n' "$target" "$seconds" "$logs/$target.log"
+    printf '%-32s known failure %5ss %5ss cpu (log %s)\n' "$target" "$seconds" "$cpu" "$logs/$target.log"
   else
     failed=$((failed + 1))
     failures+=("$target")
-    printf '%-32s FAIL   %4ss (log %s)\n' "$target" "$seconds" "$logs/$target.log"
+    printf '%-32s FAIL          %5ss %5ss cpu (log %s)\n' "$target" "$seconds" "$cpu" "$logs/$target.log"
     tail -n 25 "$logs/$target.log" | sed 's/^/    /'
   fi
+  printf '%-32s %-10s %5s %6s\n' "$target" "$result" "$seconds" "$cpu" >>"$logs/times.txt"
 done
 
 if [ "${#known[@]}" -gt 0 ]; then
   echo "known failures, listed in the README: ${known[*]}"
+fi
+if [ "${#unlisted[@]}" -gt 0 ]; then
+  echo "listed as a known failure but passed, take off $known_file: ${unlisted[*]}"
 fi
 if [ "${#failures[@]}" -gt 0 ]; then
   echo "failed: ${failures[*]}"
