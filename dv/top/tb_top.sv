@@ -76,6 +76,8 @@ module tb_top;
   mzg_apb_host     host;
   int unsigned     seed;
   string           test_name;
+  event            predictor_stepped;    // the predictor's step for this rising edge is done
+  time             predictor_step_time;
 
   int     pass_count_total;
   int     fail_count_total;
@@ -297,6 +299,8 @@ module tb_top;
       observe(c, in_valid, in_sof, in_data);
       expire(c);
     end
+    predictor_step_time = $time;
+    -> predictor_stepped;
   end
 
   // Completed writes, and the phase each datapath register was written in
@@ -711,6 +715,12 @@ module tb_top;
   // ENVIRONMENT TASKS
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // A test woken by a rising edge may run before the predictor steps for that edge, and the
+  // simulators order the two differently. A test that reads the model there waits for the step.
+  task automatic wait_for_step();
+    if (clk === 1'b1 && predictor_step_time != $time) @(predictor_stepped);
   endtask
 
   task automatic reset_device(int cycles);

@@ -54,7 +54,8 @@ function automatic longint mon_abs_now();
 endfunction
 
 task automatic mon_wait_until(longint at);
-  if (at > predictor.cycle) wait_cycles(int'(at - predictor.cycle));
+  wait_for_step();
+  while (predictor.cycle < at) @(predictor_stepped);
 endtask
 
 task automatic mon_start(int orbit, int depth, bit with_model, int wp_style);
@@ -75,10 +76,11 @@ task automatic mon_wait_idle(bit [9:0] slots, int limit, string what);
   int waited;
   bit busy;
   waited = 0;
+  wait_for_step();
   do begin
     busy = 0;
     for (int s = 0; s < REF_MON_SLOTS; s++) if (slots[s] && monitor.active(s)) busy = 1;
-    if (busy) @(posedge clk);
+    if (busy) @(predictor_stepped);
     waited++;
   end while (busy && waited < limit);
   check(!busy, $sformatf("%s: model slots %03h idle within %0d cycles", what, slots, limit));
@@ -88,8 +90,9 @@ endtask
 task automatic mon_wait_count(int slot, int target_count, int limit);
   int waited;
   waited = 0;
+  wait_for_step();
   while (monitor.count[slot] < target_count && waited < limit) begin
-    @(posedge clk);
+    @(predictor_stepped);
     waited++;
   end
   check(monitor.count[slot] >= target_count, $sformatf("model slot %0d reached count %0d", slot, target_count));
