@@ -946,9 +946,11 @@ module tb_top;
           $sformatf("control outputs known after reset: valid %b sof %b pready %b pslverr %b irq %b",
                     out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq));
 
+    // the rising edge that ended the test is scored before the counts are printed
     if (top_test_known.exists(test_name)) begin
       top_test_started = 1'b1;
       wait (top_test_finished);
+      wait_for_step();
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end
