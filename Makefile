@@ -117,14 +117,19 @@ vl-unit-%:
 top-random-%:
 	$(call sim_run_random_state,dv/top/tb.f,tb_top,$(SEED),mzg_top) +TEST=$* +SEED=$(SEED)
 
+# Plusargs of a single run, for example PLUSARGS=+WRITE_LOG. A Verilator bench run by hand
+# without a coverage file name writes coverage.dat into the working folder, so runs go through
+# these targets, which keep every output under $(BUILD).
+PLUSARGS ?=
+
 top-ref-%:
-	$(call sim_run,dv/top/tb_ref.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
+	$(call sim_run,dv/top/tb_ref.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED) $(PLUSARGS))
 
 top-%:
-	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED))
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=$* +SEED=$(SEED) $(PLUSARGS))
 
 vl-top-%: $(BUILD)/vl_top/Vtb_top
-	bash dv/coverage/run_bench.sh $(COV_DIR) top_$* $(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED)
+	bash dv/coverage/run_bench.sh $(COV_DIR) top_$* $(BUILD)/vl_top/Vtb_top +verilator+seed+$(SEED) +TEST=$* +SEED=$(SEED) $(PLUSARGS)
 
 # Tests that find the build missing or old wait on the lock, and then find it made. A failed
 # build leaves no binary, so each waiting test tries once more and fails.
