@@ -57,15 +57,21 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-,$(TOP_TESTS)) $(addprefix vl-top-,$(TOP_TESTS)) \
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
-.PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
+.PHONY: all ci ci-checks lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
         agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
         planted-tag netlist-sim
 all: lint elab test
 
-# The tests, the proofs and the mutants share no build folder, so they run side by side once
-# lint and elaboration have passed.
-ci: lint elab
-	$(MAKE) --no-print-directory -j 3 --output-sync=target test formal mutants
+# The top-level Verilator build is the longest job, and the top-level tests in Verilator and the
+# coverage merge wait for it, so it starts at once beside lint and elaboration. The tests, the
+# proofs and the mutants share no build folder, so they run side by side once lint and
+# elaboration have passed. The build keeps the normal priority, the tests run below it, and
+# the proofs and mutants, which nothing waits for, run below the tests.
+ci:
+	$(MAKE) --no-print-directory -j 3 --output-sync=target vl-top-build ci-checks
+
+ci-checks: lint elab
+	nice -n 5 $(MAKE) --no-print-directory -j 3 --output-sync=target test formal mutants LOW_PRIORITY="nice -n 5"
 
 tests-list:
 	@echo $(TEST_TARGETS)
@@ -92,14 +98,20 @@ elab-%:
 # The top-level Verilator build is shared by its tests. It starts first, with the unit benches,
 # whose builds take longest, and a lock keeps the tests that need it waiting until it is done.
 # Coverage only merges the data of the Verilator runs, so it starts after every other test.
-# The three unit builds named first took longest in a timed run.
+# The three unit builds and the five simulator tests named first took longest in a timed run.
 LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster)
+LONG_TESTS  = $(filter $(TEST_TARGETS),top-ens_swap top-ens_joint_entry top-ens_resync top-latency top-mon_play)
 TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter vl-unit-%,$(TEST_TARGETS))) \
-              $(filter top-%,$(TEST_TARGETS)) $(filter-out vl-unit-% top-% coverage,$(TEST_TARGETS))
+              $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(filter top-%,$(TEST_TARGETS))) \
+              $(filter-out vl-unit-% top-% coverage,$(TEST_TARGETS))
+
+# One test a core. A test in the simulator takes more than one core at times, and the proofs
+# and mutants of make ci run below the tests' priority.
+JOBS ?= $(NPROC)
 
 test:
 	rm -rf $(COV_DIR)/dat $(COV_DIR)/status $(COV_DIR)/logs
-	BUILD=$(BUILD) dv/run_tests.sh $(TEST_ORDER) -- $(filter coverage,$(TEST_TARGETS))
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh $(TEST_ORDER) -- $(filter coverage,$(TEST_TARGETS))
 
 vl-top-build: $(BUILD)/vl_top/Vtb_top
 
@@ -147,11 +159,14 @@ coverage:
 # Proofs run side by side, each with its prove and cover tasks in turn
 FORMAL_JOBS ?= 4
 
+# Command prefix of the proofs and mutants, which make ci sets to a lower priority
+LOW_PRIORITY ?=
+
 # The proofs run through the test runner, so a proof listed in dv/known_failures.txt is run
 # and reported without failing the run. Its logs go to a folder of their own, because the
 # tests may run at the same time.
 formal:
-	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
+	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) $(LOW_PRIORITY) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
 
 # The aligner is checked to a bound only, because its k-induction does not close yet
 FORMAL_CHECK_aligner := bmc
@@ -218,7 +233,7 @@ agreement-ens1-heldout:
 MUTANT_IDS ?=
 
 mutants:
-	MUTANT_BUILD=$(BUILD)/mutants bash dv/mutants/run.sh $(MUTANT_IDS)
+	MUTANT_BUILD=$(BUILD)/mutants $(LOW_PRIORITY) bash dv/mutants/run.sh $(MUTANT_IDS)
 
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
