@@ -6,14 +6,18 @@ GATESYN  ?= gatesyn
 LAYPNR   ?= laypnr
 EQCHECK  ?= eqcheck
 
+# Simulation threads of one run. The tests run one a core side by side, and on a loaded machine
+# a run on one thread took less CPU time and less wall time than one on the default threads.
+POPPY_THREADS ?= 1
+
 # $(1) file list, $(2) top module, $(3) seed, $(4) extra options
 define sim_run
-$(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
+$(POPPY) sim --threads $(POPPY_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
 endef
 
 # $(1) file list, $(2) top, $(3) seed, $(4) module started from a random state
 define sim_run_random_state
-$(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+$(POPPY) sim --threads $(POPPY_THREADS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 endef
 
 # $(1) file list, $(2) top, $(3) simulation models of memory macros, read as trusted, $(4) the
