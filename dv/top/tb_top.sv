@@ -76,6 +76,8 @@ module tb_top;
   mzg_apb_host     host;
   int unsigned     seed;
   string           test_name;
+  event            predictor_stepped;    // the predictor's step for this rising edge is done
+  time             predictor_step_time;
 
   int     pass_count_total;
   int     fail_count_total;
@@ -297,6 +299,8 @@ module tb_top;
       observe(c, in_valid, in_sof, in_data);
       expire(c);
     end
+    predictor_step_time = $time;
+    -> predictor_stepped;
   end
 
   // Completed writes, and the phase each datapath register was written in
@@ -713,6 +717,12 @@ module tb_top;
     repeat (n) @(posedge clk);
   endtask
 
+  // A test woken by a rising edge may run before the predictor steps for that edge, and the
+  // simulators order the two differently. A test that reads the model there waits for the step.
+  task automatic wait_for_step();
+    if (clk === 1'b1 && predictor_step_time != $time) @(predictor_stepped);
+  endtask
+
   task automatic reset_device(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -936,9 +946,11 @@ module tb_top;
           $sformatf("control outputs known after reset: valid %b sof %b pready %b pslverr %b irq %b",
                     out_valid, out_sof, apb_bus.pready, apb_bus.pslverr, irq));
 
+    // the rising edge that ended the test is scored before the counts are printed
     if (top_test_known.exists(test_name)) begin
       top_test_started = 1'b1;
       wait (top_test_finished);
+      wait_for_step();
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end
