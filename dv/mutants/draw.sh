@@ -3,6 +3,7 @@
 # Usage: dv/mutants/draw.sh [-f PATTERN]... [-s REVISION] [CONTROL_ROWS [DATAPATH_ROWS]]   (run from the repository root)
 # -f limits the draw to RTL files matching PATTERN, for example -f 'rtl/mzg_monitor*.sv'.
 # -s limits it to lines that are new or changed since a git revision.
+# Lint sinks (unused_* signals) are never drawn, because they drive nothing.
 # A first call writes the table. Later calls only append rows on lines not yet drawn.
 set -euo pipefail
 

@@ -22,8 +22,12 @@ GENERATED = ("rtl/mzg_recip_table.sv",)
 CONTROL_WORDS = {
     "state", "valid", "enable", "en", "count", "cnt", "busy", "pending", "lock", "locked", "seal",
     "sealed", "armed", "running", "run", "phase", "ptr", "active", "fire", "fired", "sticky", "flag",
-    "slot", "flush", "flushed",
+    "slot", "flush", "flushed", "ready", "accept", "allowed", "arm", "cancel", "swap", "select", "split",
+    "first", "last", "named", "request", "err", "overflow", "mask", "take", "pass",
 }
+# Lint sinks gather unread bits for the unused-signal check and drive nothing
+LINT_SINK = re.compile(r"^(unused|lint)(_\w*)?$")
+COMPARE = re.compile(r"(==|!=|<=|>=|(?<![<>=])<(?![<=])|(?<![<>=-])>(?![>=]))")
 DECLARATION = re.compile(
     r"^\s*(input|output|inout|logic|wire|reg|bit|int|localparam|parameter|typedef|module|endmodule"
     r"|import|genvar|function|endfunction|task|endtask|package|endpackage|\)|#\(|`)"
@@ -136,13 +140,19 @@ def op_operator(text):
     return text[: m.start()] + replacement + text[m.end() :]
 
 
-def op_stick(text):
+def op_stick(text, enums=None):
     code = code_part(text)
     m = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]: +\-*]+?\s*(?:<=|=)\s*)(.+);\s*$", code)
     if not m or re.search(r"\b(if|for|case|return)\b", m.group(1)):
         return None
-    value = "'1" if m.group(2).strip() in ("'0", "1'b0", "'b0") else "'0"
-    return m.group(1) + value + ";" + text[len(code) :]
+    value = m.group(2).strip()
+    members = enums(m.group(1)) if enums else None
+    if members:
+        # An enum takes only its own members, so the fault holds another one
+        stuck = members[(members.index(value) + 1) % len(members)] if value in members else members[0]
+    else:
+        stuck = "'1" if value in ("'0", "1'b0", "'b0") else "'0"
+    return m.group(1) + stuck + ";" + text[len(code) :]
 
 
 APPLY = {
@@ -154,14 +164,44 @@ APPLY = {
 }
 
 
-def mutate(text, start):
+def mutate(text, start, enums=None):
     """First operator from position start of the fixed list that changes the line."""
     for step in range(len(OPERATORS)):
         name = OPERATORS[(start + step) % len(OPERATORS)]
-        new = APPLY[name](text)
+        new = op_stick(text, enums) if name == "stick" else APPLY[name](text)
         if new is not None and new != text:
             return name, new
     return None, None
+
+
+# ENUM TYPES
+ENUM = re.compile(r"typedef\s+enum\b[^{]*\{(.*?)\}\s*(\w+)\s*;", re.S)
+
+
+def enum_lookup(root, path):
+    """Members of the enum type of an assignment's target, or None, for the lines of path."""
+    sources = [os.path.join(root, path)] + sorted(glob.glob(os.path.join(root, "rtl/*_pkg.sv")))
+    text = ""
+    for source in sources:
+        with open(source) as src:
+            text += "\n".join(code_part(line) for line in src.read().split("\n")) + "\n"
+    types = {}
+    for m in ENUM.finditer(text):
+        names = [item.split("=")[0].strip() for item in m.group(1).split(",")]
+        types[m.group(2)] = [name for name in names if name]
+    declared = {}
+    for m in re.finditer(r"\b(" + "|".join(map(re.escape, types)) + r")\b\s*(?:\[[^\]]*\]\s*)*([^;()=]*);",
+                         text) if types else []:
+        for name in re.findall(r"\b([A-Za-z_]\w*)\b", re.sub(r"\[[^\]]*\]", "", m.group(2))):
+            declared.setdefault(name, types[m.group(1)])
+
+    def lookup(left):
+        target = re.sub(r"^\s*assign\s+", "", left.split("<=")[0].split("=")[0])
+        target = re.sub(r"\[[^\]]*\]", "", target).strip()
+        parts = target.split(".")
+        return declared.get(parts[-1]) if len(parts) > 1 else declared.get(parts[0])
+
+    return lookup
 
 
 # CANDIDATE LINES
@@ -177,6 +217,24 @@ def changed_lines(root, path, revision):
     return numbers
 
 
+def line_kind(code, lhs, block_line, registered):
+    """control or datapath for the first line of a statement, or sink for a lint sink."""
+    if lhs is None:
+        branch = re.match(r"^\s*(end\s+)?(else\s+)?(if|case)\s*\(", code)
+        return "control" if block_line and branch else "datapath"
+    target = lhs.group(1)
+    if LINT_SINK.match(re.sub(r"\[[^\]]*\]", "", target).split(".")[0]):
+        return "sink"
+    right = code[lhs.end():]
+    words = set(re.split(r"[_.\[\]]+", target.lower()))
+    counter = block_line and registered and re.match(r"\s*" + re.escape(target) + r"\s*[+-]", right)
+    # A mux whose select is a compare steers the data, so its line is control
+    compare_select = "?" in right and COMPARE.search(right.split("?")[0])
+    if words & CONTROL_WORDS or counter or compare_select:
+        return "control"
+    return "datapath"
+
+
 def candidates(root, patterns=None, since=None):
     owner = unit_tests(root)
     rows = []
@@ -188,10 +246,12 @@ def candidates(root, patterns=None, since=None):
         with open(os.path.join(root, path)) as src:
             lines = src.read().split("\n")
         changed = changed_lines(root, path, since) if since else None
+        enums = enum_lookup(root, path)
         in_block = False
         registered = False
         depth = 0
         in_check = False
+        carried = None  # kind of a statement that goes on to the next line, or "sink"
         for number, text in enumerate(lines, 1):
             code = code_part(text)
             stripped = code.strip()
@@ -212,21 +272,21 @@ def candidates(root, patterns=None, since=None):
             block_line = in_block
             if in_block and depth <= 0 and not re.match(r"^\s*always_(ff|comb)\b.*\bbegin\b", code):
                 in_block = False
-            if not stripped or DECLARATION.match(code) or "\t" in text:
+            if not stripped:
                 continue
-            if mutate(text, 0)[0] is None:
+            statement = carried
+            lhs = re.match(r"^\s*(?:assign\s+)?([\w.\[\]]+)\s*(<=|=)(?!=)", code)
+            if statement is None:
+                statement = line_kind(code, lhs, block_line, registered)
+            carried = statement if (statement is not None and not stripped.endswith(";")
+                                    and (lhs or carried is not None)) else None
+            if statement == "sink" or DECLARATION.match(code) or "\t" in text:
+                continue
+            if mutate(text, 0, enums)[0] is None:
                 continue
             if changed is not None and number not in changed:
                 continue
-            lhs = re.match(r"^\s*([\w.\[\]]+)\s*(<=|=)(?!=)", code)
-            kind = "datapath"
-            if block_line and lhs:
-                target = lhs.group(1)
-                counter = registered and re.match(r"\s*" + re.escape(target) + r"\s*[+-]", code[lhs.end():])
-                words = set(re.split(r"[_.\[\]]+", target.lower()))
-                if words & CONTROL_WORDS or counter:
-                    kind = "control"
-            rows.append((path, number, kind, owner[path]))
+            rows.append((path, number, statement, owner[path]))
     return rows
 
 
@@ -280,7 +340,7 @@ def main():
             continue
         with open(os.path.join(root, path)) as src:
             text = src.read().split("\n")[number - 1]
-        operator, new = mutate(text, next_id + len(added))
+        operator, new = mutate(text, next_id + len(added), enum_lookup(root, path))
         if operator is None:
             continue
         added.append(
