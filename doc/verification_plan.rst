@@ -347,6 +347,15 @@ unit, sorter, framer and register file, drawn with ``dv/mutants/draw.sh -s`` fro
 commit of release 1.0. Rows that do not build leave for ``dv/mutants/removed.tsv`` and new
 rows are drawn in their place. ``make mutants MUTANT_IDS="..."`` runs some rows alone.
 
+The draw counts a line as control logic when it is a branch condition inside a process, a
+counter, a mux whose select is a compare, or an assignment to a signal named for its role in
+control (state, valid, ready, pending, fire, swap, arm, cancel, select, split and similar
+words in ``dv/mutants/mutate.py``). A stuck enum register holds another member of its own
+type, because '0 does not build there, and lint sinks (``unused_*``) are never drawn. The
+first draw of release 1.1 found only four control lines, so eight control rows (m65 to m72)
+were added on the sorter's selection, the framer's split, the store's swap arm and class-bit
+write, and the swap unit. Nine of the release's eighteen rows are now control logic.
+
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
