@@ -45,6 +45,11 @@ def main():
             results.append((fault_id, "not applied", f"{name} is not read by {unit}.sby"))
             continue
         sby_file = prepare.prepare(stock_sby, work, {name: copy})
+        # The verdict needs no waveform, and the crossing proof wrote its induction trace for
+        # more than 15 minutes after the failure was known, so traces stay off.
+        sby_text = sby_file.read_text()
+        if not re.search(r"^vcd\s", sby_text, re.M):
+            sby_file.write_text(sby_text.replace("[options]\n", "[options]\nvcd off\n", 1))
 
         # The first task that is not the cover run is the proof (prove, or bmc for a bound)
         tasks = re.search(r"^\[tasks\]\n(.*?)\n\n", sby_file.read_text(), re.M | re.S)
