@@ -23,6 +23,7 @@ module mzg_model_store
     input  logic        [    TAG_W-1:0]                                 swap_target_i,
     output logic                                                        swap_ready_o,
     output logic                                                        cancel_ready_o,
+    output logic        [    TAG_W-1:0]                                 pending_target_o,
     output logic                                                        bank_sel_o,
     output logic                                                        bank_valid_o,
     output logic        [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_o,
@@ -114,18 +115,25 @@ module mzg_model_store
   logic [WORD_W-1:0] rsp_rdata_q;
 
   // SWAP FIRE
+  // The swap unit's pulses act in the cycle they arrive: an arm already fires for a crossing
+  // entering in that cycle, and a cancel stops a fire of that cycle.
+  logic pending_fire;
+  logic armed_fire;
   logic fire;
   logic shadow;
   logic locked;
 
-  assign fire = pending_q && xing_enter_i && (xing_tag_i == target_q);
+  assign pending_fire = pending_q && !swap_cancel_i && (xing_tag_i == target_q);
+  assign armed_fire = swap_arm_i && (xing_tag_i == swap_target_i);
+  assign fire = xing_enter_i && (pending_fire || armed_fire);
   assign shadow = ~active_q;
   assign locked = check_busy_q || pending_q || (drain_q != '0);
 
-  // The swap unit arms or cancels every named store in one cycle, so it must see the fire of
-  // this cycle. Cancel readiness therefore carries the tag compare of the entering crossing.
+  // Readiness leaves from flops. The swap unit finds a fire of its deciding cycle from the
+  // pending target itself.
   assign swap_ready_o = sealed_q && !pending_q;
-  assign cancel_ready_o = pending_q && !fire;
+  assign cancel_ready_o = pending_q;
+  assign pending_target_o = target_q;
 
   // The engines read the select one cycle after a crossing's first candidate, when a swap that
   // fired on it has already turned the active bank, so the select leaves from that register.
@@ -627,9 +635,11 @@ module mzg_model_store
   assert property (@(posedge clk) disable iff (!rst_n)
       swap_arm_i || swap_cancel_i |-> !rbus_req_i.valid);
 
-  a_arm_target_in_orbit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      swap_arm_i |-> swap_target_i < timing_i.orbit_len);
+  a_fire_needs_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> pending_q || swap_arm_i);
+
+  a_cancel_stops_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> !fire);
 
   a_scan_port_single_use :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && scan_issue));

@@ -11,10 +11,13 @@ module mzg_model_swap
     input  mzg_timing_t                     timing_i,
     input  bus_req_t                        rbus_req_i,
     output bus_rsp_t                        rbus_rsp_o,
-    output bus_req_t                        store_req_o   [NUM_ENSEMBLES],
-    input  bus_rsp_t                        store_rsp_i   [NUM_ENSEMBLES],
+    output bus_req_t                        store_req_o     [NUM_ENSEMBLES],
+    input  bus_rsp_t                        store_rsp_i     [NUM_ENSEMBLES],
+    input  logic                            xing_enter_i,
+    input  logic        [        TAG_W-1:0] xing_tag_i,
     input  logic        [NUM_ENSEMBLES-1:0] swap_ready_i,
     input  logic        [NUM_ENSEMBLES-1:0] cancel_ready_i,
+    input  logic        [        TAG_W-1:0] pending_target_i[NUM_ENSEMBLES],
     output logic        [NUM_ENSEMBLES-1:0] swap_arm_o,
     output logic        [NUM_ENSEMBLES-1:0] swap_cancel_o,
     output logic        [        TAG_W-1:0] swap_target_o
@@ -36,10 +39,12 @@ module mzg_model_swap
   localparam logic [ADDR_W-BANK_ADDR_W-1:0] BANK_PAGE[NUM_ENSEMBLES] = '{3'b010, 3'b101};
   localparam logic [ADDR_W-REG_ADDR_W-1:0] REG_PAGE[NUM_ENSEMBLES] = '{12'h600, 12'h700};
 
-  typedef enum logic {
-    LOCAL_IDLE,
-    LOCAL_DONE
-  } local_state_e;
+  typedef enum logic [1:0] {
+    WINDOW_IDLE,
+    WINDOW_STORE,
+    WINDOW_DECIDE,
+    WINDOW_DONE
+  } window_state_e;
 
   // ADDRESS DECODE
   logic [       ADDR_W-1:0] addr;
@@ -48,6 +53,8 @@ module mzg_model_swap
   logic [NUM_ENSEMBLES-1:0] to_store;
   logic                     is_swap;
   logic                     is_cancel;
+  logic [NUM_ENSEMBLES-1:0] mask;
+  logic [       ADDR_W-1:0] store_addr;
 
   assign addr = rbus_req_i.addr;
 
@@ -57,107 +64,153 @@ module mzg_model_swap
     assign to_store[e] = to_bank[e] || to_regs[e];
   end
 
-  assign is_swap   = (addr == REG_SWAP);
+  assign is_swap = (addr == REG_SWAP);
   assign is_cancel = (addr == REG_CANCEL);
 
-  // STORE REQUESTS
-  // Forwarded through the decode alone, so every store access keeps the wait states it had
-  // with one store. The register file drives the request from flops.
-  for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_forward
-    always_comb begin
-      store_req_o[e] = rbus_req_i;
-      store_req_o[e].valid = rbus_req_i.valid && to_store[e];
-      store_req_o[e].addr = to_regs[e] ? (STORE_REG_BASE | ADDR_W'(addr[REG_ADDR_W-1:0])) :
-          ADDR_W'(addr[BANK_ADDR_W-1:0]);
-    end
-  end
-
-  // SWAP AND CANCEL
-  // MODEL_CANCEL is a MODEL_SWAP write with the cancel bit forced. An empty mask names
-  // ensemble 0, the form of a single-ensemble host.
-  local_state_e                     state_q;
-  logic                             local_accept;
-  logic                             cancel_request;
-  logic         [NUM_ENSEMBLES-1:0] mask;
-  logic         [NUM_ENSEMBLES-1:0] named;
-  logic         [        TAG_W-1:0] target;
-  logic                             swap_allowed;
-  logic                             cancel_allowed;
-  logic                             swap_accept;
-  logic                             cancel_accept;
-  logic                             local_err;
-
-  assign local_accept = (state_q == LOCAL_IDLE) && rbus_req_i.valid && !(|to_store);
-  assign cancel_request = is_cancel || rbus_req_i.wdata[CANCEL_BIT];
   assign mask = rbus_req_i.wdata[MASK_LSB+:NUM_ENSEMBLES];
-  assign named = (mask == '0) ? NUM_ENSEMBLES'(1) : mask;
-  assign target = rbus_req_i.wdata[TAG_W-1:0];
+  assign store_addr = (|to_regs) ? (STORE_REG_BASE | ADDR_W'(addr[REG_ADDR_W-1:0])) :
+      ADDR_W'(addr[BANK_ADDR_W-1:0]);
 
-  assign swap_allowed = ((swap_ready_i & named) == named) && (target < timing_i.orbit_len);
-  assign cancel_allowed = ((cancel_ready_i & named) == named);
-  assign swap_accept = local_accept && rbus_req_i.write && is_swap && !cancel_request &&
-      swap_allowed;
-  assign cancel_accept = local_accept && rbus_req_i.write && (is_swap || is_cancel) &&
-      cancel_request && cancel_allowed;
+  // REQUEST REGISTER
+  // Every request is registered before it is forwarded or decided, so no path runs from the
+  // register file through this unit into a store. This costs the model window one wait state.
+  window_state_e                     state_q;
+  logic          [NUM_ENSEMBLES-1:0] store_valid_q;
+  logic                              store_write_q;
+  logic          [       ADDR_W-1:0] store_addr_q;
+  logic          [       WORD_W-1:0] store_wdata_q;
+  logic                              local_write_q;
+  logic                              local_reg_q;  // MODEL_SWAP or MODEL_CANCEL
+  logic                              local_cancel_q;
+  logic          [NUM_ENSEMBLES-1:0] named_q;
+  logic          [        TAG_W-1:0] target_q;
+  logic          [NUM_ENSEMBLES-1:0] store_ready;
+  logic                              store_answered;
 
-  // The stores take the arm and the cancel at the edge that ends this cycle, as they took a
-  // swap write of their own window.
-  assign swap_arm_o = swap_accept ? named : '0;
-  assign swap_cancel_o = cancel_accept ? named : '0;
-  assign swap_target_o = target;
-
-  always_comb begin
-    local_err = 1'b1;
-    if (is_swap || is_cancel) begin
-      local_err = rbus_req_i.write && !swap_accept && !cancel_accept;
-    end
+  for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_store_ready
+    assign store_ready[e] = store_rsp_i[e].ready;
   end
 
-  // LOCAL RESPONSE
-  logic local_ready_q;
-  logic local_err_q;
+  assign store_answered = |(store_valid_q & store_ready);
+
+  // SWAP AND CANCEL DECISION
+  // A store that fires in the deciding cycle has dropped its pending flag by the time the
+  // cancel pulse arrives, so the fire is found here from the entering tag and the store's target.
+  logic [NUM_ENSEMBLES-1:0] fires;
+  logic                     swap_allowed;
+  logic                     cancel_allowed;
+  logic                     swap_accept;
+  logic                     cancel_accept;
+  logic                     local_err;
+
+  for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_fires
+    assign fires[e] = cancel_ready_i[e] && xing_enter_i && (xing_tag_i == pending_target_i[e]);
+  end
+
+  assign swap_allowed = ((swap_ready_i & named_q) == named_q) && (target_q < timing_i.orbit_len);
+  assign cancel_allowed = ((cancel_ready_i & ~fires & named_q) == named_q);
+  assign swap_accept = local_write_q && local_reg_q && !local_cancel_q && swap_allowed;
+  assign cancel_accept = local_write_q && local_reg_q && local_cancel_q && cancel_allowed;
+  assign local_err = local_reg_q ? (local_write_q && !swap_accept && !cancel_accept) : 1'b1;
+
+  // WINDOW STATE
+  logic [NUM_ENSEMBLES-1:0] arm_q;
+  logic [NUM_ENSEMBLES-1:0] cancel_q;
+  logic                     local_ready_q;
+  logic                     local_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= LOCAL_IDLE;
-      local_ready_q <= 1'b0;
-      local_err_q   <= 1'b0;
+      state_q        <= WINDOW_IDLE;
+      store_valid_q  <= '0;
+      local_write_q  <= 1'b0;
+      local_reg_q    <= 1'b0;
+      local_cancel_q <= 1'b0;
+      named_q        <= '0;
+      target_q       <= '0;
+      arm_q          <= '0;
+      cancel_q       <= '0;
+      local_ready_q  <= 1'b0;
+      local_err_q    <= 1'b0;
     end else begin
+      arm_q         <= '0;
+      cancel_q      <= '0;
       local_ready_q <= 1'b0;
       local_err_q   <= 1'b0;
       unique case (state_q)
-        LOCAL_IDLE: begin
-          if (local_accept) begin
-            state_q       <= LOCAL_DONE;
-            local_ready_q <= 1'b1;
-            local_err_q   <= local_err;
+        WINDOW_IDLE: begin
+          if (rbus_req_i.valid) begin
+            if (|to_store) begin
+              state_q       <= WINDOW_STORE;
+              store_valid_q <= to_store;
+            end else begin
+              state_q        <= WINDOW_DECIDE;
+              local_write_q  <= rbus_req_i.write;
+              local_reg_q    <= is_swap || is_cancel;
+              local_cancel_q <= is_cancel || rbus_req_i.wdata[CANCEL_BIT];
+              named_q        <= (mask == '0) ? NUM_ENSEMBLES'(1) : mask;
+              target_q       <= rbus_req_i.wdata[TAG_W-1:0];
+            end
           end
         end
-        LOCAL_DONE: begin
-          state_q <= LOCAL_IDLE;
+        // The register file drops its request in the cycle after the store's ready, which is
+        // the cycle this unit is idle again.
+        WINDOW_STORE: begin
+          if (store_answered) begin
+            state_q       <= WINDOW_IDLE;
+            store_valid_q <= '0;
+          end
+        end
+        // The pulses reach the stores in the cycle this unit answers, and act in that cycle
+        WINDOW_DECIDE: begin
+          state_q       <= WINDOW_DONE;
+          arm_q         <= swap_accept ? named_q : '0;
+          cancel_q      <= cancel_accept ? named_q : '0;
+          local_ready_q <= 1'b1;
+          local_err_q   <= local_err;
+        end
+        WINDOW_DONE: begin
+          state_q <= WINDOW_IDLE;
         end
       endcase
     end
   end
 
-  // RESPONSE MERGE
-  // Only the addressed store answers, and a store holds its read data after the ready pulse,
-  // so each store's data is gated by its own ready.
+  always_ff @(posedge clk) begin
+    if ((state_q == WINDOW_IDLE) && rbus_req_i.valid) begin
+      store_write_q <= rbus_req_i.write;
+      store_addr_q  <= store_addr;
+      store_wdata_q <= rbus_req_i.wdata;
+    end
+  end
+
+  // OUTPUTS
+  for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_store_req
+    always_comb begin
+      store_req_o[e] = '0;
+      store_req_o[e].valid = store_valid_q[e];
+      store_req_o[e].write = store_write_q;
+      store_req_o[e].addr = store_addr_q;
+      store_req_o[e].wdata = store_wdata_q;
+    end
+  end
+
+  assign swap_arm_o    = arm_q;
+  assign swap_cancel_o = cancel_q;
+  assign swap_target_o = target_q;
+
   always_comb begin
     rbus_rsp_o = '0;
     rbus_rsp_o.ready = local_ready_q;
     rbus_rsp_o.err = local_err_q;
-    for (int unsigned e = 0; e < NUM_ENSEMBLES; e++) begin
-      rbus_rsp_o.ready = rbus_rsp_o.ready | store_rsp_i[e].ready;
-      rbus_rsp_o.err = rbus_rsp_o.err | (store_rsp_i[e].ready & store_rsp_i[e].err);
-      rbus_rsp_o.rdata = rbus_rsp_o.rdata | (store_rsp_i[e].rdata & {WORD_W{store_rsp_i[e].ready}});
-    end
   end
 
-  // Only orbit_len of the timing bundle matters here, and no field of the configuration
+  // Only orbit_len of the timing bundle and the ready of each store answer matter here
   logic unused_inputs;
   assign unused_inputs = ^{timing_i.running, timing_i.flush, timing_i.phase, timing_i.crossing,
-                           timing_i.crossing_start, timing_i.align_depth, timing_i.resync, CFG};
+                           timing_i.crossing_start, timing_i.align_depth, timing_i.resync, CFG,
+                           store_rsp_i[0].err, store_rsp_i[0].rdata, store_rsp_i[1].err,
+                           store_rsp_i[1].rdata};
 
   // ELABORATION CHECKS
   if (NUM_ENSEMBLES != 2) begin : g_two_ensembles
@@ -165,37 +218,57 @@ module mzg_model_swap
   end
 
   // ASSERTIONS
-  a_arm_only_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (swap_arm_o & ~swap_ready_i) == '0);
-
-  a_cancel_only_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (swap_cancel_o & ~cancel_ready_i) == '0);
-
+  // That a pulse finds its store still ready is asserted in the store, because it rests on the
+  // store keeping its readiness until the pulse arrives.
   a_arm_all_named :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_arm_o != '0) |-> (swap_arm_o == named) && swap_accept);
+      (swap_arm_o != '0) |-> (swap_arm_o == named_q) && $past(
+      swap_accept
+  ));
 
   a_cancel_all_named :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_cancel_o != '0) |-> (swap_cancel_o == named) && cancel_accept);
+      (swap_cancel_o != '0) |-> (swap_cancel_o == named_q) && $past(
+      cancel_accept
+  ));
 
   a_arm_in_orbit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_arm_o != '0) |-> swap_target_o < timing_i.orbit_len);
+  assert property (@(posedge clk) disable iff (!rst_n) (swap_arm_o != '0) |-> $past(
+      swap_target_o < timing_i.orbit_len
+  ));
 
   a_never_arm_and_cancel :
   assert property (@(posedge clk) disable iff (!rst_n)
       !((swap_arm_o != '0) && (swap_cancel_o != '0)));
 
+  a_pulse_with_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swap_arm_o != '0) || (swap_cancel_o != '0) |-> rbus_rsp_o.ready && !rbus_rsp_o.err);
+
+  a_pulse_outside_store_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swap_arm_o != '0) || (swap_cancel_o != '0) |-> store_valid_q == '0);
+
   a_one_store_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {store_req_o[1].valid, store_req_o[0].valid}
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_valid_q));
+
+  a_store_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (store_valid_q != '0) && !store_answered |=> $stable(
+      store_valid_q
+  ) && $stable(
+      store_write_q
+  ) && $stable(
+      store_addr_q
+  ) && $stable(
+      store_wdata_q
   ));
 
   a_one_responder :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {store_rsp_i[1].ready, store_rsp_i[0].ready, local_ready_q}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({store_ready, local_ready_q}));
+
+  a_store_answers_own_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (store_ready & ~store_valid_q) == '0);
 
   a_ready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready |=> !rbus_rsp_o.ready);

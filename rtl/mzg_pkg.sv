@@ -55,6 +55,9 @@ package mzg_pkg;
   localparam int unsigned NUM_SCORES    = 2;   // score 0 over class-0 trees, score 1 over class-1
   localparam int unsigned SPLIT_W       = 4;   // OBJ_SPLIT, 0 to NUM_OBJECTS
 
+  // MODEL WINDOW
+  localparam int unsigned MODEL_RESPONDERS = NUM_ENSEMBLES + 1;  // both stores and the swap unit
+
   // MONITORING SLOTS
   localparam int unsigned MON_IN_SLOTS   = 8;
   localparam int unsigned MON_OUT_SLOTS  = 2;

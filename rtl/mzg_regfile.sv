@@ -71,7 +71,7 @@ module mzg_regfile
     output bus_req_t counters_req_o,
     input  bus_rsp_t counters_rsp_i,
     output bus_req_t model_req_o,
-    input  bus_rsp_t model_rsp_i,
+    input  bus_rsp_t model_rsp_i   [MODEL_RESPONDERS],
     output bus_req_t monitor_req_o,
     input  bus_rsp_t monitor_rsp_i
 );
@@ -357,6 +357,29 @@ module mzg_regfile
 
   assign access = psel_i && penable_i;
 
+  // MODEL WINDOW ANSWERS
+  // The stores and the swap unit each answer from their own flops, and only the addressed one
+  // answers, so their answers are ORed here in front of the answer register.
+  logic [MODEL_RESPONDERS-1:0] model_answers;
+  logic                        model_ready;
+  logic                        model_err;
+  logic [      APB_DATA_W-1:0] model_rdata;
+
+  for (genvar r = 0; r < MODEL_RESPONDERS; r++) begin : g_model_answers
+    assign model_answers[r] = model_rsp_i[r].ready;
+  end
+
+  always_comb begin
+    model_ready = 1'b0;
+    model_err   = 1'b0;
+    model_rdata = '0;
+    for (int unsigned r = 0; r < MODEL_RESPONDERS; r++) begin
+      model_ready = model_ready | model_rsp_i[r].ready;
+      model_err   = model_err | (model_rsp_i[r].ready & model_rsp_i[r].err);
+      model_rdata = model_rdata | (model_rsp_i[r].rdata & {APB_DATA_W{model_rsp_i[r].ready}});
+    end
+  end
+
   always_comb begin
     rsp_ready = calib_rsp_i.ready;
     rsp_err   = calib_rsp_i.err;
@@ -369,9 +392,9 @@ module mzg_regfile
         rsp_rdata = counters_rsp_i.rdata;
       end
       WIN_MODEL: begin
-        rsp_ready = model_rsp_i.ready;
-        rsp_err   = model_rsp_i.err;
-        rsp_rdata = model_rsp_i.rdata;
+        rsp_ready = model_ready;
+        rsp_err   = model_err;
+        rsp_rdata = model_rdata;
       end
       WIN_MONITOR: begin
         rsp_ready = monitor_rsp_i.ready;
@@ -681,7 +704,10 @@ module mzg_regfile
       counters_rsp_i.ready |-> counters_req_o.valid);
 
   a_model_no_unsolicited :
-  assert property (@(posedge clk) disable iff (!rst_n) model_rsp_i.ready |-> model_req_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) model_ready |-> model_req_o.valid);
+
+  a_model_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(model_answers));
 
   a_monitor_no_unsolicited :
   assert property (@(posedge clk) disable iff (!rst_n) monitor_rsp_i.ready |-> monitor_req_o.valid);

@@ -62,7 +62,7 @@ module mzg_top
   mzg_rbus_req_t counters_bus_req;
   mzg_rbus_rsp_t counters_bus_rsp;
   mzg_rbus_req_t model_bus_req;
-  mzg_rbus_rsp_t model_bus_rsp;
+  mzg_rbus_rsp_t model_bus_rsp[MODEL_RESPONDERS];
   mzg_rbus_req_t monitor_bus_req;
   mzg_rbus_rsp_t monitor_bus_rsp;
 
@@ -250,6 +250,7 @@ module mzg_top
   logic          [NUM_ENSEMBLES-1:0]   swap_arm;
   logic          [NUM_ENSEMBLES-1:0]   swap_cancel;
   logic          [        TAG_W-1:0]   swap_target;
+  logic          [        TAG_W-1:0]   pending_target  [NUM_ENSEMBLES];
   logic          [NUM_ENSEMBLES-1:0]   seal_fail;
   logic          [NUM_ENSEMBLES-1:0]   swap_fired;
 
@@ -259,19 +260,27 @@ module mzg_top
   mzg_model_swap #(
       .CFG(CFG)
   ) u_model_swap (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .timing_i      (timing),
-      .rbus_req_i    (model_bus_req),
-      .rbus_rsp_o    (model_bus_rsp),
-      .store_req_o   (store_bus_req),
-      .store_rsp_i   (store_bus_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_o    (swap_arm),
-      .swap_cancel_o (swap_cancel),
-      .swap_target_o (swap_target)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .timing_i        (timing),
+      .rbus_req_i      (model_bus_req),
+      .rbus_rsp_o      (model_bus_rsp[NUM_ENSEMBLES]),
+      .store_req_o     (store_bus_req),
+      .store_rsp_i     (store_bus_rsp),
+      .xing_enter_i    (crossing_enter),
+      .xing_tag_i      (candidate[0].tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_o      (swap_arm),
+      .swap_cancel_o   (swap_cancel),
+      .swap_target_o   (swap_target)
   );
+
+  // The register file merges the answers of both stores and the swap unit
+  for (genvar ensemble = 0; ensemble < NUM_ENSEMBLES; ensemble++) begin : g_store_answer
+    assign model_bus_rsp[ensemble] = store_bus_rsp[ensemble];
+  end
 
   // ENSEMBLES
   // Ensemble 0 is the release 1.0 classifier, ensemble 1 the tau and photon classifier. Feature
@@ -303,6 +312,7 @@ module mzg_top
         .swap_target_i   (swap_target),
         .swap_ready_o    (swap_ready[ensemble]),
         .cancel_ready_o  (cancel_ready[ensemble]),
+        .pending_target_o(pending_target[ensemble]),
         .bank_sel_o      (bank_sel),
         .bank_valid_o    (bank_valid),
         .node_feature_o  (node_feature),

@@ -48,6 +48,7 @@ module tb_agreement;
   logic         [      TAG_W-1:0]                                 swap_target;
   logic                                                           swap_ready;
   logic                                                           cancel_ready;
+  logic [TAG_W-1:0]                                               pending_target;
   mzg_cand_t    [NUM_ENGINES-1:0]                                 cand;
   mzg_score_t   [NUM_ENGINES-1:0]                                 score;
 
@@ -81,6 +82,7 @@ module tb_agreement;
       .swap_target_i   (swap_target),
       .swap_ready_o    (swap_ready),
       .cancel_ready_o  (cancel_ready),
+      .pending_target_o(pending_target),
       .check_fail_o    (check_fail),
       .swap_fired_o    (swap_fired)
   );

@@ -22,6 +22,7 @@ bind mzg_model_store mzg_model_store_sva #(
     .swap_target_i   (swap_target_i),
     .swap_ready_i    (swap_ready_o),
     .cancel_ready_i  (cancel_ready_o),
+    .pending_target_i(pending_target_o),
     .swap_fired_i    (swap_fired_o),
     .fire_i          (fire),
     .active_i        (active_q),

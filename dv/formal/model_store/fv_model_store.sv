@@ -40,6 +40,7 @@ module fv_model_store
   logic          [1:0][    NUM_WP-1:0]                 wp_select;
   logic                                                swap_ready;
   logic                                                cancel_ready;
+  logic                          [TAG_W-1:0]           pending_target;
   logic                                                check_fail;
   logic                                                swap_fired;
 
@@ -58,6 +59,7 @@ module fv_model_store
       .swap_target_i   (swap_target),
       .swap_ready_o    (swap_ready),
       .cancel_ready_o  (cancel_ready),
+      .pending_target_o(pending_target),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
@@ -93,6 +95,7 @@ module fv_model_store
       .swap_target_i   (swap_target),
       .swap_ready_i    (swap_ready),
       .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
       .active_i        (dut.active_q),

@@ -32,6 +32,7 @@ module mzg_model_store_sva
     input logic [TAG_W-1:0] swap_target_i,
     input logic swap_ready_i,
     input logic cancel_ready_i,
+    input logic [TAG_W-1:0] pending_target_i,
     input logic swap_fired_i,
     input logic fire_i,  // store internal
     input logic active_i,  // store internal
@@ -81,7 +82,8 @@ module mzg_model_store_sva
   assign read_rsp = rbus_rsp_i.ready && !rbus_req_i.write && bank_word;
 
   // SWAP REQUESTS
-  // The store takes an arm or a cancel at the edge that ends its cycle.
+  // An arm or a cancel acts in its own cycle: an arm can fire for the crossing entering beside
+  // it, and a cancel stops a fire of that cycle. The state changes at the edge that ends it.
   logic             swap_ok;
   logic             cancel_ok;
   logic [TAG_W-1:0] arm_target_q;
@@ -146,7 +148,7 @@ module mzg_model_store_sva
   logic [DRAIN_W-1:0] drain_now;
   logic               locked_now;
 
-  assign pending_now = (pending_q && !swap_fired_i && !cancel_ok) || swap_ok;
+  assign pending_now = ((pending_q && !cancel_ok) || swap_ok) && !swap_fired_i;
   assign target_now  = swap_ok ? arm_target_q : target_q;
   assign active_now  = active_q ^ swap_fired_i;
   assign valid_now   = valid_q || swap_fired_i;
@@ -203,6 +205,13 @@ module mzg_model_store_sva
       write_ok_q   <= write_ok;
     end
   end
+
+  // A fire reported now comes from the swap pending in the cycle before, unless a cancel
+  // arrived in that cycle, or from an arm of that cycle
+  logic fire_cause;
+
+  assign fire_cause = (pending_q && !cancel_ok && (tag_q == target_q)) ||
+      (swap_ok && (tag_q == arm_target_q));
 
   // CROSSINGS PER BANK
   // Cycles since a crossing last entered on each bank, saturating. The store shows the bank of
@@ -273,7 +282,8 @@ module mzg_model_store_sva
   logic             fire_due;
   logic             fire_due_q;
 
-  assign fire_due = pending_now && xing_enter_i && (misses_q == orbit_len_i - 1'b1);
+  assign fire_due = pending_now && !swap_cancel_i && xing_enter_i &&
+      (misses_q == orbit_len_i - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,9 +306,10 @@ module mzg_model_store_sva
       // Entering crossings get the active bank, which flips only at a fired swap
       assert (bank_sel_i == active_now);
       assert (bank_valid_i == valid_now);
-      assert (!swap_fired_i || (enter_q && pending_q && (tag_q == target_q)));
+      assert (!swap_fired_i || (enter_q && fire_cause));
       assert (swap_ready_i == (sealed_i && !pending_now));
-      assert (cancel_ready_i == (pending_now && !(xing_enter_i && (xing_tag_i == target_now))));
+      assert (cancel_ready_i == pending_now);
+      assert (!pending_now || (pending_target_i == target_now));
       assert (!write_rsp || (rbus_rsp_i.err == locked_q));
       assert (!read_rsp || (!rbus_rsp_i.err && (rbus_rsp_i.rdata == view_word)));
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -333,8 +344,7 @@ module mzg_model_store_sva
   end
 
   a_fire_on_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      swap_fired_i |-> enter_q && pending_q && (tag_q == target_q))
+  assert property (@(posedge clk) disable iff (!rst_n) swap_fired_i |-> enter_q && fire_cause)
   else begin
     failures++;
     $error("a_fire_on_target");
@@ -348,11 +358,17 @@ module mzg_model_store_sva
   end
 
   a_cancel_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_ready_i == (pending_now && !(xing_enter_i && (xing_tag_i == target_now))))
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_ready_i == pending_now)
   else begin
     failures++;
     $error("a_cancel_ready");
+  end
+
+  a_pending_target :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_now |-> pending_target_i == target_now)
+  else begin
+    failures++;
+    $error("a_pending_target");
   end
 
   a_read_view :
@@ -389,7 +405,7 @@ module mzg_model_store_sva
 
   a_swap_within_orbit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending_now && xing_enter_i && (misses_q == orbit_len_i - 1'b1) |=> swap_fired_i)
+      fire_due |=> swap_fired_i)
   else begin
     failures++;
     $error("a_swap_within_orbit");
@@ -427,7 +443,7 @@ module mzg_model_store_sva
   // The bench reads these to show that every property had work to do.
   int unsigned fired_count = 0;
   int unsigned cancel_ok_count = 0;
-  int unsigned cancel_held_count = 0;
+  int unsigned cancel_stop_count = 0;
   int unsigned swap_ok_count = 0;
   int unsigned read_count = 0;
   int unsigned write_count = 0;
@@ -441,7 +457,8 @@ module mzg_model_store_sva
       cycle_count <= cycle_count + 1;
       fired_count <= fired_count + 32'(swap_fired_i);
       cancel_ok_count <= cancel_ok_count + 32'(swap_cancel_i);
-      cancel_held_count <= cancel_held_count + 32'(pending_now && !cancel_ready_i);
+      cancel_stop_count <= cancel_stop_count +
+          32'(swap_cancel_i && xing_enter_i && (xing_tag_i == target_now));
       swap_ok_count <= swap_ok_count + 32'(swap_arm_i);
       read_count <= read_count + 32'(read_rsp);
       write_count <= write_count + 32'(write_rsp);

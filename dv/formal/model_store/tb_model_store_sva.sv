@@ -50,6 +50,7 @@ module tb_model_store_sva
   logic          [TAG_W-1:0]                                 swap_target;
   logic                                                      swap_ready;
   logic                                                      cancel_ready;
+  logic          [TAG_W-1:0]                                 pending_target;
   logic                                                      check_fail;
   logic                                                      swap_fired;
 
@@ -68,6 +69,7 @@ module tb_model_store_sva
       .swap_target_i   (swap_target),
       .swap_ready_o    (swap_ready),
       .cancel_ready_o  (cancel_ready),
+      .pending_target_o(pending_target),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
@@ -103,6 +105,7 @@ module tb_model_store_sva
       .swap_target_i   (swap_target),
       .swap_ready_i    (swap_ready),
       .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
       .active_i        (dut.active_q),
@@ -265,7 +268,7 @@ module tb_model_store_sva
   task automatic cancel_now();
     logic taken;
     taken = cancel_ready;
-    cancel_in_fire += 32'(dut.pending_q && !taken);
+    cancel_in_fire += 32'(taken && dut.fire);
     cancel_refused += 32'(!taken);
     swap_cancel = taken;
     @(posedge clk);
@@ -277,7 +280,7 @@ module tb_model_store_sva
     cancel_now();
   endtask
 
-  // Time a cancel for the cycle the pending swap fires, in which the store refuses it
+  // Time a cancel for the cycle the pending swap would fire, which it stops
   task automatic cancel_at_fire();
     int unsigned waited;
     waited = 0;
@@ -359,7 +362,7 @@ module tb_model_store_sva
              cancel_refused);
     $display("bank writes %0d (%0d refused), bank changes %0d, orbit-bound swaps %0d",
              u_sva.write_count, u_sva.write_refused_count, u_sva.change_count, u_sva.due_count);
-    $display("cancels held off by a fire %0d, bank reads %0d, CRC checks %0d", cancel_in_fire,
+    $display("cancels that stopped a fire %0d, bank reads %0d, CRC checks %0d", cancel_in_fire,
              u_sva.read_count, crc_checks);
 
     // A property that never had an event to check is a failure of the bench

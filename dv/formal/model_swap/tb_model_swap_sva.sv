@@ -20,38 +20,47 @@ module tb_model_swap_sva
   mzg_rbus_rsp_t                     store_rsp     [NUM_ENSEMBLES];
   logic          [NUM_ENSEMBLES-1:0] swap_ready;
   logic          [NUM_ENSEMBLES-1:0] cancel_ready;
+  logic          [        TAG_W-1:0] pending_target[NUM_ENSEMBLES];
+  logic                              xing_enter;
+  logic          [        TAG_W-1:0] xing_tag;
   logic          [NUM_ENSEMBLES-1:0] swap_arm;
   logic          [NUM_ENSEMBLES-1:0] swap_cancel;
   logic          [        TAG_W-1:0] swap_target;
 
   mzg_model_swap dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .timing_i      (timing),
-      .rbus_req_i    (rbus_req),
-      .rbus_rsp_o    (rbus_rsp),
-      .store_req_o   (store_req),
-      .store_rsp_i   (store_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_o    (swap_arm),
-      .swap_cancel_o (swap_cancel),
-      .swap_target_o (swap_target)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .timing_i        (timing),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .store_req_o     (store_req),
+      .store_rsp_i     (store_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_o      (swap_arm),
+      .swap_cancel_o   (swap_cancel),
+      .swap_target_o   (swap_target)
   );
 
   mzg_model_swap_sva u_sva (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .orbit_len_i   (timing.orbit_len),
-      .rbus_req_i    (rbus_req),
-      .rbus_rsp_i    (rbus_rsp),
-      .store_req_i   (store_req),
-      .store_rsp_i   (store_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_i    (swap_arm),
-      .swap_cancel_i (swap_cancel),
-      .swap_target_i (swap_target)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .orbit_len_i     (timing.orbit_len),
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_i      (rbus_rsp),
+      .store_req_i     (store_req),
+      .store_rsp_i     (store_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_i      (swap_arm),
+      .swap_cancel_i   (swap_cancel),
+      .swap_target_i   (swap_target)
   );
 
   // CLOCK AND WATCHDOG
@@ -71,7 +80,18 @@ module tb_model_swap_sva
 
   // STORE STAND-INS
   // Each answers its own request after one to six cycles with a ready pulse and random data,
-  // and offers random swap and cancel readiness every cycle.
+  // and offers random swap and cancel readiness and a random pending target every cycle. A
+  // crossing with a random tag enters in a third of the cycles.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xing_enter <= 1'b0;
+      xing_tag   <= '0;
+    end else begin
+      xing_enter <= ($urandom_range(2) == 0);
+      xing_tag   <= TAG_W'($urandom_range(ORBIT - 1));
+    end
+  end
+
   for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_store
     int unsigned wait_count;
     logic        answered;
@@ -83,9 +103,11 @@ module tb_model_swap_sva
         answered         <= 1'b0;
         swap_ready[e]    <= 1'b0;
         cancel_ready[e]  <= 1'b0;
+        pending_target[e] <= '0;
       end else begin
         swap_ready[e]         <= ($urandom_range(3) != 0);
         cancel_ready[e]       <= ($urandom_range(3) != 0);
+        pending_target[e]     <= TAG_W'($urandom_range(ORBIT - 1));
         store_rsp[e].ready    <= 1'b0;
         store_rsp[e].rdata    <= $urandom;
         if (!store_req[e].valid || store_rsp[e].ready) begin
@@ -112,7 +134,7 @@ module tb_model_swap_sva
     rbus_req.wdata <= wdata;
     do begin
       @(posedge clk);
-    end while (!rbus_rsp.ready);
+    end while (!(rbus_rsp.ready || store_rsp[0].ready || store_rsp[1].ready));
     rbus_req.valid <= 1'b0;
     rbus_req.write <= $urandom_range(1) != 0;
     rbus_req.addr  <= 14'($urandom);
@@ -179,14 +201,16 @@ module tb_model_swap_sva
     failed = u_sva.failures;
     $display("arms of one store %0d, of both %0d, swaps refused %0d", u_sva.arm_one_count,
              u_sva.arm_both_count, u_sva.swap_refused_count);
-    $display("cancels of one store %0d, of both %0d, cancels refused %0d", u_sva.cancel_one_count,
-             u_sva.cancel_both_count, u_sva.cancel_refused_count);
+    $display("cancels of one store %0d, of both %0d, cancels refused %0d (%0d for a fire)",
+             u_sva.cancel_one_count, u_sva.cancel_both_count, u_sva.cancel_refused_count,
+             u_sva.cancel_fire_refused_count);
     $display("unmapped words %0d, store answers %0d", u_sva.unmapped_count, u_sva.store_count);
 
     // A property that never had an event to check is a failure of the bench
     if (u_sva.arm_one_count == 0 || u_sva.arm_both_count == 0 || u_sva.swap_refused_count == 0 ||
         u_sva.cancel_one_count == 0 || u_sva.cancel_both_count == 0 ||
-        u_sva.cancel_refused_count == 0 || u_sva.unmapped_count == 0 || u_sva.store_count == 0) begin
+        u_sva.cancel_refused_count == 0 || u_sva.cancel_fire_refused_count == 0 ||
+        u_sva.unmapped_count == 0 || u_sva.store_count == 0) begin
       $error("stimulus left a property without events");
       failed++;
     end

@@ -24,7 +24,9 @@ module fv_regfile
     input mzg_score_t    [  NUM_QUADS-1:0]              score1,
     input mzg_rbus_rsp_t                                calib_rsp,
     input mzg_rbus_rsp_t                                counters_rsp,
-    input mzg_rbus_rsp_t                                model_rsp,
+    input mzg_rbus_rsp_t                                model_rsp_0,
+    input mzg_rbus_rsp_t                                model_rsp_1,
+    input mzg_rbus_rsp_t                                model_rsp_2,
     input mzg_rbus_rsp_t                                monitor_rsp
 );
 
@@ -45,6 +47,11 @@ module fv_regfile
   mzg_rbus_req_t                  calib_req;
   mzg_rbus_req_t                  counters_req;
   mzg_rbus_req_t                  model_req;
+  mzg_rbus_rsp_t                  model_rsp       [MODEL_RESPONDERS];
+
+  assign model_rsp[0] = model_rsp_0;
+  assign model_rsp[1] = model_rsp_1;
+  assign model_rsp[2] = model_rsp_2;
   mzg_rbus_req_t                  monitor_req;
   mzg_score_t                     score_in           [NUM_ENSEMBLES][NUM_QUADS];
 
@@ -178,7 +185,11 @@ module fv_regfile
     // Windows answer only a request on their own bus
     assume (!calib_rsp.ready || calib_req.valid);
     assume (!counters_rsp.ready || counters_req.valid);
-    assume (!model_rsp.ready || model_req.valid);
+    assume (!(model_rsp_0.ready && model_rsp_1.ready) && !(model_rsp_0.ready && model_rsp_2.ready)
+            && !(model_rsp_1.ready && model_rsp_2.ready));
+    assume (!model_rsp_0.ready || model_req.valid);
+    assume (!model_rsp_1.ready || model_req.valid);
+    assume (!model_rsp_2.ready || model_req.valid);
     assume (!monitor_rsp.ready || monitor_req.valid);
   end
 
@@ -232,13 +243,32 @@ module fv_regfile
     end
   end
 
+  // MODEL WINDOW ANSWER
+  // The answer of the one model responder that is ready reaches the APB side in the next cycle
+  logic        model_answered_q;
+  logic        model_err_q;
+  logic [31:0] model_rdata_q;
+
+  always_ff @(posedge clk) begin
+    model_answered_q <= rst_n && (dut.state_q == STATE_WINDOW) && (dut.window_q == WINDOW_MODEL) &&
+        (model_rsp_0.ready || model_rsp_1.ready || model_rsp_2.ready);
+    model_err_q <= model_rsp_0.ready ? model_rsp_0.err :
+        model_rsp_1.ready ? model_rsp_1.err : model_rsp_2.err;
+    model_rdata_q <= model_rsp_0.ready ? model_rsp_0.rdata :
+        model_rsp_1.ready ? model_rsp_1.rdata : model_rsp_2.rdata;
+    if (rst_n && model_answered_q) begin
+      assert (pready && (pslverr == model_err_q) && (prdata == model_rdata_q));
+    end
+  end
+
   // REACHABILITY
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (pready && pslverr && pwrite);
       cover (pready && !pslverr && pwrite && (paddr == 16'h0010));
-      cover (pready && $past(model_rsp.ready));
-      cover (pready && $past(model_rsp.ready) && (paddr[15:13] == 3'b101));
+      cover (pready && $past(model_rsp_0.ready));
+      cover (pready && $past(model_rsp_2.ready) && $past(model_rsp_0.rdata != '0));
+      cover (pready && $past(model_rsp_1.ready) && (paddr[15:13] == 3'b101));
       cover (pready && !pslverr && pwrite && (paddr == 16'h00C4) && (pwdata[3:0] == 4'd12));
       cover (pready && $past(monitor_rsp.ready));
       cover (pready && u_sva.past_ok_q && !$past(rst_n, 2));

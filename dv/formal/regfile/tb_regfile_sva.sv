@@ -37,6 +37,28 @@ module tb_regfile_sva
   mzg_score_t                      score              [NUM_ENSEMBLES][NUM_QUADS];
   mzg_rbus_req_t [NUM_WINDOWS-1:0] window_req;
   mzg_rbus_rsp_t [NUM_WINDOWS-1:0] window_rsp;
+  mzg_rbus_rsp_t                   model_answers[MODEL_RESPONDERS];
+  int unsigned                     model_responder;
+  logic          [            31:0] model_noise;
+
+  // The model window's answer comes from one of its three responders, picked for each request,
+  // and the others show random data without a ready
+  always_comb begin
+    for (int unsigned r = 0; r < MODEL_RESPONDERS; r++) begin
+      model_answers[r] = '0;
+      model_answers[r].rdata = model_noise;
+      if (r == model_responder) begin
+        model_answers[r] = window_rsp[2];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    model_noise <= $urandom;
+    if (!window_req[2].valid) begin
+      model_responder <= $urandom_range(MODEL_RESPONDERS - 1);
+    end
+  end
 
   mzg_regfile dut (
       .clk                  (clk),
@@ -86,7 +108,7 @@ module tb_regfile_sva
       .counters_req_o       (window_req[1]),
       .counters_rsp_i       (window_rsp[1]),
       .model_req_o          (window_req[2]),
-      .model_rsp_i          (window_rsp[2]),
+      .model_rsp_i          (model_answers),
       .monitor_req_o        (window_req[3]),
       .monitor_rsp_i        (window_rsp[3])
   );

@@ -89,6 +89,8 @@ module tb_regfile;
   mzg_rbus_rsp_t counters_rsp;
   mzg_rbus_req_t model_req;
   mzg_rbus_rsp_t model_rsp;
+  mzg_rbus_rsp_t model_answers[MODEL_RESPONDERS];
+  logic [31:0] model_noise;
   mzg_rbus_req_t monitor_req;
   mzg_rbus_rsp_t monitor_rsp;
 
@@ -142,7 +144,7 @@ module tb_regfile;
       .counters_req_o(counters_req),
       .counters_rsp_i(counters_rsp),
       .model_req_o(model_req),
-      .model_rsp_i(model_rsp),
+      .model_rsp_i(model_answers),
       .monitor_req_o(monitor_req),
       .monitor_rsp_i(monitor_rsp)
   );
@@ -208,6 +210,32 @@ module tb_regfile;
   end
 
   // WINDOW RESPONDERS
+  // The model window answers from one of its three responders (store 0, store 1, the swap unit),
+  // picked by the address. The other two show random data without a ready, which the register
+  // file must not take.
+  always @(posedge clk) begin
+    model_noise <= $urandom;
+  end
+
+  always_comb begin
+    int unsigned responder;
+    responder = 2;
+    if ((model_req.addr >= 14'h1000 && model_req.addr < 14'h1804) ||
+        (model_req.addr >= 14'h1C00 && model_req.addr < 14'h1C04)) begin
+      responder = (model_req.addr >= 14'h1C00) ? 1 : 0;
+    end else if (model_req.addr >= 14'h2800 && model_req.addr < 14'h3000) begin
+      responder = 1;
+    end
+    for (int unsigned r = 0; r < MODEL_RESPONDERS; r++) begin
+      model_answers[r] = '0;
+      model_answers[r].err = 1'b1;
+      model_answers[r].rdata = model_noise;
+      if (r == responder) begin
+        model_answers[r] = model_rsp;
+      end
+    end
+  end
+
   // Behavioural stand-ins with random wait states. Calibration: factors at words 16r+b
   // (r < 24), bin edges at 0x200+i (i < 15). Model: words below 0x800 read and write,
   // 0x800 is read-only, everything else is refused.

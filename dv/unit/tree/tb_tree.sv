@@ -76,6 +76,8 @@ module tb_tree;
   mzg_rbus_rsp_t                     store_rsp   [NUM_ENSEMBLES];
   logic          [NUM_ENSEMBLES-1:0] swap_ready;
   logic          [NUM_ENSEMBLES-1:0] cancel_ready;
+  logic          [        TAG_W-1:0] pending_target[NUM_ENSEMBLES];
+  mzg_rbus_rsp_t                     swap_rsp;
   logic          [NUM_ENSEMBLES-1:0] swap_arm;
   logic          [NUM_ENSEMBLES-1:0] swap_cancel;
   logic          [        TAG_W-1:0] swap_target;
@@ -86,16 +88,27 @@ module tb_tree;
       .clk           (clk),
       .rst_n         (rst_n),
       .timing_i      (timing),
-      .rbus_req_i    (bus_req),
-      .rbus_rsp_o    (bus_rsp),
-      .store_req_o   (store_req),
-      .store_rsp_i   (store_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_o    (swap_arm),
-      .swap_cancel_o (swap_cancel),
-      .swap_target_o (swap_target)
+      .rbus_req_i      (bus_req),
+      .rbus_rsp_o      (swap_rsp),
+      .store_req_o     (store_req),
+      .store_rsp_i     (store_rsp),
+      .xing_enter_i    (xing_enter),
+      .xing_tag_i      (xing_tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_o      (swap_arm),
+      .swap_cancel_o   (swap_cancel),
+      .swap_target_o   (swap_target)
   );
+
+  // The window's answer as the register file merges it
+  always_comb begin
+    bus_rsp = swap_rsp;
+    if (store_rsp[0].ready) begin
+      bus_rsp = store_rsp[0];
+    end
+  end
 
   mzg_model_store #(
       .CFG(CFG)
@@ -112,6 +125,7 @@ module tb_tree;
       .swap_target_i   (swap_target),
       .swap_ready_o    (swap_ready[0]),
       .cancel_ready_o  (cancel_ready[0]),
+      .pending_target_o(pending_target[0]),
       .bank_sel_o      (bank_sel),
       .bank_valid_o    (bank_valid),
       .node_feature_o  (node_feature),
@@ -129,6 +143,7 @@ module tb_tree;
   assign store_rsp[1]    = '0;
   assign swap_ready[1]   = 1'b0;
   assign cancel_ready[1] = 1'b0;
+  assign pending_target[1] = '0;
 
   for (genvar q = 0; q < NUM_ENGINES; q++) begin : g_engine
     mzg_tree_engine #(
