@@ -255,8 +255,8 @@ the tree's root node word and the select is bit 17 of the working-point word. Bo
 the bank view, so a host read returns them and the seal scan feeds them into the CRC-32 like
 every other field. Bit 20 of a node word below the root has no flop and reads 0.
 
-The store keeps its pending flag, target and fire rule, but the swap unit now decides every
-swap and cancel. The store offers two readiness outputs and takes two one-cycle pulses:
+The store keeps its pending flag, target and fire rule, but the swap unit decides every swap
+and cancel. The store offers its swap state from flops and takes two one-cycle pulses:
 
 .. list-table::
    :header-rows: 1
@@ -265,19 +265,21 @@ swap and cancel. The store offers two readiness outputs and takes two one-cycle 
    * - Port
      - Meaning
    * - ``swap_ready_o``
-     - sealed and no swap pending, from two flops
+     - sealed and no swap pending
    * - ``cancel_ready_o``
-     - a swap is pending and does not fire in this cycle
+     - a swap is pending
+   * - ``pending_target_o``
+     - the crossing number of the pending swap
    * - ``swap_arm_i``
-     - arm with target ``swap_target_i``, taken at the edge that ends the cycle
+     - arm with target ``swap_target_i``
    * - ``swap_cancel_i``
-     - drop the pending swap, taken at the same edge
+     - drop the pending swap
 
-The pending flag and target change at the same edge as they did when the store decoded
-MODEL_SWAP itself, so the fire rule and the crossing that a swap fires on are those of
-release 1.0. The store asserts that a pulse arrives only while it is ready and while no
-request of its own window is open. A bank write taken in the cycle of an arm would otherwise
-land in a bank that is about to fire.
+A pulse acts in the cycle it arrives. An arm already fires for a crossing that enters with
+its target in that cycle, and a cancel stops a fire of that cycle. The pending flag and
+target change at the edge that ends the cycle. The store asserts that a pulse arrives only
+while it is ready and while no request of its own window is open. A bank write taken in the
+cycle of an arm would otherwise land in a bank that is about to fire.
 
 Model window and joint swap
 ---------------------------
@@ -312,52 +314,35 @@ and answers MODEL_SWAP, MODEL_CANCEL and every unmapped word itself:
      - swap unit, answered with an error
      - none
 
-The unit answers with the timing a store uses for its own registers. It decides in the cycle
-it first sees the request while idle, pulses ready in the next cycle and then ignores the
-bus for one cycle while the register file drops valid. A swap or cancel is taken only when
-every named store is ready, and it then pulses ``swap_arm_o`` or ``swap_cancel_o`` for all of
-them in the deciding cycle. The stores take the pulse at the same edge at which a single
-store took its own MODEL_SWAP write in release 1.0, so a swap accepted in the cycle its
-crossing enters still fires an orbit later, and both stores fire on the same crossing.
+The unit registers every request in the cycle it first sees it while idle, so each of its
+outputs leaves from a flop and the model window keeps the output rule like every other
+path between units. This costs the window one wait state, and the register file then sees
+the same sequence one cycle later for every model word:
 
-We keep the forward path, the response merge and the arm and cancel pulses combinational.
-A register on any of them would add a wait state to every store access or move the accept
-one cycle later, and the window's timing is part of the specification. These are the
-exceptions to the output rule in this block:
+#. The register file drives the request from its flops, and the swap unit decodes it into
+   a store request or its own decision registers.
+#. A store takes its forwarded request, or the swap unit decides a swap or cancel from the
+   held request, the stores' readiness, their pending targets and the entering crossing.
+#. The store answers, or the swap unit answers and pulses ``swap_arm_o`` or
+   ``swap_cancel_o`` for every named store. This is the cycle the access takes effect.
+#. The register file drives PREADY.
 
-* ``store_req_o`` is the register file's request behind a decode of the upper address bits,
-  and ``rbus_rsp_o`` merges the store responses, each gated by its own ready.
-* ``swap_arm_o`` and ``swap_cancel_o`` come from the held request and the stores' readiness.
-  ``cancel_ready_o`` of each store carries the 12-bit compare of the entering crossing's tag
-  with the target, so the cancel path runs from the crossing tag through both stores' compare
-  and the swap unit back into the stores' pending flags.
+The stores answer the register file directly, and the register file ORs the three answers
+(both stores and the swap unit), each gated by its own ready, in front of its answer
+register. A forwarded request is held until the store's ready, which is also the cycle in
+which the register file drops its request, so the swap unit is idle again when that request
+is gone.
 
-The register file drives the request from flops and the crossing tag comes from a registered
-candidate, so each of these paths starts at a flop a few gates away. Because the unit layouts
-cannot time a path that crosses three units, the SDC gives each unit on these paths 15% of the
-period in place of the output rule, and times the receiving ports with the later arrival:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 52
-
-   * - Output
-     - Arrives by
-     - Received at
-   * - ``store_req_o``, ``rbus_rsp_o`` of the swap unit
-     - 45% (1,250 ps)
-     - ``rbus_req_i`` of the stores, ``model_rsp_i`` of the register file
-   * - ``cancel_ready_o`` of the store
-     - 45% (1,250 ps)
-     - ``cancel_ready_i`` of the swap unit
-   * - ``swap_arm_o``, ``swap_cancel_o``, ``swap_target_o`` of the swap unit
-     - 60% (1,667 ps)
-     - ``swap_arm_i``, ``swap_cancel_i``, ``swap_target_i`` of the stores, which load only the
-       pending flag and the target
-
-The layout report checks these ports against their own budgets and lists them apart from the
-other outputs. Whole-block synthesis times the same paths across the units, but it keeps the
-model stores as modules and splits the paths at their ports by budgets of its own.
+A swap or cancel is taken only when every named store is ready, and the pulse then reaches
+all of them in one cycle. The decision is one cycle ahead of its pulse, so a store could fire
+in the deciding cycle and no longer hold the swap that the cancel names. The swap unit
+therefore compares the entering crossing's tag with each store's pending target itself and
+refuses the cancel when a named store fires in the deciding cycle. In the pulse cycle the
+store's own rules apply: the cancel stops a fire, and an arm fires at once when its crossing
+enters. An arm needs no such check, because a store's swap readiness changes only through
+the window, which serves one access at a time. A swap accepted in the cycle its crossing
+enters therefore still fires an orbit later, and both stores of a joint swap fire on the same
+crossing.
 
 Feature fan-out
 ---------------

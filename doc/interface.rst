@@ -694,12 +694,13 @@ the ensemble-1 registers MODEL1_*. Every bank is invalid after reset.
 
 A MODEL_SWAP or MODEL_CANCEL request is accepted or refused in the cycle before the model
 window answers, and it takes effect in the cycle the window answers (one cycle before
-``pready_o`` is high), like every window write. An accepted swap arms the named stores from
-that cycle on, so a store fires for crossing X when X's first candidate enters the engines
-in the cycle the swap takes effect or later. A swap accepted in the very cycle X enters
-takes effect in the cycle after, and fires an orbit later. A cancel is refused when a named
-store fires in the cycle the cancel is accepted, and it stops a swap that would fire in the
-cycle the cancel takes effect.
+``pready_o`` is high), like every window write. Counted from the transfer, the request is
+accepted in the second access cycle, takes effect in the third and completes in the fourth
+(three wait states). An accepted swap arms the named stores from the cycle it takes effect,
+so a store fires for crossing X when X's first candidate enters the engines in that cycle
+or later. A swap accepted in the very cycle X enters takes effect in the cycle after, and
+fires an orbit later. A cancel is refused when a named store fires in the cycle the cancel
+is accepted, and it stops a swap that would fire in the cycle the cancel takes effect.
 
 After reset bank 0 of each store is active and bank 1 is the shadow, and both are invalid,
 so MODEL_STATUS and MODEL1_STATUS read 0. Starting a check clears the sealed state, and the
@@ -829,7 +830,9 @@ and one more, because the register file registers the unit's answer before it dr
 ``pready_o``, ``pslverr_o`` and ``prdata_o``. A window access takes effect in the cycle its unit
 answers, one cycle before ``pready_o`` is high. The model window covers 0x4000 to 0x7FFF and
 0xA000 to 0xBFFF, and MODEL_SWAP and MODEL_CANCEL answer with the wait states of the model
-window.
+window. The model window registers every request before a store or the swap and cancel
+register sees it, so each of its accesses has one wait state more than its unit's answer
+needs.
 
 The C header ``sw/mzg_regs.h`` holds the same map for software.
 
