@@ -310,18 +310,20 @@ module tb_tree;
   // Drives a request and returns the cycle in which the store takes it
   task automatic bus_start(input bit write, input int addr, input logic [31:0] wdata,
                            input int at_cycle, output int accept_cycle);
+    // The swap unit registers the request, so the store or the swap unit takes it one cycle
+    // after it appears, and a planned access starts one cycle ahead of its accept
     if (at_cycle < 0) begin
       step();
     end else begin
-      do step(); while (cycle < at_cycle);
-      if (cycle != at_cycle) $fatal(1, "bus access planned for cycle %0d missed", at_cycle);
+      do step(); while (cycle < at_cycle - 1);
+      if (cycle != at_cycle - 1) $fatal(1, "bus access planned for cycle %0d missed", at_cycle);
     end
     bus_req.valid = 1'b1;
     bus_req.write = write;
     bus_req.addr  = 14'(WINDOW_BASE | addr);
     bus_req.wdata = wdata;
     bus_addr      = addr;
-    accept_cycle  = cycle;
+    accept_cycle  = cycle + 1;
   endtask
 
   // Waits for ready, then holds valid through the ready cycle
@@ -1200,7 +1202,8 @@ module tb_tree;
   logic cover_cancel_done;
   logic cover_invalid_bank;
 
-  assign cover_accept_write = (u_store.accept || u_swap.local_accept) && bus_req.write;
+  assign cover_accept_write = (u_store.accept || (u_swap.state_q == u_swap.WINDOW_DECIDE)) &&
+      bus_req.write;
   assign cover_status_passed = bus_req.valid && !bus_req.write && bus_addr == REG_STATUS &&
       bus_rsp.ready && bus_rsp.rdata[ST_PASSED];
   assign cover_cancel_done = bus_req.valid && bus_req.write && bus_addr == REG_CANCEL &&
