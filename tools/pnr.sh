@@ -56,11 +56,6 @@ for name, setup, hold in corners:
     line += f" {name}_setup_ps {setup} {name}_hold_ps {hold}"
     ok = ok and float(setup) >= 0 and float(hold) >= 0
 line += f" out_arrival_ps {worst} budget_ps {budget} late_outputs {late} of {timed}/{ports} worst_output {worst_port}"
-# Ports with a budget of their own (the model window) are reported apart, and counted in late_outputs too
-windows = re.findall(r"^window_outputs budget_ps (\S+) ports (\d+) worst_ps (\S+) late_ports (\d+) worst_port (\S+)$", text, re.M)
-for window_budget, window_ports, window_worst, window_late, window_port in windows:
-    line += (f" window_budget_ps {window_budget} window_outputs {window_ports} window_arrival_ps {window_worst}"
-             f" window_late {window_late} window_worst {window_port}")
 line += f" drc {drc} unrouted {unrouted[0]} antenna_nets {antenna} layout_seconds {seconds}"
 print(("PASS " if ok else "FAIL ") + line)
 PY
