@@ -151,11 +151,11 @@ formal:
 # The aligner is checked to a bound only, because its k-induction does not close yet
 FORMAL_CHECK_aligner := bmc
 
-# The crossing proof has a task for each ensemble's properties and a bounded check of the joint
-# swap, run side by side. Its cover tasks (cover, cover_ensemble1, cover_joint) stay out of this
+# The crossing proof has a task for each ensemble's properties, one for the joint swap and a
+# bounded check of the two lists, run side by side. Its cover tasks (cover, cover_ensemble1, cover_joint) stay out of this
 # target: each reached its first covers at step 17 and then ran past 25 minutes without a
 # verdict, so make formal-crossing-cover runs them alone, outside CI.
-FORMAL_TASKS_crossing  := prove prove_ensemble1 bmc_joint
+FORMAL_TASKS_crossing  := prove prove_ensemble1 prove_joint bmc_lists
 FORMAL_COVERS_crossing := none
 
 formal-%:

@@ -213,7 +213,9 @@ runs a cover task, which must reach each of its cover statements.
      - Properties
    * - model store
      - one tree per bank, legal bus traffic, crossings entering in orbit order, no re-timing
-     - bank select, swap firing, cancel and write lock
+     - bank select, swap firing (also for an arm in the cycle its crossing enters), cancel
+       (also in the cycle the swap would fire), readiness and pending target from the swap
+       state, write lock
    * - sorter
      - four slots per engine, 3x3 ET below 8, distinct seed towers, no flush
      - order, working point, pass count, place of a watched candidate, tag
@@ -242,7 +244,7 @@ runs a cover task, which must reach each of its cover statements.
        across ensembles: both lists of a crossing leaving in the same cycle, a store armed
        or cancelled only when it is ready, and a swap that armed both stores leaving both
        with the same pending flag and target while it waits and firing both in the same
-       cycle
+       cycle, with the swap state invariants listed below
    * - monitoring slots
      - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
@@ -255,8 +257,7 @@ runs a cover task, which must reach each of its cover statements.
        same word, one playback session on the shared read address at a time
 
 The model store, sorter, register file and monitoring proofs close by k-induction at depths
-8, 4, 4 and 3. The crossing proof runs at depth 20. Its one-ensemble form closed there, and
-the form with both ensembles has not closed yet (the README's known issues give its state). The aligner is checked to a bound of 23 cycles from reset,
+8, 4, 4 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
 which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
 offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
 its wrapper.
@@ -289,10 +290,28 @@ slot of the previous crossing one cycle after that swap, so fewer seeds would le
 The engine's bank registers stay right under such a fault, so only the score and pass-bit
 checks see it.
 
-The crossing proof runs as three tasks: each ensemble's properties, proved by k-induction,
-and the joint swap properties, checked to a bound of 20 cycles from reset because their
-k-induction fails from a state that reset cannot reach. Its cover tasks run alone in
-``make formal-crossing-cover``, outside CI, because they did not finish in 25 minutes.
+The crossing proof runs as four tasks. Each ensemble's properties are proved by k-induction
+at depth 20. The joint swap properties (a store armed or cancelled only when it is ready,
+equal pending flag and target while a joint swap waits, both stores firing in the same
+cycle) are proved by k-induction at depth 6 (``prove_joint``). The property that both lists
+of a crossing leave in the same cycle is checked to a bound of 20 cycles from reset
+(``bmc_lists``), because no invariant holds the two sorters and their engines in step. Its
+cover tasks run alone in ``make formal-crossing-cover``, outside CI, because they did not
+finish in 25 minutes.
+
+Without help the joint swap properties fail k-induction from start states that reset cannot
+reach, in which a store's swap readiness changes between the swap unit's decision and its
+pulse. The joint checker therefore asserts these invariants, in the proof and as concurrent
+assertions in ``make sva-crossing``:
+
+- while a joint swap waits, both stores hold a swap pending, except in the cycle after an
+  arm that fired at once, in which both report the fire,
+- a store never runs a seal check while its shadow is sealed or a swap is pending,
+- the last word of a scan is in the store's read steps exactly once, and only during a check
+  whose words have all been issued, and a scan issues words only during a check,
+- a store's bus is busy only while the swap unit forwards a request to it, and the swap unit
+  forwards to at most one store, exactly while it is in its store state,
+- arm and cancel pulses leave only in the cycle the swap unit answers.
 
 Measurements
 ------------

@@ -1,7 +1,8 @@
 [tasks]
 prove proof
 prove_ensemble1 proof
-bmc_joint
+prove_joint
+bmc_lists
 cover cover_tasks
 cover_ensemble1 cover_tasks
 cover_joint cover_tasks
@@ -9,10 +10,13 @@ cover_joint cover_tasks
 [options]
 proof: mode prove
 proof: depth 20
-# The joint swap properties are checked to a bound: their k-induction fails from a start
-# state that reset cannot reach (the checker's joint flag set while the stores differ)
-bmc_joint: mode bmc
-bmc_joint: depth 20
+# The joint swap properties close at depth 6 with the swap state invariants of their checker
+prove_joint: mode prove
+prove_joint: depth 6
+# Both lists leaving together is checked to a bound: it rests on the two sorters and sixteen
+# engines staying in step, for which no invariant is written
+bmc_lists: mode bmc
+bmc_lists: depth 20
 cover_tasks: mode cover
 cover_tasks: depth 30
 
@@ -20,11 +24,12 @@ cover_tasks: depth 30
 smtbmc bitwuzla
 
 [script]
-# Each ensemble's crossing properties and the joint swap are checked as tasks of their own, so
-# the logic that only another task observes is dropped from each run.
+# Each ensemble's crossing properties, the joint swap and the lists are checked as tasks of
+# their own, so the logic that only another task observes is dropped from each run.
 prove: read_slang -DFORMAL -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 prove_ensemble1: read_slang -DFORMAL -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-bmc_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+prove_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+bmc_lists: read_slang -DFORMAL -G CHECKED=0 -G JOINT=0 -G LISTS=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 cover: read_slang -DFORMAL -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 cover_ensemble1: read_slang -DFORMAL -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
 cover_joint: read_slang -DFORMAL -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv

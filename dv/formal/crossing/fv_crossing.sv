@@ -3,7 +3,8 @@ module fv_crossing
   import mzg_pkg::*;
 #(
     parameter logic [NUM_ENSEMBLES-1:0] CHECKED = '1,  // ensembles whose properties are asserted
-    parameter bit JOINT = 1'b1  // joint swap properties asserted
+    parameter bit JOINT = 1'b1,  // joint swap properties asserted
+    parameter bit LISTS = 1'b0   // both lists of a crossing leaving together asserted
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -134,6 +135,7 @@ module fv_crossing
   mzg_rbus_rsp_t                                       store_rsp   [NUM_ENSEMBLES];
   logic [NUM_ENSEMBLES-1:0]                            swap_ready;
   logic [NUM_ENSEMBLES-1:0]                            cancel_ready;
+  logic [        TAG_W-1:0]                            pending_target[NUM_ENSEMBLES];
   logic [NUM_ENSEMBLES-1:0]                            swap_arm;
   logic [NUM_ENSEMBLES-1:0]                            swap_cancel;
   logic [        TAG_W-1:0]                            swap_target;
@@ -153,15 +155,18 @@ module fv_crossing
       .clk           (clk),
       .rst_n         (rst_n),
       .timing_i      (timing),
-      .rbus_req_i    (rbus_req),
-      .rbus_rsp_o    (rbus_rsp),
-      .store_req_o   (store_req),
-      .store_rsp_i   (store_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_o    (swap_arm),
-      .swap_cancel_o (swap_cancel),
-      .swap_target_o (swap_target)
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .store_req_o     (store_req),
+      .store_rsp_i     (store_rsp),
+      .xing_enter_i    (crossing_enter),
+      .xing_tag_i      (cand[0].tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_o      (swap_arm),
+      .swap_cancel_o   (swap_cancel),
+      .swap_target_o   (swap_target)
   );
 
   for (genvar ensemble = 0; ensemble < NUM_ENSEMBLES; ensemble++) begin : g_ensemble
@@ -190,6 +195,7 @@ module fv_crossing
         .swap_target_i   (swap_target),
         .swap_ready_o    (swap_ready[ensemble]),
         .cancel_ready_o  (cancel_ready[ensemble]),
+        .pending_target_o(pending_target[ensemble]),
         .bank_sel_o      (bank_sel[ensemble]),
         .bank_valid_o    (bank_valid),
         .node_feature_o  (node_feature),
@@ -271,13 +277,37 @@ module fv_crossing
   assign swap_target_held[0] = g_ensemble[0].u_model_store.target_q;
   assign swap_target_held[1] = g_ensemble[1].u_model_store.target_q;
 
+  logic [NUM_ENSEMBLES-1:0] store_check_busy;
+  logic [NUM_ENSEMBLES-1:0] store_sealed;
+  localparam int unsigned READ_STEPS = 5;  // the store's read mux steps
+  logic [NUM_ENSEMBLES-1:0] store_scan_issue;
+  logic [READ_STEPS-1:0] store_step_last [NUM_ENSEMBLES];
+  logic [READ_STEPS-1:0] store_step_scan [NUM_ENSEMBLES];
+  logic [              1:0] store_bus_state[NUM_ENSEMBLES];
+
+  assign store_check_busy[0]  = g_ensemble[0].u_model_store.check_busy_q;
+  assign store_check_busy[1]  = g_ensemble[1].u_model_store.check_busy_q;
+  assign store_sealed[0]      = g_ensemble[0].u_model_store.sealed_q;
+  assign store_sealed[1]      = g_ensemble[1].u_model_store.sealed_q;
+  assign store_scan_issue[0] = g_ensemble[0].u_model_store.scan_issue_q;
+  assign store_scan_issue[1] = g_ensemble[1].u_model_store.scan_issue_q;
+  assign store_step_last[0] = g_ensemble[0].u_model_store.step_last_q;
+  assign store_step_last[1] = g_ensemble[1].u_model_store.step_last_q;
+  assign store_step_scan[0] = g_ensemble[0].u_model_store.step_valid_q &
+      g_ensemble[0].u_model_store.step_scan_q;
+  assign store_step_scan[1] = g_ensemble[1].u_model_store.step_valid_q &
+      g_ensemble[1].u_model_store.step_scan_q;
+  assign store_bus_state[0]   = g_ensemble[0].u_model_store.bus_state_q;
+  assign store_bus_state[1]   = g_ensemble[1].u_model_store.bus_state_q;
+
   assign list_wp_mask[0] = NUM_WP'(1) << wp_sel;
   assign list_wp_mask[1] = wp_mask1;
   assign list_slots[0]   = SPLIT_W'(NUM_OBJECTS) - split;
   assign list_slots[1]   = split;
 
   mzg_joint_swap_sva #(
-      .ASSERT_ON(JOINT)
+      .ASSERT_ON(JOINT),
+      .LISTS_ON (LISTS)
   ) u_joint_sva (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -289,6 +319,14 @@ module fv_crossing
       .bank_sel_i    (bank_sel),
       .pending_i     (swap_pending),
       .target_i      (swap_target_held),
+      .check_busy_i  (store_check_busy),
+      .sealed_i      (store_sealed),
+      .scan_issue_i  (store_scan_issue),
+      .step_last_i   (store_step_last),
+      .step_scan_i   (store_step_scan),
+      .bus_state_i   (store_bus_state),
+      .window_state_i(u_model_swap.state_q),
+      .forward_i     (u_model_swap.store_valid_q),
       .sorted_i      (sorted)
   );
 
@@ -306,7 +344,8 @@ module fv_crossing
   always_ff @(posedge clk) begin
     past_valid_q <= !init_q;
     req_q        <= rbus_req;
-    held_q       <= rbus_req.valid && !rbus_rsp.ready;
+    held_q       <= rbus_req.valid && !rbus_rsp.ready && !store_rsp[0].ready &&
+        !store_rsp[1].ready;
     orbit_len_q  <= orbit_len;
     active_q     <= cand[0].active;
     slot_q       <= cand[0].slot;

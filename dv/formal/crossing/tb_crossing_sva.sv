@@ -37,6 +37,8 @@ module tb_crossing_sva
   mzg_rbus_rsp_t                         store_rsp     [NUM_ENSEMBLES];
   logic          [NUM_ENSEMBLES-1:0]     swap_ready;
   logic          [NUM_ENSEMBLES-1:0]     cancel_ready;
+  logic          [        TAG_W-1:0]     pending_target[NUM_ENSEMBLES];
+  mzg_rbus_rsp_t                         window_rsp;
   logic          [NUM_ENSEMBLES-1:0]     swap_arm;
   logic          [NUM_ENSEMBLES-1:0]     swap_cancel;
   logic          [        TAG_W-1:0]     swap_target;
@@ -59,16 +61,29 @@ module tb_crossing_sva
       .clk           (clk),
       .rst_n         (rst_n),
       .timing_i      (timing),
-      .rbus_req_i    (rbus_req),
-      .rbus_rsp_o    (rbus_rsp),
-      .store_req_o   (store_req),
-      .store_rsp_i   (store_rsp),
-      .swap_ready_i  (swap_ready),
-      .cancel_ready_i(cancel_ready),
-      .swap_arm_o    (swap_arm),
-      .swap_cancel_o (swap_cancel),
-      .swap_target_o (swap_target)
+      .rbus_req_i      (rbus_req),
+      .rbus_rsp_o      (rbus_rsp),
+      .store_req_o     (store_req),
+      .store_rsp_i     (store_rsp),
+      .xing_enter_i    (crossing_enter),
+      .xing_tag_i      (cand[0].tag),
+      .swap_ready_i    (swap_ready),
+      .cancel_ready_i  (cancel_ready),
+      .pending_target_i(pending_target),
+      .swap_arm_o      (swap_arm),
+      .swap_cancel_o   (swap_cancel),
+      .swap_target_o   (swap_target)
   );
+
+  // The window's answer as the register file merges it
+  always_comb begin
+    window_rsp = rbus_rsp;
+    for (int e = 0; e < NUM_ENSEMBLES; e++) begin
+      if (store_rsp[e].ready) begin
+        window_rsp = store_rsp[e];
+      end
+    end
+  end
 
   for (genvar ensemble = 0; ensemble < NUM_ENSEMBLES; ensemble++) begin : g_ensemble
     logic                                                 bank_valid;
@@ -96,6 +111,7 @@ module tb_crossing_sva
         .swap_target_i   (swap_target),
         .swap_ready_o    (swap_ready[ensemble]),
         .cancel_ready_o  (cancel_ready[ensemble]),
+        .pending_target_o(pending_target[ensemble]),
         .bank_sel_o      (bank_sel[ensemble]),
         .bank_valid_o    (bank_valid),
         .node_feature_o  (node_feature),
@@ -174,6 +190,29 @@ module tb_crossing_sva
   assign swap_target_held[0] = g_ensemble[0].u_model_store.target_q;
   assign swap_target_held[1] = g_ensemble[1].u_model_store.target_q;
 
+  logic [NUM_ENSEMBLES-1:0] store_check_busy;
+  logic [NUM_ENSEMBLES-1:0] store_sealed;
+  localparam int unsigned READ_STEPS = 5;  // the store's read mux steps
+  logic [NUM_ENSEMBLES-1:0] store_scan_issue;
+  logic [READ_STEPS-1:0] store_step_last [NUM_ENSEMBLES];
+  logic [READ_STEPS-1:0] store_step_scan [NUM_ENSEMBLES];
+  logic [              1:0] store_bus_state[NUM_ENSEMBLES];
+
+  assign store_check_busy[0]  = g_ensemble[0].u_model_store.check_busy_q;
+  assign store_check_busy[1]  = g_ensemble[1].u_model_store.check_busy_q;
+  assign store_sealed[0]      = g_ensemble[0].u_model_store.sealed_q;
+  assign store_sealed[1]      = g_ensemble[1].u_model_store.sealed_q;
+  assign store_scan_issue[0] = g_ensemble[0].u_model_store.scan_issue_q;
+  assign store_scan_issue[1] = g_ensemble[1].u_model_store.scan_issue_q;
+  assign store_step_last[0] = g_ensemble[0].u_model_store.step_last_q;
+  assign store_step_last[1] = g_ensemble[1].u_model_store.step_last_q;
+  assign store_step_scan[0] = g_ensemble[0].u_model_store.step_valid_q &
+      g_ensemble[0].u_model_store.step_scan_q;
+  assign store_step_scan[1] = g_ensemble[1].u_model_store.step_valid_q &
+      g_ensemble[1].u_model_store.step_scan_q;
+  assign store_bus_state[0]   = g_ensemble[0].u_model_store.bus_state_q;
+  assign store_bus_state[1]   = g_ensemble[1].u_model_store.bus_state_q;
+
   assign list_wp_mask[0] = NUM_WP'(1) << wp_sel;
   assign list_wp_mask[1] = wp_mask1;
   assign list_slots[0]   = SPLIT_W'(NUM_OBJECTS) - split;
@@ -190,6 +229,14 @@ module tb_crossing_sva
       .bank_sel_i    (bank_sel),
       .pending_i     (swap_pending),
       .target_i      (swap_target_held),
+      .check_busy_i  (store_check_busy),
+      .sealed_i      (store_sealed),
+      .scan_issue_i  (store_scan_issue),
+      .step_last_i   (store_step_last),
+      .step_scan_i   (store_step_scan),
+      .bus_state_i   (store_bus_state),
+      .window_state_i(u_model_swap.state_q),
+      .forward_i     (u_model_swap.store_valid_q),
       .sorted_i      (sorted)
   );
 
@@ -318,9 +365,9 @@ module tb_crossing_sva
     rbus_req.wdata <= wdata;
     do begin
       @(posedge clk);
-    end while (!rbus_rsp.ready);
-    rdata = rbus_rsp.rdata;
-    err   = rbus_rsp.err;
+    end while (!window_rsp.ready);
+    rdata = window_rsp.rdata;
+    err   = window_rsp.err;
     rbus_req.valid <= 1'b0;
     @(posedge clk);
   endtask
