@@ -53,7 +53,8 @@ Register writes and the crossings that use them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL,
-WP_MASK1, OBJ_SPLIT, every CALIB_FACTOR entry and every BIN_EDGE entry. A write takes effect in cycle t. For a register
+WP_MASK1, OBJ_SPLIT, JET_SEED_THR, JET_PU_EN, JET_HT_THR, every CALIB_FACTOR entry and every
+BIN_EDGE entry. A write takes effect in cycle t. For a register
 of the register file, t is the access-phase cycle in which the write completes, with
 ``pready_o`` high and ``pslverr_o`` low. CALIB_FACTOR and BIN_EDGE sit behind the calibration
 window, whose unit answers one cycle before the write completes, so for them t is the cycle
@@ -170,15 +171,15 @@ Ports
      - 1 orbit marker, 2 resync, 3 test enable, 0 none
    * - ``out_valid_o``
      - out
-     - 2
+     - 3
      - per output lane, word valid
    * - ``out_sof_o``
      - out
-     - 2
+     - 3
      - per output lane, start of frame
    * - ``out_data_o``
      - out
-     - 2 x 32
+     - 3 x 32
      - per output lane, data word
    * - ``paddr_i``
      - in
@@ -560,11 +561,95 @@ magnitude is sat16(rne(X * 39797 / 2^19)) at 0.125 GeV per count (39797 is rne(2
 the CORDIC gain correction)). The missing-ET phi is floor((z + 128) / 256) mod 256, where
 phi 0 is the +x axis and column c is centred on phi 8c+4.
 
+Jets
+~~~~
+
+The jet finder reads the same gated grid E as the seeds and the energy sums, as one 24 by
+32 grid without quadrants. Phi wraps modulo 32 and a tower outside eta 0 to 23 reads as
+zero. The position index of a tower is eta*32+phi, and its key orders towers by E first and
+then prefers the lower index. Every crossing uses one value of JET_SEED_THR, JET_PU_EN and
+JET_HT_THR, chosen by the rule for datapath registers.
+
+Seeds. A tower at (eta, phi) is a jet seed when both hold:
+
+- E >= JET_SEED_THR,
+- its key is the largest in the 9 by 9 window of rows eta-4 to eta+4 and columns phi-4 to
+  phi+4, that is, E is strictly greater than E of every window tower with a lower index
+  and at least E of every window tower with a higher index.
+
+The index comparison uses the tower's own phi after the wrap, so for a seed at phi 1 the
+window tower at phi 31 has the higher index. Two jet seeds are at least five rows or five
+columns apart, so a crossing has at most 30 jet seeds and any three adjacent rows hold at
+most six.
+
+Raw sum and donut. R is the exact sum of E over the 81 towers of the seed's window. Four
+strips of 27 towers lie just outside it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Strip
+     - Rows
+     - Columns
+   * - upper
+     - eta+5 to eta+7
+     - phi-4 to phi+4
+   * - lower
+     - eta-7 to eta-5
+     - phi-4 to phi+4
+   * - right
+     - eta-4 to eta+4
+     - phi+5 to phi+7
+   * - left
+     - eta-4 to eta+4
+     - phi-7 to phi-5
+
+With S_u, S_l, S_r and S_f the exact strip sums, the pileup estimate is
+P = S_u + S_l + S_r + S_f - max(S_u, S_l, S_r, S_f), the sum of the three lowest strips,
+which cover 81 towers like the window. The jet ET is J = sat16(max(R - P, 0)) when
+JET_PU_EN is 1 and J = sat16(R) when it is 0, at 0.5 GeV per count. R needs 19 bits, so a
+window of saturated towers sends 65535.
+
+List. A seed whose J is above zero is a counted jet. The count is the number of counted
+jets (0 to 30). The counted jets are ranked by J, larger first, with ties to the lower seed
+index, and the seven highest are sent. The overflow flag is set when the count is above 7.
+Jet HT is sat16 of the sum of J over every counted jet with J >= JET_HT_THR, including those
+ranked below seventh.
+
+Edges and neighbouring jets. These effects follow from the rules and are not corrected:
+
+- Strip towers outside eta 0 to 23 read as zero. For a seed at eta 0 the lower strip is
+  empty, it is the lowest strip, and P is the sum of the two lowest of the other three.
+  Under flat pileup k per tower a jet at eta 0 to 4 therefore subtracts the pileup of its
+  two lowest strips' rows that exist, so it keeps part of its own pileup. For example a
+  seed at eta 0 with raw sum R over 45 towers in the grid (rows 0 to 4) under flat k has
+  S_u = 27k, S_r = S_f = 15k and S_l = 0, so P = 30k and J = R - 30k, while its window holds
+  45k of pileup.
+- A strip can hold part of another jet, because seeds can be five towers apart and the
+  strips lie five to seven away. Only the highest strip is dropped, so a jet with
+  neighbours on two sides is over-subtracted. Three single-tower jets of ET X in one row at
+  phi 5, 10 and 15, with nothing else in the grid, give the middle one R = X and P = X (its
+  left and right strips hold one neighbour each), so J = 0, while the outer two keep
+  J = X. With compact jets of a centre tower of 100 and eight towers of 20 around it at
+  the same places, the middle window also takes one column of each neighbour (R = 380),
+  its left and right strips hold 200 each, P = 200 and J = 180. The outer jets get R = 320,
+  P = 0 and J = 320.
+- A lattice of single-tower seeds of equal ET at rows 0, 5, 10, 15, 20 and columns 0, 5,
+  ..., 25 has 30 seeds. Every strip that lies inside the grid holds exactly one neighbour,
+  and at least three strips of each seed do, so P >= R. With JET_PU_EN at 1 every jet is
+  zero and the count is 0. With JET_PU_EN at 0 the same crossing counts 30 jets and sets
+  overflow.
+- Under flat pileup k >= JET_SEED_THR with no jet, the tower at eta 0, phi 0 is a seed,
+  because every window tower has the same E and a higher index. Its J with JET_PU_EN at 1
+  is R - P = 45k - 30k = 15k.
+
 Output frames
 -------------
 
-Both output lanes send a nine-word frame for every crossing once the pipeline has filled.
-Word 0 of both lanes leaves exactly L = 50 cycles after the crossing's last input word,
+The three output lanes send a nine-word frame for every crossing once the pipeline has
+filled. Lanes 0 and 1 carry the objects and the energy sums, and lane 2 the jets. The three
+lanes are valid and start their frames in the same cycles. Word 0 of every lane leaves exactly L = 50 cycles after the crossing's last input word,
 that is in cycle T(N)+50. Measured from phase 0 of the crossing, word 0 leaves at the anchor
 D = A + 8 + L = A + 58, which is readable in the LATENCY register. L is derived from the
 configuration struct and the elaboration fails if it exceeds 54.
@@ -646,15 +731,41 @@ that lane alone when the other lane's frame fails its CRC. While the split in fo
 lane 1 word 7 and bits 27:24 of lane 0 word 7 are zero whatever ensemble 1 holds, and the
 frame is exactly the release 1.0 frame.
 
+Lane 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Lane 2
+   * - 0 to 6
+     - jets 0 to 6, highest first
+   * - 7
+     - bits 15:0 jet HT, 20:16 jet count, 21 jet overflow (count above 7), 22 JET_PU_EN in
+       force for the crossing, bits 31:23 zero
+   * - 8
+     - like input word 8, lane ID 2
+
+A jet word holds bits 15:0 jet ET, 20:16 eta, 25:21 phi of the seed and 31 valid, with
+bits 30:26 zero, so it reads like an object word with no working-point or quality bit. Jet
+k is valid when the count is above k. A word of a jet that is not sent is zero.
+
 Word 8 carries the frame's CRC-16, computed as for input frames over the frame's own words
 and seeded with the crossing number of the output frame, the lane ID, the orbit marker for crossing 0, bit 8 zero, and the status byte
 ``{4'b0, tag error, invalid model, bad frame, unlocked lane}``, where invalid model is the
-ensemble-0 bank flag of lane 1 word 6 bit 8.
+ensemble-0 bank flag of lane 1 word 6 bit 8. The three lanes carry the same status byte,
+except that the tag error bit of lane 2 is also set by a jet tag error, which leaves lanes 0
+and 1 as they are.
 
 The tag checker in the control block keeps a second crossing counter that starts at the
 anchor D after phase 0 of crossing 0 of the established timing. Every output word 0 whose
 crossing tag differs from that counter, or that arrives at another phase of it, sets the
-frame's tag error bit, counts in TAG_ERR_COUNT and sets STATUS bit 0.
+frame's tag error bit on all three lanes, counts in TAG_ERR_COUNT and sets STATUS bit 0.
+The jet list carries the tag of the crossing it was found in up to the framer, and the
+checker compares it with the same counter. A jet tag that differs sets the tag error bit of
+lane 2 only, counts and sets STATUS bit 0. A frame counts once in TAG_ERR_COUNT when either
+tag differs.
 
 Model load, seal and swap
 -------------------------
@@ -850,8 +961,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
-     - 31:16 major and 15:0 minor release number, 0x00010001 is release 1.1
+     - 0x00010002
+     - 31:16 major and 15:0 minor release number, 0x00010002 is release 1.2
    * - 0x008
      - LATENCY
      - RO
@@ -946,12 +1057,13 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
        overflow, 5 list 0 overflow, 6 skew error, 7 ensemble-0 seal check failed, 8
        ensemble-0 swap fired, 9 capture ended, 10 playback ended, 11 test enable ignored,
        12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow (also
-       while S is 0, when list 1 holds a candidate that the frame does not show)
+       while S is 0, when list 1 holds a candidate that the frame does not show), 15 jet
+       overflow (a crossing counted more than seven jets)
    * - 0x084
      - IRQ_ENABLE
      - RW
      - 0
-     - 14:0 enables for the STATUS bits
+     - 15:0 enables for the STATUS bits
    * - 0x088
      - TAG_ERR_COUNT
      - RO
@@ -989,6 +1101,21 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RW
      - 0
      - 3:0 split S, object slots of list 1, above 12 refused
+   * - 0x0C8
+     - JET_SEED_THR
+     - RW
+     - 1
+     - 11:0 jet seed threshold in calibrated counts, 0 refused
+   * - 0x0CC
+     - JET_PU_EN
+     - RW
+     - 0
+     - 0 pileup subtraction of the jet ET
+   * - 0x0D0
+     - JET_HT_THR
+     - RW
+     - 0
+     - 15:0 jet ET threshold for jet HT
    * - 0x1000 + 4*(16r+b)
      - CALIB_FACTOR
      - RW
@@ -1085,18 +1212,18 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - MON_ARM
      - RW
      - 0
-     - 11:0 crossing A, 25:16 slots to arm (bit 16+s for slot s). A write arms, a read
+     - 11:0 crossing A, 26:16 slots to arm (bit 16+s for slot s). A write arms, a read
        returns the last accepted value
    * - 0x8008
      - MON_STOP
      - WO
      - 
-     - 9:0 slots to stop: each named slot that is armed, capturing or playing ends now
+     - 10:0 slots to stop: each named slot that is armed, capturing or playing ends now
    * - 0x800C
      - MON_WINDOW
      - RW
      - 0
-     - 3:0 slot in the slot window, above 9 refused
+     - 3:0 slot in the slot window, above 10 refused
    * - 0x8020 + 4*s
      - MON_LANE
      - RW
@@ -1107,7 +1234,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - MON_SLOT_STATUS
      - RO
      - 0
-     - slot s (0 to 9): 1:0 state (0 idle, 1 armed, 2 capturing, 3 playing), 2 done (the
+     - slot s (0 to 10): 1:0 state (0 idle, 1 armed, 2 capturing, 3 playing), 2 done (the
        last capture or playback ended, cleared when the slot is armed again), 26:16 count
        (words written by a capture, crossings played by a playback)
    * - 0xA000 + 4*(31t+n)
@@ -1153,7 +1280,8 @@ Timing registers and thresholds in use
      - Value used
    * - ORBIT_LEN, ALIGN_DEPTH
      - the value held when timing is established or re-timed, for the whole of that timing
-   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, WP_MASK1, OBJ_SPLIT
+   * - LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL, WP_MASK1, OBJ_SPLIT,
+       JET_SEED_THR, JET_PU_EN, JET_HT_THR
      - for crossing N, the last value written by a write taking effect in a cycle t < P(N)
    * - CALIB_FACTOR, BIN_EDGE
      - for crossing N, the last value written by a write taking effect in a cycle t < P(N),
@@ -1162,10 +1290,10 @@ Timing registers and thresholds in use
 Monitoring block
 ----------------
 
-The monitoring block holds ten slots of 1,152 words, enough for 128 crossings of nine
+The monitoring block holds eleven slots of 1,152 words, enough for 128 crossings of nine
 words. Slots 0 to 7 are input slots. Each is tied to one link lane chosen in MON_LANE, and
 is either a spy slot, which records what the lane sent, or a playback slot, which replaces
-the lane's frames after the aligner (MON_MODE). Slots 8 and 9 spy on output lanes 0 and 1.
+the lane's frames after the aligner (MON_MODE). Slots 8, 9 and 10 spy on output lanes 0, 1 and 2.
 A slot word holds 34 bits: ``valid``, ``sof`` and the 32-bit data word. The per-lane error
 counters and the rate counters are described with their registers and belong to the same
 block.

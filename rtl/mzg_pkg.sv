@@ -55,9 +55,22 @@ package mzg_pkg;
   localparam int unsigned NUM_SCORES    = 2;   // score 0 over class-0 trees, score 1 over class-1
   localparam int unsigned SPLIT_W       = 4;   // OBJ_SPLIT, 0 to NUM_OBJECTS
 
+  // JETS
+  localparam int unsigned NUM_JETS        = 7;   // jets sent on output lane 2
+  localparam int unsigned JET_ET_W        = 16;  // 0.5 GeV, saturating
+  localparam int unsigned JET_RAW_W       = 19;  // 81 towers of 12 bits
+  localparam int unsigned JET_COUNT_W     = 5;   // 0 to 30 jets a crossing
+  localparam int unsigned JET_HALF        = 4;   // window of 9 by 9 towers
+  localparam int unsigned JET_STRIP_NEAR  = 5;   // donut strips at 5 to 7 towers
+  localparam int unsigned JET_STRIP_FAR   = 7;
+
+  // OUTPUT LANES
+  localparam int unsigned OUT_LANES   = 3;   // lanes 0 and 1 objects and sums, lane 2 jets
+  localparam int unsigned JET_LANE    = 2;
+
   // MONITORING SLOTS
   localparam int unsigned MON_IN_SLOTS   = 8;
-  localparam int unsigned MON_OUT_SLOTS  = 2;
+  localparam int unsigned MON_OUT_SLOTS  = OUT_LANES;
   localparam int unsigned MON_SLOTS      = MON_IN_SLOTS + MON_OUT_SLOTS;
   localparam int unsigned MON_CROSSINGS  = 128;
   localparam int unsigned MON_DEPTH      = MON_CROSSINGS * FRAME_WORDS;
@@ -95,6 +108,7 @@ package mzg_pkg;
     int unsigned sorter_stages;   // last slot in to sorted list out
     int unsigned sums_stages;     // cluster event to sums ready, before balancing
     int unsigned framer_stages;   // sorted list in to word 0 on the lanes
+    int unsigned jet_stages;      // cluster event to jet list, before balancing
   } mzg_cfg_t;
 
   localparam mzg_cfg_t MZG_CFG_DEFAULT = '{
@@ -110,7 +124,8 @@ package mzg_pkg;
     tree_stages:    8,
     sorter_stages:  3,
     sums_stages:    26,
-    framer_stages:  2
+    framer_stages:  2,
+    jet_stages:     24
   };
 
   // LATENCY ARITHMETIC
@@ -142,6 +157,11 @@ package mzg_pkg;
   // Balancing delay for the energy sums so they meet the sorted list.
   function automatic int unsigned sums_balance(mzg_cfg_t cfg);
     return sort_ready_delay(cfg) - cfg.sums_stages;
+  endfunction
+
+  // Balancing delay for the jet list so it meets the sorted list.
+  function automatic int unsigned jet_balance(mzg_cfg_t cfg);
+    return sort_ready_delay(cfg) - cfg.jet_stages;
   endfunction
 
   // Cycles after a swap fires until no crossing in the engines uses the old bank.
@@ -304,6 +324,24 @@ package mzg_pkg;
     logic                   unlocked;
     logic                   bad_frame;
   } mzg_sums_t;
+
+  // Jet and jet list of one crossing, as the framer sends them on lane 2
+  typedef struct packed {
+    logic                valid;
+    logic [PHI_W-1:0]    phi;
+    logic [ETA_W-1:0]    eta;
+    logic [JET_ET_W-1:0] et;
+  } mzg_jet_t;
+
+  typedef struct packed {
+    logic                          valid;
+    logic [TAG_W-1:0]              tag;
+    mzg_jet_t [NUM_JETS-1:0]       jets;      // highest first, unused entries zero
+    logic [JET_COUNT_W-1:0]        count;     // jets with ET above zero
+    logic                          overflow;  // count above NUM_JETS
+    logic [SUM_W-1:0]              ht;        // counted jets at or above JET_HT_THR
+    logic                          pu_en;     // JET_PU_EN in force
+  } mzg_jets_t;
 
   // Played frames into the aligner, one entry per lane, in the cycle the aligner reads the
   // release slot of each word (align_stages before release_o shows it)

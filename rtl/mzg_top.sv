@@ -3,7 +3,6 @@ module mzg_top
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
-    localparam int unsigned OUT_LANES = 2,
     localparam int unsigned APB_ADDR_W = 16,
     localparam int unsigned APB_DATA_W = 32,
     localparam int unsigned APB_STRB_W = APB_DATA_W / 8,
