@@ -1,29 +1,33 @@
-// Builds the two output lanes of nine words per crossing with the crossing-seeded CRC.
+// Builds the three output lanes of nine words per crossing with the crossing-seeded CRC.
 module mzg_out_framer
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type req_t = mzg_sorted_t,
     parameter type sums_t = mzg_sums_t,
-    localparam int unsigned OUT_LANES = 2
+    parameter type jets_t = mzg_jets_t
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  mzg_timing_t                             timing_i,
     input  req_t                                    sorted_i   [NUM_ENSEMBLES],
     input  sums_t                                   sums_i,
+    input  jets_t                                   jets_i,
     input  logic                                    tag_err_i,
+    input  logic                                    jet_tag_err_i,
     output logic        [OUT_LANES-1:0]             out_valid_o,
     output logic        [OUT_LANES-1:0]             out_sof_o,
     output logic        [OUT_LANES-1:0][LANE_W-1:0] out_data_o,
-    output logic        [    TAG_W-1:0]             out_tag_o
+    output logic        [    TAG_W-1:0]             out_tag_o,
+    output logic        [    TAG_W-1:0]             out_jet_tag_o
 );
 
   localparam int unsigned CORE_STAGES = 2;
   localparam int unsigned PAD_STAGES = (CFG.framer_stages > CORE_STAGES) ?
       CFG.framer_stages - CORE_STAGES : 0;
   localparam int unsigned PAYLOAD_WORDS = FRAME_WORDS - 1;
-  localparam int unsigned OBJECTS_PER_LANE = NUM_OBJECTS / OUT_LANES;
+  localparam int unsigned OBJECT_LANES = 2;
+  localparam int unsigned OBJECTS_PER_LANE = NUM_OBJECTS / OBJECT_LANES;
   localparam int unsigned SUMS_WORD = OBJECTS_PER_LANE;
   localparam int unsigned MET_WORD = OBJECTS_PER_LANE + 1;
   localparam int unsigned TRAILER_WORD = FRAME_WORDS - 1;
@@ -34,6 +38,8 @@ module mzg_out_framer
   localparam int unsigned OBJECT_W = $bits(mzg_object_t);
   localparam int unsigned SPLIT_LSB = 16;  // lane 1 word 7
   localparam int unsigned MET_SPLIT_LSB = 24;  // lane 0 word 7
+  localparam int unsigned JET_WORD_W = LANE_W - 1;  // below the valid bit
+  localparam int unsigned JET_SUMMARY_WORD = NUM_JETS;
   localparam logic [WORD_IDX_W-1:0] TAG_CHECK_WORD = 1;  // tag checker answer arrives
 
   if (CFG.framer_stages < CORE_STAGES) begin : g_stage_check
@@ -48,14 +54,21 @@ module mzg_out_framer
     $error("objects and sums do not fill the output payload words");
   end
 
+  if ((NUM_JETS + 1 != PAYLOAD_WORDS) || (JET_LANE != OBJECT_LANES)
+      || (OUT_LANES != OBJECT_LANES + 1)) begin : g_jet_layout_check
+    $error("jets do not fill output lane 2");
+  end
+
   // INPUT PADDING
   logic  in_valid_q [PAD_STAGES+1];
   req_t  in_sorted_q[PAD_STAGES+1] [NUM_ENSEMBLES];
   sums_t in_sums_q  [PAD_STAGES+1];
+  jets_t in_jets_q  [PAD_STAGES+1];
 
   assign in_valid_q[0]  = sorted_i[0].valid;
   assign in_sorted_q[0] = sorted_i;
   assign in_sums_q[0]   = sums_i;
+  assign in_jets_q[0]   = jets_i;
 
   for (genvar s = 0; s < PAD_STAGES; s++) begin : g_pad
     always_ff @(posedge clk or negedge rst_n) begin
@@ -69,17 +82,20 @@ module mzg_out_framer
     always_ff @(posedge clk) begin
       in_sorted_q[s+1] <= in_sorted_q[s];
       in_sums_q[s+1]   <= in_sums_q[s];
+      in_jets_q[s+1]   <= in_jets_q[s];
     end
   end
 
   req_t  sorted;
   req_t  second_list;
   sums_t sums;
+  jets_t jet_list;
   logic  frame_in;
 
   assign sorted      = in_sorted_q[PAD_STAGES][0];
   assign second_list = in_sorted_q[PAD_STAGES][1];
   assign sums        = in_sums_q[PAD_STAGES];
+  assign jet_list    = in_jets_q[PAD_STAGES];
   assign frame_in    = in_valid_q[PAD_STAGES];
 
   // OBJECT SPLIT
@@ -111,7 +127,7 @@ module mzg_out_framer
 
   always_comb begin
     payload = '0;
-    for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
+    for (int unsigned lane = 0; lane < OBJECT_LANES; lane++) begin
       for (int unsigned n = 0; n < OBJECTS_PER_LANE; n++) begin
         payload[lane][n] = objects[lane*OBJECTS_PER_LANE+n];
       end
@@ -143,12 +159,26 @@ module mzg_out_framer
       };
       payload[FLAGS_LANE][MET_WORD][SPLIT_LSB+:SPLIT_W] = split;
     end
+
+    // Jets and their summary
+    for (int unsigned n = 0; n < NUM_JETS; n++) begin
+      if (jet_list.jets[n].valid) begin
+        payload[JET_LANE][n] = {
+          1'b1,
+          JET_WORD_W'({jet_list.jets[n].phi, jet_list.jets[n].eta, jet_list.jets[n].et})
+        };
+      end
+    end
+    payload[JET_LANE][JET_SUMMARY_WORD] = {
+      9'b0, jet_list.pu_en, jet_list.overflow, jet_list.count, jet_list.ht
+    };
   end
 
   // FRAME REGISTER
   logic                                                frame_valid_q;
   logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_W-1:0] frame_q;
   logic [    TAG_W-1:0]                                frame_tag_q;
+  logic [    TAG_W-1:0]                                frame_jet_tag_q;
   logic [  CRC16_W-1:0]                                frame_seed_q;
   logic                                                frame_unlocked_q;
   logic                                                frame_bad_q;
@@ -166,6 +196,7 @@ module mzg_out_framer
     if (frame_in) begin
       frame_q <= payload;
       frame_tag_q <= sorted.tag;
+      frame_jet_tag_q <= jet_list.tag;
       frame_seed_q <= crc16_seed(sorted.tag);
       frame_unlocked_q <= sums.unlocked;
       frame_bad_q <= sums.bad_frame;
@@ -178,6 +209,7 @@ module mzg_out_framer
   logic [WORD_IDX_W-1:0]                    word_q;
   logic [ OUT_LANES-1:0][      CRC16_W-1:0] crc_q;
   logic                                     tag_err_q;
+  logic                                     jet_tag_err_q;
   logic                                     advance;
   logic                                     start;
   logic                                     load;
@@ -187,6 +219,7 @@ module mzg_out_framer
   logic [ OUT_LANES-1:0][       LANE_W-1:0] word_data;
   logic [ OUT_LANES-1:0][TRAILER_LOW_W-1:0] trailer_low;
   logic [  STATUS_W-1:0]                    status_byte;
+  logic [  STATUS_W-1:0]                    jet_status_byte;
 
   // FLUSH
   // A frame whose word 0 is on the ports by the flush cycle runs to its trailer. Only the start
@@ -197,6 +230,7 @@ module mzg_out_framer
   assign next_word = start ? '0 : word_q + 1'b1;
 
   assign status_byte = {4'b0, tag_err_q, frame_invalid_model_q, frame_bad_q, frame_unlocked_q};
+  assign jet_status_byte = status_byte | {4'b0, jet_tag_err_q, 3'b0};
 
   always_comb begin
     for (int unsigned lane = 0; lane < OUT_LANES; lane++) begin
@@ -210,7 +244,9 @@ module mzg_out_framer
         word_data[lane][TAG_ERR_BIT] = tag_err_q;
       end
 
-      trailer_low[lane] = {LANE_ID_W'(lane), frame_tag_q == '0, 1'b0, status_byte};
+      trailer_low[lane] = {
+        LANE_ID_W'(lane), frame_tag_q == '0, 1'b0, (lane == JET_LANE) ? jet_status_byte : status_byte
+      };
 
       if (next_word == WORD_IDX_W'(TRAILER_WORD)) begin
         next_data[lane] = {crc16_half(crc_q[lane], trailer_low[lane]), trailer_low[lane]};
@@ -230,6 +266,7 @@ module mzg_out_framer
       out_sof_o <= '0;
       out_data_o <= '0;
       out_tag_o <= '0;
+      out_jet_tag_o <= '0;
     end else if (!load) begin
       busy_q <= 1'b0;
       word_q <= '0;
@@ -244,6 +281,7 @@ module mzg_out_framer
       out_data_o <= next_data;
       if (start) begin
         out_tag_o <= frame_tag_q;
+        out_jet_tag_o <= frame_jet_tag_q;
       end
     end
   end
@@ -257,17 +295,24 @@ module mzg_out_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_err_q <= 1'b0;
+      jet_tag_err_q <= 1'b0;
     end else if (start) begin
       tag_err_q <= 1'b0;
+      jet_tag_err_q <= 1'b0;
     end else if (busy_q && (word_q == TAG_CHECK_WORD)) begin
       // The tag checker answers in the cycle after word 0
       tag_err_q <= tag_err_i;
+      jet_tag_err_q <= jet_tag_err_i;
     end
   end
 
   // The second list's tag is checked against the first by an assertion
   logic unused_second_list;
   assign unused_second_list = ^{second_list.valid, second_list.tag};
+
+  // The jet list's tag is checked by the tag checker, its valid against list 0 by an assertion
+  logic unused_jet_valid;
+  assign unused_jet_valid = jet_list.valid;
 
   logic unused_timing;
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
@@ -288,6 +333,9 @@ module mzg_out_framer
       sorted_i[0].valid |-> 32'(sorted_i[0].slots) + 32'(sorted_i[1].slots) == NUM_OBJECTS)
   else $error("object slots of the two lists do not add up to twelve");
 
+  a_jets_beside_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) jets_i.valid == sorted_i[0].valid);
+
   a_sums_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_in |-> sorted.valid && sums.valid && sums.tag == sorted.tag);
@@ -301,7 +349,7 @@ module mzg_out_framer
 
   a_tag_err_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_err_i |-> busy_q && word_q == TAG_CHECK_WORD);
+      tag_err_i || jet_tag_err_i |-> busy_q && word_q == TAG_CHECK_WORD);
 
   a_lanes_together :
   assert property (@(posedge clk) disable iff (!rst_n)

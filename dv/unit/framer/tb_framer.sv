@@ -14,7 +14,7 @@ module tb_framer
 
   localparam mzg_cfg_t CFG = bench_cfg();
   localparam int LATENCY = CFG.framer_stages;
-  localparam int OUT_LANES = 2;
+  localparam int OBJECT_LANES = 2;
   localparam int WATCHDOG_CYCLES = 100000;
 
   typedef bit [31:0] frame_t[OUT_LANES][FRAME_WORDS];
@@ -23,7 +23,9 @@ module tb_framer
     int     start;
     int     cut;      // start + FRAME_WORDS, or start for a frame dropped by a flush or reset
     int     tag;
+    int     jet_tag;
     bit     tag_err;
+    bit     jet_tag_err;
     frame_t words;
     string  name;
   } expect_t;
@@ -35,11 +37,14 @@ module tb_framer
   mzg_sorted_t second;  // list 1
   mzg_sorted_t lists[NUM_ENSEMBLES];
   mzg_sums_t sums;
+  mzg_jets_t jets;
   logic tag_err;
+  logic jet_tag_err;
   logic [OUT_LANES-1:0] out_valid;
   logic [OUT_LANES-1:0] out_sof;
   logic [OUT_LANES-1:0][31:0] out_data;
   logic [TAG_W-1:0] out_tag;
+  logic [TAG_W-1:0] out_jet_tag;
 
   mzg_out_framer #(
       .CFG(CFG)
@@ -49,11 +54,14 @@ module tb_framer
       .timing_i(timing),
       .sorted_i(lists),
       .sums_i(sums),
+      .jets_i(jets),
       .tag_err_i(tag_err),
+      .jet_tag_err_i(jet_tag_err),
       .out_valid_o(out_valid),
       .out_sof_o(out_sof),
       .out_data_o(out_data),
-      .out_tag_o(out_tag)
+      .out_tag_o(out_tag),
+      .out_jet_tag_o(out_jet_tag)
   );
 
   assign lists[0] = sorted;
@@ -113,6 +121,8 @@ module tb_framer
     status = {4'b0, tag_error, s.bank_invalid, m.bad_frame, m.unlocked};
     for (int lane = 0; lane < OUT_LANES; lane++) begin
       for (int w = 0; w < FRAME_WORDS; w++) f[lane][w] = '0;
+    end
+    for (int lane = 0; lane < OBJECT_LANES; lane++) begin
       for (int n = 0; n < 6; n++) begin
         f[lane][n] = {
           s.objects[6*lane+n].valid,
@@ -134,7 +144,7 @@ module tb_framer
     f[1][6][8] = s.bank_invalid;
     f[1][6][9] = tag_error;
     f[1][6][21:16] = s.pass_count;
-    for (int lane = 0; lane < OUT_LANES; lane++) begin
+    for (int lane = 0; lane < OBJECT_LANES; lane++) begin
       f[lane][8][15:10] = 6'(lane);
       f[lane][8][9] = s.tag == 0;
       f[lane][8][7:0] = status;
@@ -150,7 +160,7 @@ module tb_framer
 
   // Release 1.1 layout: list 0 in objects 0 to 11-S, list 1 in objects 12-S to 11
   function automatic frame_t reference(mzg_sorted_t s, mzg_sorted_t t, mzg_sums_t m,
-                                       bit tag_error);
+                                       mzg_jets_t j, bit tag_error, bit jet_tag_error);
     frame_t f;
     bit [31:0] words[FRAME_WORDS];
     bit [7:0] status;
@@ -160,6 +170,8 @@ module tb_framer
     status = {4'b0, tag_error, s.bank_invalid, m.bad_frame, m.unlocked};
     for (int lane = 0; lane < OUT_LANES; lane++) begin
       for (int w = 0; w < FRAME_WORDS; w++) f[lane][w] = '0;
+    end
+    for (int lane = 0; lane < OBJECT_LANES; lane++) begin
       for (int n = 0; n < 6; n++) begin
         index = 6 * lane + n;
         if (index < NUM_OBJECTS - split) f[lane][n] = object_word(s.objects[index]);
@@ -184,10 +196,24 @@ module tb_framer
       f[1][7][8] = t.bank_invalid;
       f[1][7][19:16] = 4'(split);
     end
+    // Lane 2: jets, their summary, and a status byte that a jet tag error also marks
+    for (int n = 0; n < NUM_JETS; n++) begin
+      if (j.jets[n].valid) begin
+        f[2][n][31] = 1'b1;
+        f[2][n][25:21] = j.jets[n].phi;
+        f[2][n][20:16] = j.jets[n].eta;
+        f[2][n][15:0] = j.jets[n].et;
+      end
+    end
+    f[2][7][15:0] = j.ht;
+    f[2][7][20:16] = j.count;
+    f[2][7][21] = j.overflow;
+    f[2][7][22] = j.pu_en;
     for (int lane = 0; lane < OUT_LANES; lane++) begin
       f[lane][8][15:10] = 6'(lane);
       f[lane][8][9] = s.tag == 0;
       f[lane][8][7:0] = status;
+      if (lane == 2) f[lane][8][3] = tag_error || jet_tag_error;
       for (int w = 0; w < FRAME_WORDS; w++) words[w] = f[lane][w];
       f[lane][8][31:16] = frame_crc(int'(s.tag), words);
     end
@@ -197,10 +223,11 @@ module tb_framer
   // STIMULUS
   // Both lists carry twelve random entries, so the entries past each list's slots must be
   // dropped
-  task automatic random_inputs(int tag, int split);
+  task automatic random_inputs(int tag, int split, int jet_tag);
     sorted = '0;
     second = '0;
     sums = '0;
+    jets = '0;
     sorted.valid = 1'b1;
     sorted.tag = TAG_W'(tag);
     for (int i = 0; i < NUM_OBJECTS; i++) begin
@@ -228,28 +255,54 @@ module tb_framer
     sums.cluster_overflow = NUM_QUADS'($urandom);
     sums.unlocked = 1'($urandom);
     sums.bad_frame = 1'($urandom);
+    jets.valid = 1'b1;
+    jets.tag = TAG_W'(jet_tag);
+    for (int n = 0; n < NUM_JETS; n++) begin
+      jets.jets[n] = $bits(mzg_jet_t)'({$urandom, $urandom});
+    end
+    jets.count = JET_COUNT_W'($urandom);
+    jets.overflow = 1'($urandom);
+    jets.ht = SUM_W'($urandom);
+    jets.pu_en = 1'($urandom);
   endtask
 
   // Presents one crossing for a cycle and records the frame it must produce. Without a split
   // the frame must be the release 1.0 frame of list 0, whatever list 1 holds.
   int single_checked = 0;
 
-  task automatic send(string name, int tag, bit tag_error, int split = 0);
+  // A jet tag error comes with a jet tag that differs from the frame's, as a mistagged jet list
+  // would bring it. Lanes 0 and 1 must not change with it.
+  task automatic send(string name, int tag, bit tag_error, int split = 0,
+                      bit jet_tag_error = 1'b0);
     expect_t item;
+    frame_t single;
+    frame_t without_jet_error;
     @(negedge clk);
     rst_n = 1'b1;
-    random_inputs(tag, split);
+    item.jet_tag = jet_tag_error ? (tag + 1 + $urandom_range(4094)) % 4096 : tag;
+    random_inputs(tag, split, item.jet_tag);
     item.start = cycle + LATENCY;
     item.cut = item.start + FRAME_WORDS;
     item.tag = tag;
     item.tag_err = tag_error;
-    item.words = reference(sorted, second, sums, tag_error);
+    item.jet_tag_err = jet_tag_error;
+    item.words = reference(sorted, second, sums, jets, tag_error, jet_tag_error);
     item.name = name;
+    without_jet_error = reference(sorted, second, sums, jets, tag_error, 1'b0);
+    for (int lane = 0; lane < OBJECT_LANES; lane++) begin
+      if (item.words[lane] != without_jet_error[lane]) begin
+        failed++;
+        $error("%s: the jet tag error changes lane %0d of the reference", name, lane);
+      end
+    end
     if (split == 0) begin
       single_checked++;
-      if (item.words != reference_single(sorted, sums, tag_error)) begin
-        failed++;
-        $error("%s: frame without a split differs from the release 1.0 frame", name);
+      single = reference_single(sorted, sums, tag_error);
+      for (int lane = 0; lane < OBJECT_LANES; lane++) begin
+        if (item.words[lane] != single[lane]) begin
+          failed++;
+          $error("%s: lane %0d without a split differs from the release 1.0 frame", name, lane);
+        end
       end
     end
     expected.push_back(item);
@@ -257,6 +310,7 @@ module tb_framer
     sorted = '0;
     second = '0;
     sums   = '0;
+    jets   = '0;
   endtask
 
   task automatic wait_cycles(int cycles);
@@ -281,6 +335,7 @@ module tb_framer
     expect_t item;
     busy = 1'b0;
     tag_err = 1'b0;
+    jet_tag_err = 1'b0;
     while (expected.size() != 0 && expected[0].cut <= cycle) begin
       if (expected[0].cut == expected[0].start + FRAME_WORDS) passed++;
       void'(expected.pop_front());
@@ -289,8 +344,11 @@ module tb_framer
       busy = 1'b1;
       item = expected[0];
       word = cycle - item.start;
-      if (word == 1) tag_err = item.tag_err;
-      if (out_valid != 2'b11 || out_sof != {2{word == 0}}) begin
+      if (word == 1) begin
+        tag_err = item.tag_err;
+        jet_tag_err = item.jet_tag_err;
+      end
+      if (out_valid != '1 || out_sof != {OUT_LANES{word == 0}}) begin
         failed++;
         $error("%s: word %0d valid %b sof %b at cycle %0d", item.name, word, out_valid, out_sof,
                cycle);
@@ -298,6 +356,10 @@ module tb_framer
       if (word == 0 && out_tag != TAG_W'(item.tag)) begin
         failed++;
         $error("%s: out_tag %0d, expected %0d", item.name, out_tag, item.tag);
+      end
+      if (word == 0 && out_jet_tag != TAG_W'(item.jet_tag)) begin
+        failed++;
+        $error("%s: out_jet_tag %0d, expected %0d", item.name, out_jet_tag, item.jet_tag);
       end
       for (int lane = 0; lane < OUT_LANES; lane++) begin
         if (out_data[lane] !== item.words[lane][word]) begin
@@ -322,6 +384,15 @@ module tb_framer
   cover property (@(posedge clk) lists[0].valid && lists[1].slots != '0
       && lists[1].slots != SPLIT_W'(NUM_OBJECTS));
 
+  cp_jet_tag_err_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) jet_tag_err && !tag_err);
+
+  cp_both_tag_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) jet_tag_err && tag_err);
+
+  cp_jet_invalid_entry :
+  cover property (@(posedge clk) jets.valid && !jets.jets[NUM_JETS-1].valid && jets.jets[0].valid);
+
   cp_sof_at_flush :
   cover property (@(posedge clk) disable iff (!rst_n)
       timing.flush && out_sof[0] ##1 (out_valid[0] && !out_sof[0]) [* FRAME_WORDS - 1]);
@@ -339,7 +410,9 @@ module tb_framer
     second = '0;
     sorted.slots = SPLIT_W'(NUM_OBJECTS);
     sums = '0;
+    jets = '0;
     tag_err = 1'b0;
+    jet_tag_err = 1'b0;
 
     // Worked examples of the CRC definition
     foreach (check_words[w]) check_words[w] = '0;
@@ -372,6 +445,16 @@ module tb_framer
       tag = (tag + 1) % 3564;
     end
     wait_cycles(12);
+
+    // Jet tag errors alone, with the object tag error, and on the marker crossing
+    send("jet tag error alone", 500, 1'b0, 0, 1'b1);
+    wait_cycles(FRAME_WORDS - 2);
+    send("both tag errors", 501, 1'b1, 4, 1'b1);
+    wait_cycles(FRAME_WORDS - 2);
+    send("jet tag error at tag 0", 0, 1'b0, 12, 1'b1);
+    wait_cycles(FRAME_WORDS - 2);
+    send("no tag error after a jet tag error", 1, 1'b0, 0, 1'b0);
+    wait_cycles(FRAME_WORDS + 4);
 
     // Marker at tag 0 and largest tag
     send("tag 0", 0, 1'b0);
@@ -446,7 +529,8 @@ module tb_framer
     tag = 100;
     for (int k = 0; k < 400; k++) begin
       send($sformatf("random %0d", k), tag, 1'($urandom_range(4) == 0),
-           ($urandom_range(2) == 0) ? 0 : $urandom_range(NUM_OBJECTS));
+           ($urandom_range(2) == 0) ? 0 : $urandom_range(NUM_OBJECTS),
+           1'($urandom_range(4) == 0));
       wait_cycles(FRAME_WORDS - 2 + (($urandom_range(5) == 0) ? $urandom_range(6) : 0));
       tag = (tag + 1) % 3564;
     end
