@@ -18,7 +18,10 @@ module mzg_control
     output logic                      test_enable_o,
     input  logic                      out_sof_i,
     input  logic    [      TAG_W-1:0] out_tag_i,
-    output logic                      tag_err_o
+    input  logic    [      TAG_W-1:0] out_jet_tag_i,
+    output logic                      tag_err_o,
+    output logic                      jet_tag_err_o,
+    output logic                      frame_tag_err_o
 );
 
   localparam int unsigned ANCHOR_W = 7;
@@ -149,6 +152,7 @@ module mzg_control
   logic [   TAG_W-1:0] check_crossing_q;
   logic                check_orbit_end;
   logic                tag_err_q;
+  logic                jet_tag_err_q;
 
   assign check_orbit_end = (check_phase_q == PHASE_LAST) & (check_crossing_q == orbit_len_q - 1'b1);
 
@@ -177,17 +181,22 @@ module mzg_control
   end
 
   // A word 0 before the checker starts is not judged, because the flush cycle can still show
-  // a frame of the old timing.
+  // a frame of the old timing. A word 0 at the wrong phase is flagged by the object tag alone,
+  // which marks all three lanes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_err_q <= 1'b0;
+      tag_err_q     <= 1'b0;
+      jet_tag_err_q <= 1'b0;
     end else begin
       tag_err_q <= out_sof_i & check_active_q &
           ((check_phase_q != '0) | (out_tag_i != check_crossing_q));
+      jet_tag_err_q <= out_sof_i & check_active_q & (out_jet_tag_i != check_crossing_q);
     end
   end
 
-  assign tag_err_o = tag_err_q;
+  assign tag_err_o       = tag_err_q;
+  assign jet_tag_err_o   = jet_tag_err_q;
+  assign frame_tag_err_o = tag_err_q | jet_tag_err_q;
 
   // ASSERTIONS
   a_phase_range :
@@ -208,5 +217,8 @@ module mzg_control
 
   a_armed_running :
   assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> running_q);
+
+  a_tag_err_one_count :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_tag_err_o |=> !frame_tag_err_o);
 
 endmodule
