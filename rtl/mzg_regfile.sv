@@ -38,6 +38,9 @@ module mzg_regfile
     output logic [  WP_SEL_W-1:0] wp_sel_o,
     output logic [    NUM_WP-1:0] wp_mask1_o,
     output logic [   SPLIT_W-1:0] obj_split_o,
+    output logic [  CAL_ET_W-1:0] jet_seed_thr_o,
+    output logic                  jet_pu_en_o,
+    output logic [     SUM_W-1:0] jet_ht_thr_o,
     output logic                  lane_counter_clear_o,
 
     // Timing and lane status
@@ -61,6 +64,7 @@ module mzg_regfile
     input logic                     capture_done_i,
     input logic                     playback_done_i,
     input logic                     test_enable_ignored_i,
+    input logic                     jet_overflow_i,
 
     // Engine outputs for the rate counters
     input score_t score_i[NUM_ENSEMBLES][NUM_QUADS],
@@ -78,7 +82,7 @@ module mzg_regfile
 
   localparam int unsigned OWN_ADDR_W = 12;
   localparam int unsigned BUS_ADDR_W = $bits(calib_req_o.addr);
-  localparam int unsigned STATUS_W = 15;
+  localparam int unsigned STATUS_W = 16;
   localparam int unsigned EVENT_COUNT_W = 16;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned CLEAR_W = 3;
@@ -90,7 +94,7 @@ module mzg_regfile
   localparam int unsigned NUM_RATES = NUM_ENSEMBLES * NUM_WP;
   localparam int unsigned LATENCY_W = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D5A_4742;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [LATENCY_W-1:0] LATENCY_VALUE = LATENCY_W'(latency(CFG));
   localparam logic [LATENCY_W-1:0] ANCHOR_BASE = LATENCY_W'(latency(CFG) + FRAME_WORDS - 1);
   localparam logic [TAG_W-1:0] ORBIT_LEN_INIT = TAG_W'(ORBIT_LEN_RESET);
@@ -124,6 +128,9 @@ module mzg_regfile
   localparam logic [OWN_ADDR_W-1:0] ADDR_RATE_COUNT0 = 12'h0A0;
   localparam logic [OWN_ADDR_W-1:0] ADDR_WP_MASK1 = 12'h0C0;
   localparam logic [OWN_ADDR_W-1:0] ADDR_OBJ_SPLIT = 12'h0C4;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_JET_SEED_THR = 12'h0C8;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_JET_PU_EN = 12'h0CC;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_JET_HT_THR = 12'h0D0;
 
   // Window bases, upper address bits
   localparam int unsigned REGION_W = 4;
@@ -177,6 +184,9 @@ module mzg_regfile
   logic [     WP_SEL_W-1:0]             wp_sel_q;
   logic [       NUM_WP-1:0]             wp_mask1_q;
   logic [      SPLIT_W-1:0]             obj_split_q;
+  logic [     CAL_ET_W-1:0]             jet_seed_thr_q;
+  logic                                 jet_pu_en_q;
+  logic [        SUM_W-1:0]             jet_ht_thr_q;
   logic [     STATUS_W-1:0]             status_q;
   logic [     STATUS_W-1:0]             irq_enable_q;
   logic [EVENT_COUNT_W-1:0]             tag_err_count_q;
@@ -262,6 +272,19 @@ module mzg_regfile
         read_value[SPLIT_W-1:0] = obj_split_q;
         write_hit = 1'b1;
         value_ok = pwdata_i[SPLIT_W-1:0] <= SPLIT_W'(NUM_OBJECTS);
+      end
+      ADDR_JET_SEED_THR: begin
+        read_value[CAL_ET_W-1:0] = jet_seed_thr_q;
+        write_hit = 1'b1;
+        value_ok = pwdata_i[CAL_ET_W-1:0] != '0;
+      end
+      ADDR_JET_PU_EN: begin
+        read_value[0] = jet_pu_en_q;
+        write_hit = 1'b1;
+      end
+      ADDR_JET_HT_THR: begin
+        read_value[SUM_W-1:0] = jet_ht_thr_q;
+        write_hit = 1'b1;
       end
       ADDR_STATUS: begin
         read_value[STATUS_W-1:0] = status_q;
@@ -473,6 +496,9 @@ module mzg_regfile
       wp_sel_q <= '0;
       wp_mask1_q <= '0;
       obj_split_q <= '0;
+      jet_seed_thr_q <= CAL_ET_W'(1);
+      jet_pu_en_q <= 1'b0;
+      jet_ht_thr_q <= '0;
       irq_enable_q <= '0;
     end else if (own_commit) begin
       case (offset_q)
@@ -486,6 +512,9 @@ module mzg_regfile
         ADDR_WP_SEL: wp_sel_q <= wdata_q[WP_SEL_W-1:0];
         ADDR_WP_MASK1: wp_mask1_q <= wdata_q[NUM_WP-1:0];
         ADDR_OBJ_SPLIT: obj_split_q <= wdata_q[SPLIT_W-1:0];
+        ADDR_JET_SEED_THR: jet_seed_thr_q <= wdata_q[CAL_ET_W-1:0];
+        ADDR_JET_PU_EN: jet_pu_en_q <= wdata_q[0];
+        ADDR_JET_HT_THR: jet_ht_thr_q <= wdata_q[SUM_W-1:0];
         ADDR_IRQ_ENABLE: irq_enable_q <= wdata_q[STATUS_W-1:0];
         default: ;
       endcase
@@ -506,6 +535,7 @@ module mzg_regfile
   logic [STATUS_W-1:0] status_clear;
 
   assign status_event = {
+    jet_overflow_i,
     sorter_overflow_i[1],
     swap_fired_i[1],
     seal_fail_i[1],
@@ -608,6 +638,9 @@ module mzg_regfile
   assign wp_sel_o = wp_sel_q;
   assign wp_mask1_o = wp_mask1_q;
   assign obj_split_o = obj_split_q;
+  assign jet_seed_thr_o = jet_seed_thr_q;
+  assign jet_pu_en_o = jet_pu_en_q;
+  assign jet_ht_thr_o = jet_ht_thr_q;
   assign lane_counter_clear_o = clear[CLEAR_LANE];
 
   logic unused_timing;
@@ -707,6 +740,12 @@ module mzg_regfile
   ) && $stable(
       obj_split_q
   ) && $stable(
+      jet_seed_thr_q
+  ) && $stable(
+      jet_pu_en_q
+  ) && $stable(
+      jet_ht_thr_q
+  ) && $stable(
       irq_enable_q
   ));
 
@@ -721,6 +760,6 @@ module mzg_regfile
   a_timing_registers_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       (orbit_len_q != '0) && (align_depth_q <= WORD_IDX_W'(MAX_SKEW))
-      && (obj_split_q <= SPLIT_W'(NUM_OBJECTS)));
+      && (obj_split_q <= SPLIT_W'(NUM_OBJECTS)) && (jet_seed_thr_q != '0));
 
 endmodule

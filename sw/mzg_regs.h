@@ -8,7 +8,7 @@
 #define MZG_ID                      0x0000u
 #define MZG_ID_VALUE                0x4D5A4742u
 #define MZG_VERSION                 0x0004u
-#define MZG_VERSION_VALUE           0x00010001u
+#define MZG_VERSION_VALUE           0x00010002u
 #define MZG_VERSION_MAJOR_SHIFT     16u
 #define MZG_VERSION_MINOR_MASK      0x0000FFFFu
 #define MZG_LATENCY                 0x0008u
@@ -53,6 +53,17 @@
 #define MZG_OBJ_SPLIT_MASK          0x0000000Fu
 #define MZG_OBJ_SPLIT_MAX           12u
 
+/* JETS */
+#define MZG_JET_SEED_THR            0x00C8u
+#define MZG_JET_SEED_THR_MASK       0x00000FFFu
+#define MZG_JET_SEED_THR_RESET      1u
+#define MZG_JET_PU_EN               0x00CCu
+#define MZG_JET_PU_EN_ON            (1u << 0)
+#define MZG_JET_PU_EN_RESET         0u
+#define MZG_JET_HT_THR              0x00D0u
+#define MZG_JET_HT_THR_MASK         0x0000FFFFu
+#define MZG_JET_HT_THR_RESET        0u
+
 /* STATUS AND INTERRUPTS */
 #define MZG_STATUS                  0x0080u
 #define MZG_IRQ_ENABLE              0x0084u
@@ -71,7 +82,8 @@
 #define MZG_STATUS_SEAL_FAIL1       (1u << 12)
 #define MZG_STATUS_SWAP_FIRED1      (1u << 13)
 #define MZG_STATUS_SORTER_OVERFLOW1 (1u << 14)
-#define MZG_STATUS_ALL              0x00007FFFu
+#define MZG_STATUS_JET_OVERFLOW     (1u << 15)
+#define MZG_STATUS_ALL              0x0000FFFFu
 #define MZG_TAG_ERR_COUNT           0x0088u
 #define MZG_MISPLACED_MARKER_COUNT  0x008Cu
 #define MZG_COUNTER_CLEAR           0x0090u
@@ -137,14 +149,14 @@
 /* MONITOR WINDOW */
 #define MZG_MON_BASE                0x8000u
 #define MZG_MON_IN_SLOTS            8u
-#define MZG_MON_SLOTS               10u
+#define MZG_MON_SLOTS               11u
 #define MZG_MON_CROSSINGS           128u
 #define MZG_MON_SLOT_WORDS          1152u
 #define MZG_MON_MODE                0x8000u
 #define MZG_MON_ARM                 0x8004u
 #define MZG_MON_ARM_CROSSING_MASK   0x00000FFFu
 #define MZG_MON_ARM_SLOTS_SHIFT     16u
-#define MZG_MON_ARM_SLOTS_MASK      0x03FF0000u
+#define MZG_MON_ARM_SLOTS_MASK      0x07FF0000u
 #define MZG_MON_STOP                0x8008u
 #define MZG_MON_WINDOW              0x800Cu
 #define MZG_MON_LANE(s)             (0x8020u + 4u * (uint32_t)(s))

@@ -35,12 +35,15 @@ module tb_regfile;
   localparam int RATE_COUNT0 = 'h0A0;
   localparam int WP_MASK1 = 'h0C0;
   localparam int OBJ_SPLIT = 'h0C4;
+  localparam int JET_SEED_THR = 'h0C8;
+  localparam int JET_PU_EN = 'h0CC;
+  localparam int JET_HT_THR = 'h0D0;
   localparam int CALIB_BASE = 'h1000;
   localparam int COUNTER_BASE = 'h2000;
   localparam int MODEL_BASE = 'h4000;
   localparam int MODEL1_BASE = 'hA000;
   localparam int MONITOR_BASE = 'h8000;
-  localparam int NUM_EVENTS = 15;
+  localparam int NUM_EVENTS = 16;
   localparam int NUM_RATES = NUM_ENSEMBLES * NUM_WP;
 
   logic clk;
@@ -69,6 +72,9 @@ module tb_regfile;
   logic [1:0] wp_sel;
   logic [NUM_WP-1:0] wp_mask1;
   logic [SPLIT_W-1:0] obj_split;
+  logic [CAL_ET_W-1:0] jet_seed_thr;
+  logic jet_pu_en;
+  logic [SUM_W-1:0] jet_ht_thr;
   logic lane_counter_clear;
 
   // Status and events
@@ -117,6 +123,9 @@ module tb_regfile;
       .wp_sel_o(wp_sel),
       .wp_mask1_o(wp_mask1),
       .obj_split_o(obj_split),
+      .jet_seed_thr_o(jet_seed_thr),
+      .jet_pu_en_o(jet_pu_en),
+      .jet_ht_thr_o(jet_ht_thr),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i(timing),
       .armed_i(armed),
@@ -136,6 +145,7 @@ module tb_regfile;
       .capture_done_i(events[9]),
       .playback_done_i(events[10]),
       .test_enable_ignored_i(events[11]),
+      .jet_overflow_i(events[15]),
       .score_i(score),
       .calib_req_o(calib_req),
       .calib_rsp_i(calib_rsp),
@@ -467,7 +477,7 @@ module tb_regfile;
 
   task automatic check_reset_values(string when);
     read_expect(ID, 32'h4D5A4742);
-    read_expect(VERSION, 32'h00010001);
+    read_expect(VERSION, 32'h00010002);
     read_expect(ORBIT_LEN, 3564);
     read_expect(ALIGN_DEPTH, 8);
     read_expect(LANE_MASK0, 0);
@@ -478,6 +488,9 @@ module tb_regfile;
     read_expect(WP_SEL, 0);
     read_expect(WP_MASK1, 0);
     read_expect(OBJ_SPLIT, 0);
+    read_expect(JET_SEED_THR, 1);
+    read_expect(JET_PU_EN, 0);
+    read_expect(JET_HT_THR, 0);
     read_expect(STATUS, 0);
     read_expect(IRQ_ENABLE, 0);
     read_expect(TAG_ERR_COUNT, 0);
@@ -487,7 +500,7 @@ module tb_regfile;
     check(
         orbit_len == 3564 && align_depth == 8 && lane_mask == 0 && seed_thr == 1
           && noise_thr == 0 && ht_thr == 0 && wp_sel == 0 && wp_mask1 == 0 && obj_split == 0
-          && !irq,
+          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0 && !irq,
         {"register outputs not at reset values ", when});
   endtask
 
@@ -594,6 +607,23 @@ module tb_regfile;
     write_ok(OBJ_SPLIT, 32'hFFFF_FFF0);
     read_expect(OBJ_SPLIT, 0);
     write_ok(OBJ_SPLIT, 32'h0000_0007);
+    write_ok(JET_SEED_THR, 32'hFFFF_FABC);
+    read_expect(JET_SEED_THR, 32'hABC);
+    write_ok(JET_SEED_THR, 32'h0000_0FFF);
+    read_expect(JET_SEED_THR, 32'hFFF);
+    write_ok(JET_SEED_THR, 32'h0000_0123);
+    write_ok(JET_PU_EN, 32'hFFFF_FFFF);
+    read_expect(JET_PU_EN, 1);
+    check(jet_pu_en, "jet_pu_en output set");
+    write_ok(JET_PU_EN, 32'hFFFF_FFFE);
+    read_expect(JET_PU_EN, 0);
+    check(!jet_pu_en, "jet_pu_en output clear");
+    write_ok(JET_PU_EN, 1);
+    write_ok(JET_HT_THR, 32'hFFFF_FFFF);
+    read_expect(JET_HT_THR, 32'hFFFF);
+    write_ok(JET_HT_THR, 32'hABCD_1234);
+    read_expect(JET_HT_THR, 32'h1234);
+    check(jet_seed_thr == 12'h123 && jet_pu_en && jet_ht_thr == 16'h1234, "jet register outputs");
 
     // Status inputs
     for (int k = 0; k < 4; k++) begin
@@ -629,6 +659,16 @@ module tb_regfile;
     write_refused(OBJ_SPLIT, 32'h0000_0003, 4'h3, "partial strobe");
     read_expect(OBJ_SPLIT, 7);
     check(obj_split == 7, "obj_split changed by a refused write");
+    write_refused(JET_SEED_THR, 0, 4'hF, "JET_SEED_THR 0");
+    write_refused(JET_SEED_THR, 32'hFFFF_F000, 4'hF, "JET_SEED_THR field 0");
+    write_refused(JET_SEED_THR, 32'h0000_0555, 4'h1, "partial strobe");
+    write_refused(JET_PU_EN, 0, 4'h1, "partial strobe");
+    write_refused(JET_HT_THR, 0, 4'h3, "partial strobe");
+    read_expect(JET_SEED_THR, 32'h123);
+    read_expect(JET_PU_EN, 1);
+    read_expect(JET_HT_THR, 32'h1234);
+    check(jet_seed_thr == 12'h123 && jet_pu_en && jet_ht_thr == 16'h1234,
+          "jet registers changed by a refused write");
     write_refused(ID, 0, 4'hF, "read-only ID");
     write_refused(LATENCY, 0, 4'hF, "read-only LATENCY");
     write_refused(TAG_ERR_COUNT, 0, 4'hF, "read-only count");
@@ -638,7 +678,7 @@ module tb_regfile;
     write_refused(LANE_SKEW0 + 20, 0, 4'hF, "read-only skew");
     for (int i = 0; i < 8; i++) begin
       int addresses[8];
-      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0C8, 'hFFC};
+      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0D4, 'hFFC};
       read_refused(addresses[i], "unmapped own address");
       write_refused(addresses[i], 32'h1, 4'hF, "unmapped own address");
     end
@@ -781,7 +821,7 @@ module tb_regfile;
 
     // Sticky status, write one to clear, interrupt
     write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
-    read_expect(IRQ_ENABLE, 32'h7FFF);
+    read_expect(IRQ_ENABLE, 32'hFFFF);
     write_ok(IRQ_ENABLE, 0);
     for (int b = 0; b < NUM_EVENTS; b++) begin
       @(negedge clk);
@@ -800,19 +840,19 @@ module tb_regfile;
       read_expect(STATUS, 0);
       write_ok(IRQ_ENABLE, 0);
     end
-    write_ok(IRQ_ENABLE, 32'h7FFF);
+    write_ok(IRQ_ENABLE, 32'hFFFF);
     @(negedge clk);
     events = '1;
     @(negedge clk);
     events = '0;
     check(irq, "irq with all bits");
-    read_expect(STATUS, 32'h7FFF);
-    // Clear all while bits 2, 7, 10 and 13 fire in the ACCESS cycle of the clear
-    access_events = 15'h2484;
-    write_ok(STATUS, 32'h7FFF);
-    read_expect(STATUS, 32'h2484);
+    read_expect(STATUS, 32'hFFFF);
+    // Clear all while bits 2, 7, 10, 13 and 15 fire in the ACCESS cycle of the clear
+    access_events = 16'hA484;
+    write_ok(STATUS, 32'hFFFF);
+    read_expect(STATUS, 32'hA484);
     check(irq, "irq after clear with new events");
-    write_ok(STATUS, 32'h2484);
+    write_ok(STATUS, 32'hA484);
     read_expect(STATUS, 0);
     check(!irq, "irq after full clear");
     write_ok(IRQ_ENABLE, 0);
@@ -846,7 +886,7 @@ module tb_regfile;
     read_expect(TAG_ERR_COUNT, 16'hFFFF);
     read_expect(MISPLACED_MARKER_COUNT, 16'hFFFF);
     write_ok(COUNTER_CLEAR, 32'h2);
-    write_ok(STATUS, 32'h7FFF);
+    write_ok(STATUS, 32'hFFFF);
 
     // Lane error counters
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -911,7 +951,7 @@ module tb_regfile;
     read_expect(COUNTER_BASE + 4 * (8 * 40 + 1), 0);
     read_expect(TAG_ERR_COUNT, 1);
     read_expect(MISPLACED_MARKER_COUNT, 1);
-    write_ok(STATUS, 32'h7FFF);
+    write_ok(STATUS, 32'hFFFF);
 
     // Rate counters latch at crossing 0 and restart there, both ensembles alike
     rate_crossing(0, passes);
@@ -954,8 +994,8 @@ module tb_regfile;
       @(posedge clk);
       check(!pready, "pready during reset");
     end
-    check(!irq && seed_thr == 1 && orbit_len == 3564 && obj_split == 0 && wp_mask1 == 0,
-          "outputs during reset");
+    check(!irq && seed_thr == 1 && orbit_len == 3564 && obj_split == 0 && wp_mask1 == 0
+          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0, "outputs during reset");
     check(!calib_req.valid && !counters_req.valid && !model_req.valid && !monitor_req.valid,
           "window request in reset");
     @(negedge clk);
@@ -1044,6 +1084,8 @@ module tb_regfile;
       cover_own && pwrite && pstrb == 4'hF && cover_read_only(int'(paddr)));
   cp_registers_err_value: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && (paddr == ORBIT_LEN || paddr == ALIGN_DEPTH));
+  cp_registers_err_jet_seed: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      pwrite && pstrb == 4'hF && paddr == JET_SEED_THR);
   cp_registers_err_split: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && paddr == OBJ_SPLIT);
   cp_registers_ensemble1_model: cover property (@(posedge clk) psel && penable && pready &&

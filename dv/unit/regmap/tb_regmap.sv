@@ -13,9 +13,9 @@ module tb_regmap;
   logic [NUM_LANES-1:0][LANE_W-1:0] link_data = '0;
   logic                             fc_valid = 1'b0;
   logic [1:0]                       fc_code = '0;
-  logic [1:0]                       out_valid;
-  logic [1:0]                       out_sof;
-  logic [1:0][LANE_W-1:0]           out_data;
+  logic [OUT_LANES-1:0]             out_valid;
+  logic [OUT_LANES-1:0]             out_sof;
+  logic [OUT_LANES-1:0][LANE_W-1:0] out_data;
   logic [15:0]                      paddr = '0;
   logic                             psel = 1'b0;
   logic                             penable = 1'b0;
@@ -137,8 +137,12 @@ module tb_regmap;
     // identity and reset values
     timing_reset = {4'b0, 12'(header("ORBIT_LEN_RESET")), 8'b0, 4'(header("ALIGN_DEPTH_MAX")), 4'b0};
     expect_read("ID", header("ID_VALUE"));
-    expect_read("VERSION", 32'h0001_0001);
-    check(header("VERSION_VALUE") == 32'h0001_0001, "header VERSION_VALUE is not release 1.1");
+    expect_read("VERSION", 32'h0001_0002);
+    check(header("VERSION_VALUE") == 32'h0001_0002, "header VERSION_VALUE is not release 1.2");
+    check(header("MON_SLOTS") == MON_SLOTS, "header MON_SLOTS is not the slot count");
+    check(header("MON_ARM_SLOTS_MASK") == ((32'd1 << MON_SLOTS) - 1) << header("MON_ARM_SLOTS_SHIFT"),
+          "header MON_ARM_SLOTS_MASK does not cover every slot");
+    check(header("STATUS_JET_OVERFLOW") == 32'h8000, "header STATUS_JET_OVERFLOW is not bit 15");
     expect_read("LATENCY", {16'b0, 8'(anchor(MZG_CFG_DEFAULT, header("ALIGN_DEPTH_MAX"))),
                             8'(latency(MZG_CFG_DEFAULT))});
     expect_read("ORBIT_LEN", header("ORBIT_LEN_RESET"));
@@ -152,6 +156,9 @@ module tb_regmap;
     expect_read("WP_SEL", '0);
     expect_read("WP_MASK1", '0);
     expect_read("OBJ_SPLIT", '0);
+    expect_read("JET_SEED_THR", header("JET_SEED_THR_RESET"));
+    expect_read("JET_PU_EN", header("JET_PU_EN_RESET"));
+    expect_read("JET_HT_THR", header("JET_HT_THR_RESET"));
     expect_read("STATUS", '0);
     expect_read("IRQ_ENABLE", '0);
     expect_read("TAG_ERR_COUNT", '0);
@@ -184,6 +191,7 @@ module tb_regmap;
     expect_read("MON_SLOT_STATUS0", '0);
     expect_read("MON_SLOT_STATUS8", '0);
     expect_read("MON_SLOT_STATUS9", '0);
+    expect_read("MON_SLOT_STATUS10", '0);
 
     // distinct values in every writable register, then read back, so no two names alias
     expect_write("ORBIT_LEN", 32'd40, 1'b0);
@@ -196,6 +204,9 @@ module tb_regmap;
     expect_write("WP_SEL", 32'd2, 1'b0);
     expect_write("WP_MASK1", 32'd9, 1'b0);
     expect_write("OBJ_SPLIT", header("OBJ_SPLIT_MAX"), 1'b0);
+    expect_write("JET_SEED_THR", 32'h444, 1'b0);
+    expect_write("JET_PU_EN", header("JET_PU_EN_ON"), 1'b0);
+    expect_write("JET_HT_THR", 32'h5555, 1'b0);
     expect_write("IRQ_ENABLE", 32'h1AB, 1'b0);
     expect_write("CALIB_FACTOR_23_15", 32'h777, 1'b0);
     expect_write("BIN_EDGE14", 32'h3F0, 1'b0);
@@ -216,7 +227,7 @@ module tb_regmap;
     expect_write("MON_MODE", 32'h0000_00C3, 1'b0);
     expect_write("MON_LANE0", 32'd47, 1'b0);
     expect_write("MON_LANE7", 32'd13, 1'b0);
-    expect_write("MON_WINDOW", 32'd9, 1'b0);
+    expect_write("MON_WINDOW", 32'd10, 1'b0);
     expect_write("MON_DATA1151", 32'hCAFE_F00D, 1'b0);
     expect_write("MON_FLAGS1151", header("MON_FLAGS_VALID") | header("MON_FLAGS_SOF"), 1'b0);
     expect_write("MON_DATA0", 32'h1234_5678, 1'b0);
@@ -233,6 +244,9 @@ module tb_regmap;
     expect_read("WP_SEL", 32'd2);
     expect_read("WP_MASK1", 32'd9);
     expect_read("OBJ_SPLIT", header("OBJ_SPLIT_MAX"));
+    expect_read("JET_SEED_THR", 32'h444);
+    expect_read("JET_PU_EN", header("JET_PU_EN_ON"));
+    expect_read("JET_HT_THR", 32'h5555);
     expect_read("IRQ_ENABLE", 32'h1AB);
     expect_read("CALIB_FACTOR_23_15", 32'h777);
     expect_read("CALIB_FACTOR_0_0", header("CALIB_FACTOR_ONE"));
@@ -257,7 +271,7 @@ module tb_regmap;
     expect_read("MON_LANE0", 32'd47);
     expect_read("MON_LANE2", 32'd2);
     expect_read("MON_LANE7", 32'd13);
-    expect_read("MON_WINDOW", 32'd9);
+    expect_read("MON_WINDOW", 32'd10);
     expect_read("MON_DATA1151", 32'hCAFE_F00D);
     expect_read("MON_FLAGS1151", 32'h3);
     expect_read("MON_DATA0", 32'h1234_5678);
@@ -276,12 +290,17 @@ module tb_regmap;
                  | header("MODEL_SWAP_CANCEL"), 1'b1);
     expect_write("OBJ_SPLIT", header("OBJ_SPLIT_MAX") + 1, 1'b1);
     expect_read("OBJ_SPLIT", header("OBJ_SPLIT_MAX"));
+    expect_write("JET_SEED_THR", 32'd0, 1'b1);
+    expect_write("JET_SEED_THR", ~header("JET_SEED_THR_MASK"), 1'b1);
+    expect_read("JET_SEED_THR", 32'h444);
+    expect_write("JET_HT_THR", header("JET_HT_THR_MASK"), 1'b0);
+    expect_read("JET_HT_THR", header("JET_HT_THR_MASK"));
     expect_write("RATE_COUNT7", 32'd1, 1'b1);
     expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
 
     // monitor refusals
-    expect_write("MON_WINDOW", 32'd10, 1'b1);
-    expect_read("MON_WINDOW", 32'd9);
+    expect_write("MON_WINDOW", 32'd11, 1'b1);
+    expect_read("MON_WINDOW", 32'd10);
     expect_write("MON_LANE0", 32'd48, 1'b1);
     expect_read("MON_LANE0", 32'd47);
     expect_write("MON_SLOT_STATUS0", 32'd0, 1'b1);
@@ -290,19 +309,20 @@ module tb_regmap;
     check(error, "read past the slot window not refused");
     apb(1'b0, header("MON_BASE") + 16'h0010, '0, value, error);
     check(error, "read of the monitor hole at 0x8010 not refused");
-    apb(1'b0, header("MON_SLOT_STATUS9") + 16'h0004, '0, value, error);
-    check(error, "read past MON_SLOT_STATUS9 not refused");
+    apb(1'b0, header("MON_SLOT_STATUS10") + 16'h0004, '0, value, error);
+    check(error, "read past MON_SLOT_STATUS10 not refused");
     expect_write("MON_ARM", 32'd5, 1'b1);  // no slot named
     expect_write("MON_ARM", 32'd5 | (32'd1 << header("MON_ARM_SLOTS_SHIFT")), 1'b1);  // playback slot
     expect_write("MON_ARM", header("ORBIT_LEN_RESET") | (32'd1 << (header("MON_ARM_SLOTS_SHIFT") + 8)),
                  1'b1);  // crossing at ORBIT_LEN in force
     expect_read("MON_ARM", '0);
 
-    // arm slots 2 and 8 before timing runs, so they stay armed, then stop them
-    value = 32'd5 | (32'h104 << header("MON_ARM_SLOTS_SHIFT"));
+    // arm slots 2, 8 and 10 before timing runs, so they stay armed, then stop them
+    value = 32'd5 | (32'h504 << header("MON_ARM_SLOTS_SHIFT"));
     expect_write("MON_ARM", value, 1'b0);
     expect_read("MON_ARM", value);
     expect_read("MON_SLOT_STATUS8", header("MON_SLOT_ARMED"));
+    expect_read("MON_SLOT_STATUS10", header("MON_SLOT_ARMED"));
     expect_write("MON_LANE2", 32'd3, 1'b1);
     expect_write("MON_MODE", 32'h0000_00C7, 1'b1);
     expect_write("MON_WINDOW", 32'd8, 1'b0);
@@ -311,8 +331,9 @@ module tb_regmap;
     expect_write("STATUS", header("STATUS_ALL"), 1'b0);
     expect_write("IRQ_ENABLE", header("STATUS_CAPTURE_DONE"), 1'b0);
     check(!irq, "interrupt before the capture ended");
-    expect_write("MON_STOP", 32'h104, 1'b0);
+    expect_write("MON_STOP", 32'h504, 1'b0);
     expect_read("MON_SLOT_STATUS8", header("MON_SLOT_DONE"));
+    expect_read("MON_SLOT_STATUS10", header("MON_SLOT_DONE"));
     expect_read("MON_SLOT_STATUS2", header("MON_SLOT_DONE"));
     expect_read("STATUS", header("STATUS_CAPTURE_DONE"));
     check(irq, "no interrupt for the ended capture");
