@@ -5,8 +5,7 @@ module mzg_monitor
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type req_t = mzg_rbus_req_t,
     parameter type rsp_t = mzg_rbus_rsp_t,
-    parameter type play_t = mzg_play_t,
-    localparam int unsigned OUT_LANES = 2
+    parameter type play_t = mzg_play_t
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

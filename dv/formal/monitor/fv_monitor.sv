@@ -1,9 +1,7 @@
 // Proof wrapper of the monitoring block with a short orbit and lane data tied to zero.
 module fv_monitor
   import mzg_pkg::*;
-#(
-    localparam int unsigned OUT_LANES = 2
-) (
+(
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        restart,

@@ -6,7 +6,6 @@ module tb_monitor_sva
 );
 
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
-  localparam int unsigned OUT_LANES = 2;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
   localparam int unsigned BUS_TIMEOUT = 20;
 
@@ -173,11 +172,11 @@ module tb_monitor_sva
     end else if (pick < 70) begin
       req.addr  = REG_ARM;
       req.write = 1'b1;
-      req.wdata = {6'd0, 10'($urandom), 4'd0, 12'($urandom_range(0, 4))};
+      req.wdata = {5'd0, MON_SLOTS'($urandom), 4'd0, 12'($urandom_range(0, 4))};
     end else if (pick < 76) begin
       req.addr  = REG_STOP;
       req.write = 1'b1;
-      req.wdata = 32'($urandom_range(1023)) & 32'($urandom);
+      req.wdata = 32'($urandom_range((1 << MON_SLOTS) - 1)) & 32'($urandom);
     end else if (pick < 86) begin
       req.addr  = REG_WINDOW;
       req.wdata = 32'($urandom_range(0, MON_SLOTS));

@@ -118,9 +118,9 @@ module tb_monitor;
   logic [NUM_LANES-1:0] link_sof;
   logic [NUM_LANES-1:0][LANE_W-1:0] link_data;
   logic [NUM_LANES-1:0][PHASE_W-1:0] lane_skew;
-  logic [1:0] out_valid;
-  logic [1:0] out_sof;
-  logic [1:0][LANE_W-1:0] out_data;
+  logic [OUT_LANES-1:0] out_valid;
+  logic [OUT_LANES-1:0] out_sof;
+  logic [OUT_LANES-1:0][LANE_W-1:0] out_data;
 
   function automatic logic [31:0] word_hash(int source, int n, int j, int ep);
     logic [31:0] x;
@@ -143,7 +143,7 @@ module tb_monitor;
       end
       lane_skew[l] = reg_skew[l];
     end
-    for (int o = 0; o < 2; o++) begin
+    for (int o = 0; o < OUT_LANES; o++) begin
       int t;
       t = t_tick - (int'(t_depth) + 8 + L);
       out_valid[o] = 1'b0;
@@ -226,7 +226,7 @@ module tb_monitor;
   // History of the ports the slots read
   logic [33:0] h_lane     [NUM_LANES][HIST];
   int          h_skew     [NUM_LANES][HIST];
-  logic [33:0] h_out      [2][HIST];
+  logic [33:0] h_out      [OUT_LANES][HIST];
 
   // Cover events of the verification plan
   bit          cov_sof_skew[MAX_SKEW+1];
@@ -366,7 +366,7 @@ module tb_monitor;
       h_lane[l][c%HIST] = {link_valid[l], link_sof[l], link_data[l]};
       h_skew[l][c%HIST] = int'(reg_skew[l]);
     end
-    for (int o = 0; o < 2; o++) h_out[o][c%HIST] = {out_valid[o], out_sof[o], out_data[o]};
+    for (int o = 0; o < OUT_LANES; o++) h_out[o][c%HIST] = {out_valid[o], out_sof[o], out_data[o]};
 
     // Test enable
     if (test_enable) begin
@@ -706,7 +706,10 @@ module tb_monitor;
   endtask
 
   task automatic test_window_round_trips();
-    for (int s = 0; s < SLOTS; s += 9) begin
+    int round_slots[3] = '{0, MON_IN_SLOTS + 1, SLOTS - 1};
+    foreach (round_slots[i]) begin
+      int s;
+      s = round_slots[i];
       select_window(s);
       reg_write(MON_DATA + 8 * 5, 32'hDEAD_BEEF);
       reg_write(MON_FLAGS + 8 * 5, 32'h3);
@@ -728,9 +731,11 @@ module tb_monitor;
 
   task automatic test_refusals();
     logic [31:0] data;
-    reg_write(MON_WINDOW, 32'd10, 1'b1);
+    reg_write(MON_WINDOW, 32'd11, 1'b1);
     reg_write(MON_WINDOW, 32'd15, 1'b1);
     reg_expect(MON_WINDOW, 32'(m_window));
+    reg_write(MON_WINDOW, 32'd10);
+    reg_expect(MON_WINDOW, 32'd10);
     reg_write(MON_WINDOW, 32'h0000_0019);  // bits outside the field are ignored
     reg_expect(MON_WINDOW, 32'd9);
     reg_write(MON_LANE + 4 * 2, 32'd48, 1'b1);
@@ -771,7 +776,7 @@ module tb_monitor;
   endtask
 
   // Input slots at skews 0, 5 and 8 with sof in the window, a lane whose frame at A lost its
-  // sof (LANE_SKEW fallback), a lane never locked, and both output slots.
+  // sof (LANE_SKEW fallback), a lane never locked, and the three output slots.
   task automatic test_capture_skews();
     int A;
     int n_A;
@@ -788,20 +793,21 @@ module tb_monitor;
     reg_write(MON_LANE + 4 * 2, 32'd20);
     reg_write(MON_LANE + 4 * 3, 32'd30);
     reg_write(MON_LANE + 4 * 4, 32'd40);
-    reg_write(MON_ARM, {6'b0, 10'b1100011111, 4'b0, 12'(A)});
+    reg_write(MON_ARM, {5'b0, 11'b11100011111, 4'b0, 12'(A)});
     // Both lanes lose the sof of the captured crossing A, so no sof falls in the window
     n_A = next_abs(A);
     nosof[30] = n_A;
     nosof[40] = n_A;
     check_status(0);
-    wait_idle(10'b1100011111);
+    wait_idle(11'b11100011111);
     for (int s = 0; s < SLOTS; s++) check_status(s);
     check(cm_S[0] == cm_c0[0] && cm_S[1] == cm_c0[1] + 5 && cm_S[2] == cm_c0[2] + 8,
           "skews 0, 5 and 8 start at their sof");
     check(cm_S[3] == cm_c0[3] + 3 && cm_S[4] == cm_c0[4],
           $sformatf("fallback starts at P(A) plus LANE_SKEW: %0d %0d, n_A %0d, c0 tick %0d",
                     cm_S[3] - cm_c0[3], cm_S[4] - cm_c0[4], n_A, cm_c0[3]));
-    check(cm_S[8] == cm_c0[8] + MAX_SKEW + 8 + L, "output slot starts at the anchor");
+    check(cm_S[8] == cm_c0[8] + MAX_SKEW + 8 + L && cm_S[10] == cm_S[8],
+          "output slots start at the anchor");
     check_slot(0, 0, DEPTH);
     check_slot(1, 0, DEPTH);
     check_slot(2, 0, DEPTH);
@@ -809,6 +815,8 @@ module tb_monitor;
     check_slot(4, 0, DEPTH, 11);
     check_slot(8, 0, DEPTH, 5);
     check_slot(9, 0, DEPTH, 13);
+    check_slot(10, 0, DEPTH, 7);
+    check_slot(10, DEPTH - 3, DEPTH);
   endtask
 
   // After a re-timing to ALIGN_DEPTH 2 a lane keeps LANE_SKEW 6, beyond the window
@@ -819,46 +827,53 @@ module tb_monitor;
     reg_write(MON_LANE + 4 * 5, 32'd12);
     reg_write(MON_LANE + 4 * 6, 32'd13);
     wait_cycles(20);
-    reg_write(MON_ARM, {6'b0, 10'b0101100000, 4'b0, 12'd2});
-    wait_idle(10'b0101100000);
+    reg_write(MON_ARM, {5'b0, 11'b10101100000, 4'b0, 12'd2});
+    wait_idle(11'b10101100000);
     check(cm_S[5] == cm_c0[5] + 6 && cm_S[6] == cm_c0[6] + 1, "LANE_SKEW above ALIGN_DEPTH");
-    check(cm_S[8] == cm_c0[8] + 2 + 8 + L, "output slot at the anchor of ALIGN_DEPTH 2");
+    check(cm_S[8] == cm_c0[8] + 2 + 8 + L && cm_S[10] == cm_c0[10] + 2 + 8 + L,
+          "output slots at the anchor of ALIGN_DEPTH 2");
     check_status(5);
     check_status(6);
     check_status(8);
+    check_status(10);
     check_slot(5, 0, DEPTH, 3);
     check_slot(6, 0, DEPTH, 17);
     check_slot(8, 0, DEPTH, 19);
+    check_slot(10, 0, DEPTH, 23);
   endtask
 
   // Flush and MON_STOP in mid-capture and while armed
   task automatic test_capture_ends();
     restart(ORBIT, MAX_SKEW);
     wait_cycles(12);
-    reg_write(MON_ARM, {6'b0, 10'b1000000001, 4'b0, 12'd0});
+    reg_write(MON_ARM, {5'b0, 11'b01000000001, 4'b0, 12'd0});
     wait_cycles(9 * ORBIT + 300);
-    reg_write(MON_ARM, {6'b0, 10'b0000000100, 4'b0, 12'((int'(t_crossing) + 8) % ORBIT)});
-    check(m_state[0] == 2 && m_state[9] == 2 && m_state[2] == 1,
+    reg_write(MON_ARM, {5'b0, 11'b10000000100, 4'b0, 12'((int'(t_crossing) + 8) % ORBIT)});
+    check(m_state[0] == 2 && m_state[9] == 2 && m_state[2] == 1 && m_state[10] == 1,
           "slots running and armed before the flush");
     restart(ORBIT, MAX_SKEW);
     wait_cycles(3);
     check_status(0);
     check_status(9);
     check_status(2);
+    check_status(10);
     check(m_count[0] > 200 && m_count[0] < DEPTH, "flush count in mid-capture");
     check_slot(0, 0, m_count[0] + 40, 3);
     check_slot(9, m_count[9] - 20, m_count[9] + 20);
 
-    reg_write(MON_ARM, {6'b0, 10'b0000010010, 4'b0, 12'd3});
+    reg_write(MON_ARM, {5'b0, 11'b10000010010, 4'b0, 12'd3});
     reg_write(MON_STOP, 32'h10);  // slot 4 while armed
     check_status(4);
     wait_cycles(9 * ORBIT + 500);
-    reg_write(MON_STOP, 32'h02);
+    reg_write(MON_STOP, 32'h402);
     wait_cycles(2);
     check_status(1);
+    check_status(10);
     check(m_count[1] > 300 && m_count[1] < DEPTH, "MON_STOP count in mid-capture");
+    check(m_count[10] > 100 && m_count[10] < DEPTH, "MON_STOP count of an output slot");
     check_slot(1, 0, m_count[1] + 30, 5);
     check_slot(1, m_count[1] - 3, m_count[1] + 3);
+    check_slot(10, m_count[10] - 3, m_count[10] + 3);
   endtask
 
   // Playback of the captures at ORBIT_LEN 16 with frames made bad through the window
