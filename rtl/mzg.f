@@ -16,6 +16,11 @@ rtl/mzg_feature_lane.sv
 rtl/mzg_feature.sv
 rtl/mzg_cordic.sv
 rtl/mzg_energy_sums.sv
+rtl/mzg_jet_pkg.sv
+rtl/mzg_jet_stream.sv
+rtl/mzg_jet_energy.sv
+rtl/mzg_jet_merge.sv
+rtl/mzg_jet_finder.sv
 rtl/mzg_model_store.sv
 rtl/mzg_model_swap.sv
 rtl/mzg_tree_engine.sv
