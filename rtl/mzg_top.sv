@@ -54,6 +54,9 @@ module mzg_top
   logic [  WP_SEL_W-1:0] reg_wp_sel;
   logic [    NUM_WP-1:0] reg_wp_mask1;
   logic [   SPLIT_W-1:0] reg_obj_split;
+  logic [  CAL_ET_W-1:0] reg_jet_seed_thr;
+  logic                  reg_jet_pu_en;
+  logic [     SUM_W-1:0] reg_jet_ht_thr;
   logic                  lane_counter_clear;
 
   mzg_rbus_req_t calib_bus_req;
@@ -73,7 +76,10 @@ module mzg_top
   logic                      misplaced_marker;
   logic                      test_enable;
   logic                      tag_err;
+  logic                      jet_tag_err;
+  logic                      frame_tag_err;
   logic    [      TAG_W-1:0] out_tag;
+  logic    [      TAG_W-1:0] out_jet_tag;
 
   assign fast_command.valid = fc_valid_i;
   assign fast_command.code  = mzg_fc_code_e'(fc_code_i);
@@ -93,7 +99,10 @@ module mzg_top
       .test_enable_o     (test_enable),
       .out_sof_i         (out_sof_o[0]),
       .out_tag_i         (out_tag),
-      .tag_err_o         (tag_err)
+      .out_jet_tag_i     (out_jet_tag),
+      .tag_err_o         (tag_err),
+      .jet_tag_err_o     (jet_tag_err),
+      .frame_tag_err_o   (frame_tag_err)
   );
 
   // LINK RECEIVER
@@ -234,6 +243,22 @@ module mzg_top
       .sums_o     (energy_sums)
   );
 
+  // JET FINDER
+  mzg_jets_t jet_list;
+
+  mzg_jet_finder #(
+      .CFG(CFG)
+  ) u_jet_finder (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .timing_i  (timing),
+      .cluster_i (cluster_event),
+      .seed_thr_i(reg_jet_seed_thr),
+      .pu_en_i   (reg_jet_pu_en),
+      .ht_thr_i  (reg_jet_ht_thr),
+      .jets_o    (jet_list)
+  );
+
   // MODEL STORES AND JOINT SWAP
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_NODES = num_nodes(CFG);
@@ -369,12 +394,15 @@ module mzg_top
       .rst_n      (rst_sync_n),
       .timing_i   (timing),
       .sorted_i   (sorted_list),
-      .sums_i     (energy_sums),
-      .tag_err_i  (tag_err),
-      .out_valid_o(out_valid_o),
-      .out_sof_o  (out_sof_o),
-      .out_data_o (out_data_o),
-      .out_tag_o  (out_tag)
+      .sums_i         (energy_sums),
+      .jets_i         (jet_list),
+      .tag_err_i      (tag_err),
+      .jet_tag_err_i  (jet_tag_err),
+      .out_valid_o    (out_valid_o),
+      .out_sof_o      (out_sof_o),
+      .out_data_o     (out_data_o),
+      .out_tag_o      (out_tag),
+      .out_jet_tag_o  (out_jet_tag)
   );
 
   // MONITOR
@@ -421,9 +449,11 @@ module mzg_top
   logic flag_cluster_overflow;
   logic [NUM_ENSEMBLES-1:0] flag_sorter_overflow;
   logic flag_skew_err;
+  logic flag_jet_overflow;
 
   assign flag_bad_frame        = energy_sums.valid && energy_sums.bad_frame;
   assign flag_cluster_overflow = energy_sums.valid && (|energy_sums.cluster_overflow);
+  assign flag_jet_overflow     = jet_list.valid && jet_list.overflow;
   for (genvar list = 0; list < NUM_ENSEMBLES; list++) begin : g_list_flag
     assign flag_sorter_overflow[list] = sorted_list[list].valid && sorted_list[list].overflow;
   end
@@ -465,6 +495,9 @@ module mzg_top
       .wp_sel_o            (reg_wp_sel),
       .wp_mask1_o          (reg_wp_mask1),
       .obj_split_o         (reg_obj_split),
+      .jet_seed_thr_o      (reg_jet_seed_thr),
+      .jet_pu_en_o         (reg_jet_pu_en),
+      .jet_ht_thr_o        (reg_jet_ht_thr),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i            (timing),
       .armed_i             (timing_armed),
@@ -472,7 +505,7 @@ module mzg_top
       .lane_lock_i         (lock_vector),
       .lane_skew_i         (skew_vector),
       .lane_skew_err_i     (skew_err_vector),
-      .tag_err_i           (tag_err),
+      .tag_err_i           (frame_tag_err),
       .misplaced_marker_i  (misplaced_marker),
       .bad_frame_i         (flag_bad_frame),
       .lock_lost_i         (align_lock_lost),
@@ -484,6 +517,7 @@ module mzg_top
       .capture_done_i      (capture_done),
       .playback_done_i     (playback_done),
       .test_enable_ignored_i(test_enable_ignored),
+      .jet_overflow_i      (flag_jet_overflow),
       .score_i             (score),
       .calib_req_o         (calib_bus_req),
       .calib_rsp_i         (calib_bus_rsp),
@@ -501,10 +535,16 @@ module mzg_top
   end
 
   a_frames_aligned :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o[0] == out_valid_o[1] && out_sof_o[0] == out_sof_o[1]);
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      out_valid_o == {OUT_LANES{out_valid_o[0]}} && out_sof_o == {OUT_LANES{out_sof_o[0]}});
 
   a_sums_meet_sorter :
   assert property (@(posedge clk) disable iff (!rst_sync_n) sorted_list[0].valid == energy_sums.valid);
+
+  a_jets_meet_sorter :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      jet_list.valid == sorted_list[0].valid &&
+      (!jet_list.valid || jet_list.tag == sorted_list[0].tag));
 
   a_lists_together :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
