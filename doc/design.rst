@@ -2,7 +2,7 @@ Merzig-BDT design description
 =============================
 
 The block is one fixed-latency pipeline on a single 360 MHz clock. A crossing enters as 48
-link frames of nine words and leaves as two output frames of nine words. Every stage
+link frames of nine words and leaves as three output frames of nine words. Every stage
 carries a valid bit and the 12-bit crossing tag, and there is no backpressure, so the
 latency cannot depend on occupancy, lane mask or model.
 
@@ -52,9 +52,10 @@ Units
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_out_framer``
-     - object split of the two lists, two output lanes with crossing-seeded CRC-16
+     - object split of the two lists, jet lane, three output lanes with crossing-seeded
+       CRC-16
    * - ``mzg_monitor``, ``mzg_monitor_slot``
-     - ten spy and playback slots, capture start at the lane's first ``sof``, playback read
+     - eleven spy and playback slots, capture start at the lane's first ``sof``, playback read
        ahead of the aligner's read slot, MON register window
    * - ``mzg_ram_sp``
      - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
@@ -485,10 +486,43 @@ of ensemble 1 latch and clear with those of ensemble 0, at the first candidate o
 as seen on ensemble 0's engine 0, because both ensembles see the same crossings in the
 same cycles.
 
+Jet lane and the jet tag check
+------------------------------
+
+The jet finder reads the same cluster event as the energy sums and delivers its list in the
+cycle the sorted lists reach the framer, with the tag of the crossing it was found in. The
+top level asserts that the jet list and list 0 are valid in the same cycles with equal tags,
+and that the three lanes are valid and start their frames together.
+
+The framer builds the lane 2 payload beside the object lanes in the stage in front of the
+frame register. A jet word only places the fields of a valid entry and zeroes the others,
+and word 7 packs jet HT, count, overflow and JET_PU_EN, so the stage gains no logic depth.
+The frame register grows by eight words and the jet tag, and the word sequencer, CRC and
+trailer logic run per lane as before. Lanes 0 and 1 are built exactly as in release 1.1.
+Lane 2's CRC is seeded with the frame's crossing from list 0, the same seed as lanes 0 and
+1, so a jet list with a wrong tag changes only lane 2's tag-error bit and never the CRC.
+
+The framer puts the jet tag on ``out_jet_tag_o`` at word 0, beside ``out_tag_o``. The tag
+checker compares both with its counter in the same cycle and answers at word 1:
+
+- ``tag_err_o`` for the object tag or a word 0 at the wrong phase, which marks lane 1 word
+  6 bit 9 and the status byte of all three lanes,
+- ``jet_tag_err_o`` for a jet tag that differs from the counter, which marks only lane 2's
+  status byte (a phase error is already flagged on every lane by the object check),
+- ``frame_tag_err_o``, the OR of the two, which counts once in TAG_ERR_COUNT and sets STATUS
+  bit 0.
+
+The three jet registers are plain flops in the register file, wired straight to the finder,
+which takes each one at phase 0 of a crossing like the other datapath registers. A write of
+0 to JET_SEED_THR is refused through the same value check as ORBIT_LEN, and an assertion
+keeps the register above zero. STATUS bit 15 is set by the valid jet list with its overflow
+flag at the framer's input, the cycle in which the list overflow bits are set for the same
+crossing.
+
 Monitoring block
 ----------------
 
-Each of the ten slots owns one 1,152 by 34-bit memory behind ``mzg_ram_sp``, which maps it
+Each of the eleven slots owns one 1,152 by 34-bit memory behind ``mzg_ram_sp``, which maps it
 onto one ``fakeram7_2048x39`` macro. A capture or playback uses the memory port every cycle,
 so the host reaches a slot only while it is idle.
 
@@ -511,6 +545,11 @@ until the monitor answers and one more for the registered answer. The monitor ma
 in 0xA000 to 0xBFFF. Both model regions go to the model window with the whole word address
 ``paddr[15:2]``, so the swap unit can tell the two ensembles apart. The monitor's three
 event pulses set STATUS bits 9 to 11.
+
+The output slots follow ``MON_OUT_SLOTS``, which equals the package's ``OUT_LANES``, so slot
+10 on lane 2 is one more output slot instance with its own macro and the start rule of
+slots 8 and 9. The 4-bit slot select still covers slots 0 to 10, and the MON_ARM, MON_STOP,
+MON_WINDOW and MON_SLOT_STATUS decodes are sized by ``MON_SLOTS``.
 
 Design rules
 ------------

@@ -617,6 +617,10 @@ index, and the seven highest are sent. The overflow flag is set when the count i
 Jet HT is sat16 of the sum of J over every counted jet with J >= JET_HT_THR, including those
 ranked below seventh.
 
+A crossing N whose jet overflow flag is set sets STATUS bit 15 in cycle T(N)+48, in which
+its jet list reaches the framer together with the sorted lists, the same cycle in which a
+list overflow of that crossing sets bit 5 or 14. The bit reads 1 from cycle T(N)+49.
+
 Edges and neighbouring jets. These effects follow from the rules and are not corrected:
 
 - Strip towers outside eta 0 to 23 read as zero. For a seed at eta 0 the lower strip is
