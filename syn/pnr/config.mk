@@ -75,16 +75,17 @@ ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums mzg_cluster mzg_featu
 endif
 
 # MONITORING BLOCK
-# The ten slot memories (fakeram7_2048x39, 20.3 by 166.6 um, pins on one long edge) sit in a
-# row along the top of the die, placed by mzg_monitor_macros.tcl. The cells take the 56 um
-# below them and the channels between the pairs. The 3,648 ports go on the left, right and
-# bottom edges, because the top edge lies over the memories.
+# The eleven slot memories (fakeram7_2048x39, 20.3 by 166.6 um, pins on one long edge) sit in
+# a row along the top of the die, placed by mzg_monitor_macros.tcl. The cells take the 56 um
+# below them and the channels between the pairs. The die is one pair pitch (61.2 um) wider
+# than for ten memories, which leaves 20 um of rows to the right of slot 10. The 3,682 ports
+# go on the left, right and bottom edges, because the top edge lies over the memories.
 ifeq ($(DESIGN_NAME),mzg_monitor)
   export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
   export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
   export CORE_UTILIZATION    =
-  export DIE_AREA            = 0 0 330 231
-  export CORE_AREA           = 2 2 328 229
+  export DIE_AREA            = 0 0 372 231
+  export CORE_AREA           = 2 2 370 229
   export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))mzg_monitor_macros.tcl
   export PLACE_PINS_ARGS     = -exclude top:* -min_distance 1 -min_distance_in_tracks
 endif

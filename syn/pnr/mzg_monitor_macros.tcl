@@ -1,7 +1,8 @@
-# Ten slot memories of the monitoring block in one row along the top of the core, in pairs
-# placed back to back. The left memory of a pair is unmirrored and the right one mirrored, so
-# every pin edge faces a channel of standard-cell rows. The channels are 20 um wide, which
-# leaves row segments long enough for tap cells once the row halos are cut.
+# Eleven slot memories of the monitoring block in one row along the top of the core, in pairs
+# placed back to back, with slot 10 alone at the right end. The left memory of a pair is
+# unmirrored and the right one mirrored, so every pin edge faces a channel of standard-cell
+# rows. The channels are 20 um wide, which leaves row segments long enough for tap cells once
+# the row halos are cut.
 set macro_master fakeram7_2048x39
 set macro_width 20.33
 set pair_gap 0.54
@@ -19,8 +20,8 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
   dict set slots $slot [$inst getName]
 }
-if {[dict size $slots] != 10} {
-  error "monitor macros: found [dict size $slots] memories, expected 10"
+if {[dict size $slots] != 11} {
+  error "monitor macros: found [dict size $slots] memories, expected 11"
 }
 
 # PAIRS
