@@ -19,6 +19,9 @@ bind mzg_regfile mzg_regfile_sva u_regfile_sva (
     .wp_sel_i      (wp_sel_o),
     .wp_mask1_i    (wp_mask1_o),
     .obj_split_i   (obj_split_o),
+    .jet_seed_thr_i(jet_seed_thr_o),
+    .jet_pu_en_i   (jet_pu_en_o),
+    .jet_ht_thr_i  (jet_ht_thr_o),
     .status_i      (status_q),
     .status_event_i(status_event),
     .irq_enable_i  (irq_enable_q)

@@ -19,7 +19,7 @@ module fv_regfile
     input logic          [  NUM_LANES-1:0]              lane_lock,
     input logic          [  NUM_LANES-1:0][PHASE_W-1:0] lane_skew,
     input logic          [  NUM_LANES-1:0]              lane_skew_err,
-    input logic          [           14:0]              events,
+    input logic          [           15:0]              events,
     input mzg_score_t    [  NUM_QUADS-1:0]              score,
     input mzg_score_t    [  NUM_QUADS-1:0]              score1,
     input mzg_rbus_rsp_t                                calib_rsp,
@@ -41,6 +41,9 @@ module fv_regfile
   logic          [  WP_SEL_W-1:0] wp_sel;
   logic          [    NUM_WP-1:0] wp_mask1;
   logic          [   SPLIT_W-1:0] obj_split;
+  logic          [  CAL_ET_W-1:0] jet_seed_thr;
+  logic                           jet_pu_en;
+  logic          [     SUM_W-1:0] jet_ht_thr;
   logic                           lane_counter_clear;
   mzg_rbus_req_t                  calib_req;
   mzg_rbus_req_t                  counters_req;
@@ -78,6 +81,9 @@ module fv_regfile
       .wp_sel_o             (wp_sel),
       .wp_mask1_o           (wp_mask1),
       .obj_split_o          (obj_split),
+      .jet_seed_thr_o       (jet_seed_thr),
+      .jet_pu_en_o          (jet_pu_en),
+      .jet_ht_thr_o         (jet_ht_thr),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (armed),
@@ -97,6 +103,7 @@ module fv_regfile
       .capture_done_i       (events[9]),
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
+      .jet_overflow_i       (events[15]),
       .score_i              (score_in),
       .calib_req_o          (calib_req),
       .calib_rsp_i          (calib_rsp),
@@ -128,6 +135,9 @@ module fv_regfile
       .wp_sel_i      (wp_sel),
       .wp_mask1_i    (wp_mask1),
       .obj_split_i   (obj_split),
+      .jet_seed_thr_i(jet_seed_thr),
+      .jet_pu_en_i   (jet_pu_en),
+      .jet_ht_thr_i  (jet_ht_thr),
       .status_i      (dut.status_q),
       .status_event_i(dut.status_event),
       .irq_enable_i  (dut.irq_enable_q)
@@ -240,6 +250,7 @@ module fv_regfile
       cover (pready && $past(model_rsp.ready));
       cover (pready && $past(model_rsp.ready) && (paddr[15:13] == 3'b101));
       cover (pready && !pslverr && pwrite && (paddr == 16'h00C4) && (pwdata[3:0] == 4'd12));
+      cover (pready && pslverr && pwrite && (paddr == 16'h00C8) && (pstrb == '1));
       cover (pready && $past(monitor_rsp.ready));
       cover (pready && u_sva.past_ok_q && !$past(rst_n, 2));
     end

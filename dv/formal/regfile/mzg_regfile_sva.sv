@@ -3,7 +3,7 @@ module mzg_regfile_sva
   import mzg_pkg::*;
 #(
     localparam int unsigned WP_SEL_W = $clog2(NUM_WP),
-    localparam int unsigned STATUS_W = 15
+    localparam int unsigned STATUS_W = 16
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -24,6 +24,9 @@ module mzg_regfile_sva
     input logic [  WP_SEL_W-1:0] wp_sel_i,
     input logic [    NUM_WP-1:0] wp_mask1_i,
     input logic [   SPLIT_W-1:0] obj_split_i,
+    input logic [  CAL_ET_W-1:0] jet_seed_thr_i,
+    input logic                  jet_pu_en_i,
+    input logic [     SUM_W-1:0] jet_ht_thr_i,
     input logic [  STATUS_W-1:0] status_i,        // register file internal
     input logic [  STATUS_W-1:0] status_event_i,  // register file internal
     input logic [  STATUS_W-1:0] irq_enable_i     // register file internal
@@ -35,6 +38,9 @@ module mzg_regfile_sva
   localparam logic [15:0] ADDR_WP_SEL = 16'h007C;
   localparam logic [15:0] ADDR_WP_MASK1 = 16'h00C0;
   localparam logic [15:0] ADDR_OBJ_SPLIT = 16'h00C4;
+  localparam logic [15:0] ADDR_JET_SEED_THR = 16'h00C8;
+  localparam logic [15:0] ADDR_JET_PU_EN = 16'h00CC;
+  localparam logic [15:0] ADDR_JET_HT_THR = 16'h00D0;
 
   typedef struct packed {
     logic [TAG_W-1:0]      orbit_len;
@@ -46,6 +52,9 @@ module mzg_regfile_sva
     logic [WP_SEL_W-1:0]   wp_sel;
     logic [NUM_WP-1:0]     wp_mask1;
     logic [SPLIT_W-1:0]    obj_split;
+    logic [CAL_ET_W-1:0]   jet_seed_thr;
+    logic                  jet_pu_en;
+    logic [SUM_W-1:0]      jet_ht_thr;
     logic [STATUS_W-1:0]   irq_enable;
   } controls_t;
 
@@ -61,6 +70,9 @@ module mzg_regfile_sva
           wp_sel: wp_sel_i,
           wp_mask1: wp_mask1_i,
           obj_split: obj_split_i,
+          jet_seed_thr: jet_seed_thr_i,
+          jet_pu_en: jet_pu_en_i,
+          jet_ht_thr: jet_ht_thr_i,
           irq_enable: irq_enable_i
       };
 
@@ -106,6 +118,7 @@ module mzg_regfile_sva
   logic zero_orbit;
   logic deep_align;
   logic big_split;
+  logic zero_jet_seed;
 
   assign keeps_all = (controls == controls_q) && (status_i == (status_q | event_q));
   assign write_landed = (addr_q == ADDR_ORBIT_LEN) ? orbit_len_i == wdata_q[TAG_W-1:0] :
@@ -113,12 +126,16 @@ module mzg_regfile_sva
       (addr_q == ADDR_SEED_THR) ? seed_thr_i == wdata_q[CAL_ET_W-1:0] :
       (addr_q == ADDR_WP_SEL) ? wp_sel_i == wdata_q[WP_SEL_W-1:0] :
       (addr_q == ADDR_WP_MASK1) ? wp_mask1_i == wdata_q[NUM_WP-1:0] :
-      (addr_q == ADDR_OBJ_SPLIT) ? obj_split_i == wdata_q[SPLIT_W-1:0] : 1'b1;
+      (addr_q == ADDR_OBJ_SPLIT) ? obj_split_i == wdata_q[SPLIT_W-1:0] :
+      (addr_q == ADDR_JET_SEED_THR) ? jet_seed_thr_i == wdata_q[CAL_ET_W-1:0] :
+      (addr_q == ADDR_JET_PU_EN) ? jet_pu_en_i == wdata_q[0] :
+      (addr_q == ADDR_JET_HT_THR) ? jet_ht_thr_i == wdata_q[SUM_W-1:0] : 1'b1;
   assign zero_orbit = (paddr_i == ADDR_ORBIT_LEN) && (pwdata_i[TAG_W-1:0] == '0);
   assign deep_align = (paddr_i == ADDR_ALIGN_DEPTH) &&
       (pwdata_i[WORD_IDX_W-1:0] > WORD_IDX_W'(MAX_SKEW));
   assign big_split = (paddr_i == ADDR_OBJ_SPLIT) &&
       (pwdata_i[SPLIT_W-1:0] > SPLIT_W'(NUM_OBJECTS));
+  assign zero_jet_seed = (paddr_i == ADDR_JET_SEED_THR) && (pwdata_i[CAL_ET_W-1:0] == '0);
 
   // ASSERTIONS
 `ifdef FORMAL
@@ -130,8 +147,10 @@ module mzg_regfile_sva
       assert (!pslverr_i || pready_i);
       assert (!(pready_i && pwrite_i && (pstrb_i != '1)) || pslverr_i);
       assert (!(pready_i && (paddr_i[1:0] != '0)) || pslverr_i);
-      assert (!(pready_i && pwrite_i && (zero_orbit || deep_align || big_split)) || pslverr_i);
+      assert (!(pready_i && pwrite_i && (zero_orbit || deep_align || big_split || zero_jet_seed))
+              || pslverr_i);
       assert (obj_split_i <= SPLIT_W'(NUM_OBJECTS));
+      assert (jet_seed_thr_i != '0);
       if (past_ok_q && refused_q) begin
         assert (keeps_all);
       end
@@ -185,7 +204,8 @@ module mzg_regfile_sva
 
   a_bad_value_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pready_i && pwrite_i && (zero_orbit || deep_align || big_split) |-> pslverr_i)
+      pready_i && pwrite_i && (zero_orbit || deep_align || big_split || zero_jet_seed)
+      |-> pslverr_i)
   else begin
     failures++;
     $error("a_bad_value_refused");

@@ -8,7 +8,7 @@ module tb_regfile_sva
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = TRANSFERS * 20 + 1000;
   localparam int unsigned NUM_WINDOWS = 4;
-  localparam int unsigned NUM_EVENTS = 15;
+  localparam int unsigned NUM_EVENTS = 16;
 
   logic                            clk;
   logic                            rst_n;
@@ -31,6 +31,9 @@ module tb_regfile_sva
   logic          [   WP_SEL_W-1:0] wp_sel;
   logic          [     NUM_WP-1:0] wp_mask1;
   logic          [    SPLIT_W-1:0] obj_split;
+  logic          [   CAL_ET_W-1:0] jet_seed_thr;
+  logic                            jet_pu_en;
+  logic          [      SUM_W-1:0] jet_ht_thr;
   logic                            lane_counter_clear;
   mzg_timing_t                     timing;
   logic          [ NUM_EVENTS-1:0] events;
@@ -61,6 +64,9 @@ module tb_regfile_sva
       .wp_sel_o             (wp_sel),
       .wp_mask1_o           (wp_mask1),
       .obj_split_o          (obj_split),
+      .jet_seed_thr_o       (jet_seed_thr),
+      .jet_pu_en_o          (jet_pu_en),
+      .jet_ht_thr_o         (jet_ht_thr),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (1'b0),
@@ -80,6 +86,7 @@ module tb_regfile_sva
       .capture_done_i       (events[9]),
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
+      .jet_overflow_i       (events[15]),
       .score_i              (score),
       .calib_req_o          (window_req[0]),
       .calib_rsp_i          (window_rsp[0]),
@@ -111,6 +118,9 @@ module tb_regfile_sva
       .wp_sel_i      (wp_sel),
       .wp_mask1_i    (wp_mask1),
       .obj_split_i   (obj_split),
+      .jet_seed_thr_i(jet_seed_thr),
+      .jet_pu_en_i   (jet_pu_en),
+      .jet_ht_thr_i  (jet_ht_thr),
       .status_i      (dut.status_q),
       .status_event_i(dut.status_event),
       .irq_enable_i  (dut.irq_enable_q)
@@ -169,7 +179,7 @@ module tb_regfile_sva
   end
 
   // APB MASTER
-  localparam logic [15:0] OWN_ADDRESSES[18] = '{
+  localparam logic [15:0] OWN_ADDRESSES[21] = '{
       16'h0000,
       16'h0008,
       16'h0010,
@@ -187,13 +197,16 @@ module tb_regfile_sva
       16'h0090,
       16'h00A0,
       16'h00C0,
-      16'h00C4
+      16'h00C4,
+      16'h00C8,
+      16'h00CC,
+      16'h00D0
   };
 
   function automatic logic [15:0] random_address();
     int unsigned pick;
     pick = $urandom_range(99);
-    if (pick < 60) return OWN_ADDRESSES[$urandom_range(17)];
+    if (pick < 60) return OWN_ADDRESSES[$urandom_range(20)];
     if (pick < 70) return 16'h1000 + 16'(4 * $urandom_range(383));
     if (pick < 75) return 16'h2000 + 16'(4 * $urandom_range(383));
     if (pick < 82) return 16'h4000 + 16'(4 * $urandom_range(6000));
@@ -207,6 +220,7 @@ module tb_regfile_sva
     if ((addr == 16'h0010) && ($urandom_range(3) == 0)) return 32'h0000_F000;
     if ((addr == 16'h0014) && ($urandom_range(1) == 0)) return 32'($urandom_range(15));
     if ((addr == 16'h00C4) && ($urandom_range(1) == 0)) return 32'($urandom_range(15));
+    if ((addr == 16'h00C8) && ($urandom_range(2) == 0)) return 32'h0000_F000;
     return $urandom;
   endfunction
 
