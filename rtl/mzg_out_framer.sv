@@ -10,7 +10,7 @@ module mzg_out_framer
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  mzg_timing_t                             timing_i,
-    input  req_t                                    sorted_i   [NUM_ENSEMBLES],
+    input  req_t                                    sorted_i     [NUM_ENSEMBLES],
     input  sums_t                                   sums_i,
     input  jets_t                                   jets_i,
     input  logic                                    tag_err_i,
@@ -164,8 +164,7 @@ module mzg_out_framer
     for (int unsigned n = 0; n < NUM_JETS; n++) begin
       if (jet_list.jets[n].valid) begin
         payload[JET_LANE][n] = {
-          1'b1,
-          JET_WORD_W'({jet_list.jets[n].phi, jet_list.jets[n].eta, jet_list.jets[n].et})
+          1'b1, JET_WORD_W'({jet_list.jets[n].phi, jet_list.jets[n].eta, jet_list.jets[n].et})
         };
       end
     end
@@ -245,7 +244,10 @@ module mzg_out_framer
       end
 
       trailer_low[lane] = {
-        LANE_ID_W'(lane), frame_tag_q == '0, 1'b0, (lane == JET_LANE) ? jet_status_byte : status_byte
+        LANE_ID_W'(lane),
+        frame_tag_q == '0,
+        1'b0,
+        (lane == JET_LANE) ? jet_status_byte : status_byte
       };
 
       if (next_word == WORD_IDX_W'(TRAILER_WORD)) begin

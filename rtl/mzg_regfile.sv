@@ -57,7 +57,7 @@ module mzg_regfile
     input logic                     bad_frame_i,
     input logic                     lock_lost_i,
     input logic                     cluster_overflow_i,
-    input logic [NUM_ENSEMBLES-1:0] sorter_overflow_i,     // list 0, list 1
+    input logic [NUM_ENSEMBLES-1:0] sorter_overflow_i,      // list 0, list 1
     input logic                     skew_err_i,
     input logic [NUM_ENSEMBLES-1:0] seal_fail_i,
     input logic [NUM_ENSEMBLES-1:0] swap_fired_i,
