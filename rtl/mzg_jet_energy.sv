@@ -112,23 +112,40 @@ module mzg_jet_energy
     lower_q2 <= lower_q;
   end
 
-  // STAGE 3: STRIP TOTAL AND HIGHEST STRIP
-  function automatic logic [STRIP_W-1:0] higher(logic [STRIP_W-1:0] a, logic [STRIP_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
+  // STAGE 3: PILEUP ESTIMATE
+  // Each strip's three partners are summed beside the six strip compares, and the compares
+  // pick the sum that leaves out the highest strip with one AND-OR.
   logic [JET_RAW_W-1:0] raw_q3;
-  logic [  TOTAL_W-1:0] total_q3;
-  logic [  STRIP_W-1:0] highest_q3;
+  logic [  TOTAL_W-1:0] pileup_q3;
+  logic [  TOTAL_W-1:0] pileup;
+
+  always_comb begin
+    logic upper_wins;
+    logic lower_wins;
+    logic right_wins;
+    logic left_wins;
+    logic [TOTAL_W-1:0] without_upper;
+    logic [TOTAL_W-1:0] without_lower;
+    logic [TOTAL_W-1:0] without_right;
+    logic [TOTAL_W-1:0] without_left;
+    upper_wins = (upper_q2 >= lower_q2) && (upper_q2 >= right_q2) && (upper_q2 >= left_q2);
+    lower_wins = (lower_q2 > upper_q2) && (lower_q2 >= right_q2) && (lower_q2 >= left_q2);
+    right_wins = (right_q2 > upper_q2) && (right_q2 > lower_q2) && (right_q2 >= left_q2);
+    left_wins  = (left_q2 > upper_q2) && (left_q2 > lower_q2) && (left_q2 > right_q2);
+    without_upper = TOTAL_W'(lower_q2) + TOTAL_W'(right_q2) + TOTAL_W'(left_q2);
+    without_lower = TOTAL_W'(upper_q2) + TOTAL_W'(right_q2) + TOTAL_W'(left_q2);
+    without_right = TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2) + TOTAL_W'(left_q2);
+    without_left  = TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2) + TOTAL_W'(right_q2);
+    pileup = ({TOTAL_W{upper_wins}} & without_upper) | ({TOTAL_W{lower_wins}} & without_lower)
+        | ({TOTAL_W{right_wins}} & without_right) | ({TOTAL_W{left_wins}} & without_left);
+  end
 
   always_ff @(posedge clk) begin
-    raw_q3     <= raw_q2;
-    total_q3   <= (TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2)) + (TOTAL_W'(right_q2) + TOTAL_W'(left_q2));
-    highest_q3 <= higher(higher(upper_q2, lower_q2), higher(right_q2, left_q2));
+    raw_q3    <= raw_q2;
+    pileup_q3 <= pileup;
   end
 
   // STAGE 4: JET ET
-  // R - P is R + max - total, so the sum of the three lowest strips is never formed.
   logic signed [DIFF_W-1:0] diff;
   logic        [JET_ET_W-1:0] corrected;
   logic        [JET_ET_W-1:0] uncorrected;
@@ -136,7 +153,7 @@ module mzg_jet_energy
   rsp_t                       jet_q;
 
   always_comb begin
-    diff = signed'(DIFF_W'(raw_q3)) + signed'(DIFF_W'(highest_q3)) - signed'(DIFF_W'(total_q3));
+    diff = signed'(DIFF_W'(raw_q3)) - signed'(DIFF_W'(pileup_q3));
     if (diff <= 0) begin
       corrected = '0;
     end else if (diff > signed'(DIFF_W'(2 ** JET_ET_W - 1))) begin
@@ -166,8 +183,9 @@ module mzg_jet_energy
       side_q[2].valid |-> raw_q3 <= JET_RAW_W'(WINDOW_COLS * WINDOW_COLS * TOWER_MAX))
   else $error("raw sum above 81 saturated towers");
 
-  a_highest_in_total :
-  assert property (@(posedge clk) side_q[2].valid |-> TOTAL_W'(highest_q3) <= total_q3)
-  else $error("highest strip above the strip total");
+  a_pileup_bound :
+  assert property (@(posedge clk)
+      side_q[2].valid |-> pileup_q3 <= TOTAL_W'(3 * STRIP_COLS * WINDOW_COLS * TOWER_MAX))
+  else $error("pileup estimate above three saturated strips");
 
 endmodule

@@ -168,9 +168,9 @@ module mzg_jet_finder
   logic        [SUM_STAGES-1:0]                 sum_valid_q;
   batch_side_t                                  sum_side_q    [SUM_STAGES];
   logic        [     LANES-1:0][  JET_ET_W-1:0] ht_part_q;
-  logic        [  LANE_CNT_W-1:0]               count_part_q;
+  logic        [ LANES/2-1:0][ HT_PAIR_W-1:0]   ht_pair_q;
   logic        [           1:0][ HT_PART_W-1:0] ht_half_q;
-  logic        [  LANE_CNT_W-1:0]               count_half_q;
+  logic        [  LANE_CNT_W-1:0]               count_part_q [SUM_STAGES-1];
   logic        [   HT_ACC_W-1:0]                ht_acc_q;
   logic        [ JET_COUNT_W-1:0]               count_acc_q;
 
@@ -189,17 +189,22 @@ module mzg_jet_finder
     for (int unsigned s = 1; s < SUM_STAGES; s++) begin
       sum_side_q[s] <= sum_side_q[s-1];
     end
-    ht_part_q    <= ht_part;
-    count_part_q <= lane_valid ? count_part : '0;
-    for (int unsigned h = 0; h < 2; h++) begin
-      ht_half_q[h] <= HT_PART_W'(ht_part_q[4*h]) + HT_PART_W'(ht_part_q[4*h+1])
-          + HT_PART_W'(ht_part_q[4*h+2]) + HT_PART_W'(ht_part_q[4*h+3]);
+    ht_part_q       <= ht_part;
+    count_part_q[0] <= lane_valid ? count_part : '0;
+    for (int unsigned s = 1; s < SUM_STAGES - 1; s++) begin
+      count_part_q[s] <= count_part_q[s-1];
     end
-    count_half_q <= count_part_q;
-    if (sum_valid_q[1]) begin
-      ht_acc_q <= (sum_side_q[1].first ? '0 : ht_acc_q) + HT_ACC_W'(ht_half_q[0])
+    for (int unsigned h = 0; h < LANES / 2; h++) begin
+      ht_pair_q[h] <= HT_PAIR_W'(ht_part_q[2*h]) + HT_PAIR_W'(ht_part_q[2*h+1]);
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      ht_half_q[h] <= HT_PART_W'(ht_pair_q[2*h]) + HT_PART_W'(ht_pair_q[2*h+1]);
+    end
+    if (sum_valid_q[SUM_STAGES-2]) begin
+      ht_acc_q <= (sum_side_q[SUM_STAGES-2].first ? '0 : ht_acc_q) + HT_ACC_W'(ht_half_q[0])
           + HT_ACC_W'(ht_half_q[1]);
-      count_acc_q <= (sum_side_q[1].first ? '0 : count_acc_q) + JET_COUNT_W'(count_half_q);
+      count_acc_q <= (sum_side_q[SUM_STAGES-2].first ? '0 : count_acc_q)
+          + JET_COUNT_W'(count_part_q[SUM_STAGES-2]);
     end
   end
 
@@ -341,7 +346,7 @@ module mzg_jet_finder
 
   a_list_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_last |-> $past(list_done) && $past(lane_side.crossing.tag, 3)
+      acc_last |-> $past(list_done) && $past(lane_side.crossing.tag, SUM_STAGES)
       == sum_side_q[SUM_STAGES-1].crossing.tag)
   else $error("jet sums and jet list of different crossings");
 

@@ -26,6 +26,7 @@ package mzg_jet_pkg;
   localparam int unsigned TOTAL_W = $clog2(4 * STRIP_COLS * WINDOW_COLS * TOWER_MAX + 1);
   localparam int unsigned DIFF_W = JET_RAW_W + 1;  // signed R - P
   localparam int unsigned HT_ACC_W = JET_ET_W + $clog2(30 + 1);  // 30 jets of 65535
+  localparam int unsigned HT_PAIR_W = JET_ET_W + 1;  // two jets
   localparam int unsigned HT_PART_W = JET_ET_W + 2;  // four jets
   localparam int unsigned REL_W = 4;  // row inside the eleven rows of a window span
   localparam int unsigned ROW_KEY_W = CAL_ET_W + PHI_W;
@@ -38,7 +39,7 @@ package mzg_jet_pkg;
   // the last batch, and the output register.
   localparam int unsigned STREAM_STAGES = 8;
   localparam int unsigned ENERGY_STAGES = 4;
-  localparam int unsigned SUM_STAGES = 3;
+  localparam int unsigned SUM_STAGES = 4;
   localparam int unsigned JET_LOGIC_STAGES = STREAM_STAGES + ENERGY_STAGES + (GROUPS - 1)
       + SUM_STAGES + 1;
 

@@ -192,18 +192,66 @@ module mzg_jet_stream
     end
   end
 
-  // ETA PASS OF THE MAXIMUM, FIRST HALF
-  // Span row j is row 3F-4+j. Its key carries ~j in place of ~eta, which orders the rows of
-  // the span as eta does. Rows of another crossing read as key zero.
-  logic [SLOTS-1:0]                                 max_use;
-  logic [SPAN_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] span_key;
+  // SLOT USE
+  // Whether each slot belongs to the crossing of F is decided one cycle ahead, from the slots
+  // before they shift, so the masks leave flops. The maximum keeps one copy of its masks for
+  // each column, which holds the load of a copy to three rows of keys, and the copies carry
+  // keep because synthesis would join them otherwise.
+  jet_group_t [SLOTS-1:0]                      next_group;
+  logic       [SLOTS-1:0]                      max_use;
+  (* keep *)logic [PHI_COLS-1:0][SLOTS-1:0]    max_use_q;
+  logic       [SLOTS-1:0]                      select_use_q;
+
+  always_comb begin
+    next_group[0] = front_group_q;
+    for (int unsigned s = 1; s < SLOTS; s++) begin
+      next_group[s] = slot_group_q[s-1];
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      max_use[s] = slot_group_q[s].valid && slot_group_q[MAX_SLOT].valid
-          && (slot_group_q[s].seq == slot_group_q[MAX_SLOT].seq);
+      max_use[s] = !flush_i && next_group[s].valid && next_group[MAX_SLOT].valid
+          && (next_group[s].seq == next_group[MAX_SLOT].seq);
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_use_q    <= '0;
+      select_use_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < PHI_COLS; c++) begin
+        max_use_q[c] <= max_use;
+      end
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        select_use_q[s] <= !flush_i && next_group[s].valid && next_group[SELECT_SLOT].valid
+            && (next_group[s].seq == next_group[SELECT_SLOT].seq);
+      end
+    end
+  end
+
+  // ETA PASS OF THE MAXIMUM, FIRST HALF
+  // Span row j is row 3F-4+j. Its key carries ~j in place of ~eta, which orders the rows of
+  // the span as eta does. A slot of another crossing reads as key zero. F's own slot needs no
+  // mask, because its result is dropped when F is not valid, and the rows of one slot are
+  // compared before their mask is applied, which takes the mask's load off the compare path.
+  localparam int LOW_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_LOW);
+  localparam int HIGH_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH);
+  localparam int BOTTOM_SLOT = slot_of(MAX_SLOT, JET_HALF, 0);
+  localparam int TOP_SLOT = slot_of(MAX_SLOT, JET_HALF, SPAN_ROWS - 1);
+
+  if (LOW_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 1)
+      || LOW_SLOT != slot_of(MAX_SLOT, JET_HALF, 1)
+      || slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 2) != MAX_SLOT
+      || slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 4) != MAX_SLOT
+      || HIGH_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH - 1)
+      || HIGH_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH + 1))
+  begin : g_span_check
+    $error("span rows of the maximum do not fall on the slots the masks assume");
+  end
+
+  logic [SPAN_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] span_key;
 
   for (genvar j = 0; j < SPAN_ROWS; j++) begin : g_span
     localparam int SLOT = slot_of(MAX_SLOT, JET_HALF, j);
@@ -211,32 +259,41 @@ module mzg_jet_stream
     for (genvar c = 0; c < PHI_COLS; c++) begin : g_col
       logic [ROW_KEY_W-1:0] key;
       assign key = slot_towers_q[SLOT][ROW][c].row_max;
-      assign span_key[j][c] = max_use[SLOT] ?
-          {key[ROW_KEY_W-1:PHI_W], ~REL_W'(j), key[PHI_W-1:0]} : '0;
+      assign span_key[j][c] = {key[ROW_KEY_W-1:PHI_W], ~REL_W'(j), key[PHI_W-1:0]};
     end
   end
 
-  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0] common_max;
-  logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_max;
+  logic [PHI_COLS-1:0][SPAN_KEY_W-1:0]                 low_max;
+  logic [PHI_COLS-1:0][SPAN_KEY_W-1:0]                 high_max;
+  logic [GROUP_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_max;
 
   always_comb begin
-    logic [SPAN_KEY_W-1:0] low_pair;
-    logic [SPAN_KEY_W-1:0] mid_pair;
-    logic [SPAN_KEY_W-1:0] high_pair;
+    logic [SPAN_KEY_W-1:0] below;
+    logic [SPAN_KEY_W-1:0] above;
+    logic [SPAN_KEY_W-1:0] bottom;
+    logic [SPAN_KEY_W-1:0] next_below;
+    logic [SPAN_KEY_W-1:0] next_above;
+    logic [SPAN_KEY_W-1:0] top;
     for (int unsigned c = 0; c < PHI_COLS; c++) begin
-      low_pair  = span_max(span_key[COMMON_LOW][c], span_key[COMMON_LOW+1][c]);
-      mid_pair  = span_max(span_key[COMMON_LOW+2][c], span_key[COMMON_LOW+3][c]);
-      high_pair = span_max(span_key[COMMON_LOW+4][c], span_key[COMMON_LOW+5][c]);
-      common_max[c] = span_max(span_max(low_pair, mid_pair),
-                               span_max(high_pair, span_key[COMMON_HIGH][c]));
-      extra_max[0][c] = span_max(span_key[0][c], span_key[1][c]);
-      extra_max[1][c] = span_max(span_key[1][c], span_key[COMMON_HIGH+1][c]);
-      extra_max[2][c] = span_max(span_key[COMMON_HIGH+1][c], span_key[COMMON_HIGH+2][c]);
+      below = span_max(span_key[COMMON_LOW][c], span_key[COMMON_LOW+1][c]);
+      above = span_max(span_key[COMMON_HIGH-1][c], span_key[COMMON_HIGH][c]);
+      low_max[c] = span_max(max_use_q[c][LOW_SLOT] ? below : '0,
+                            span_max(span_key[COMMON_LOW+2][c], span_key[COMMON_LOW+3][c]));
+      high_max[c] = span_max(span_key[COMMON_LOW+4][c],
+                             max_use_q[c][HIGH_SLOT] ? above : '0);
+      bottom     = max_use_q[c][BOTTOM_SLOT] ? span_key[0][c] : '0;
+      next_below = max_use_q[c][LOW_SLOT] ? span_key[1][c] : '0;
+      next_above = max_use_q[c][HIGH_SLOT] ? span_key[COMMON_HIGH+1][c] : '0;
+      top        = max_use_q[c][TOP_SLOT] ? span_key[COMMON_HIGH+2][c] : '0;
+      extra_max[0][c] = span_max(bottom, next_below);
+      extra_max[1][c] = span_max(next_below, next_above);
+      extra_max[2][c] = span_max(next_above, top);
     end
   end
 
   jet_group_t                                          max_group_q;
-  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0]           common_q;
+  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0]           low_q;
+  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0]           high_q;
   logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,22 +306,38 @@ module mzg_jet_stream
   end
 
   always_ff @(posedge clk) begin
-    common_q <= common_max;
-    extra_q  <= extra_max;
+    low_q   <= low_max;
+    high_q  <= high_max;
+    extra_q <= extra_max;
   end
 
-  // ETA PASS OF THE MAXIMUM, SECOND HALF, AND SEEDS
+  // SEEDS
   // A tower is a seed when the window maximum sits at its own place and passes the threshold.
+  // Its own span row lies in the low half for rows 0 and 1 of the group and in the high half
+  // for row 2, so that half must hold the tower and beat the other half and both extra rows.
+  // Keys of real rows differ, so no compare result is selected by another.
   logic [GROUP_ROWS-1:0][PHI_COLS-1:0] seed;
 
   always_comb begin
-    logic [SPAN_KEY_W-1:0] top;
-    for (int unsigned k = 0; k < GROUP_ROWS; k++) begin
-      for (int unsigned c = 0; c < PHI_COLS; c++) begin
-        top = span_max(common_q[c], extra_q[k][c]);
-        seed[k][c] = (top[PHI_W+:REL_W] == ~REL_W'(k + JET_HALF))
-            && (top[PHI_W-1:0] == ~PHI_W'(c))
-            && (top[SPAN_KEY_W-1-:CAL_ET_W] >= max_group_q.crossing.seed_thr);
+    logic low_wins;
+    logic high_wins;
+    logic low_passes;
+    logic high_passes;
+    for (int unsigned c = 0; c < PHI_COLS; c++) begin
+      low_wins    = low_q[c] > high_q[c];
+      high_wins   = high_q[c] > low_q[c];
+      low_passes  = low_q[c][SPAN_KEY_W-1-:CAL_ET_W] >= max_group_q.crossing.seed_thr;
+      high_passes = high_q[c][SPAN_KEY_W-1-:CAL_ET_W] >= max_group_q.crossing.seed_thr;
+      for (int unsigned k = 0; k < GROUP_ROWS; k++) begin
+        if (k + JET_HALF < COMMON_LOW + 4) begin
+          seed[k][c] = low_wins && low_passes && (low_q[c] > extra_q[k][c])
+              && (low_q[c][PHI_W+:REL_W] == ~REL_W'(k + JET_HALF))
+              && (low_q[c][PHI_W-1:0] == ~PHI_W'(c));
+        end else begin
+          seed[k][c] = high_wins && high_passes && (high_q[c] > extra_q[k][c])
+              && (high_q[c][PHI_W+:REL_W] == ~REL_W'(k + JET_HALF))
+              && (high_q[c][PHI_W-1:0] == ~PHI_W'(c));
+        end
       end
     end
   end
@@ -287,21 +360,13 @@ module mzg_jet_stream
 
   // SEED COLUMNS
   // Window rows -7 to 9 and strip rows -4 to 6 of every column, masked to the crossing of F.
-  logic        [   SLOTS-1:0] select_use;
   jet_column_t [PHI_COLS-1:0] column;
-
-  always_comb begin
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      select_use[s] = slot_group_q[s].valid && slot_group_q[SELECT_SLOT].valid
-          && (slot_group_q[s].seq == slot_group_q[SELECT_SLOT].seq);
-    end
-  end
 
   for (genvar w = 0; w < WIDE_ROWS; w++) begin : g_wide
     localparam int SLOT = slot_of(SELECT_SLOT, JET_STRIP_FAR, w);
     localparam int ROW = row_of(SELECT_SLOT, JET_STRIP_FAR, w);
     for (genvar c = 0; c < PHI_COLS; c++) begin : g_col
-      assign column[c].window[w] = select_use[SLOT] ? slot_towers_q[SLOT][ROW][c].window : '0;
+      assign column[c].window[w] = select_use_q[SLOT] ? slot_towers_q[SLOT][ROW][c].window : '0;
     end
   end
 
@@ -311,8 +376,8 @@ module mzg_jet_stream
     for (genvar c = 0; c < PHI_COLS; c++) begin : g_col
       localparam int unsigned RIGHT = (c + JET_STRIP_NEAR) % PHI_COLS;
       localparam int unsigned LEFT = (c + PHI_COLS - JET_STRIP_FAR) % PHI_COLS;
-      assign column[c].right[q] = select_use[SLOT] ? slot_towers_q[SLOT][ROW][RIGHT].triple : '0;
-      assign column[c].left[q]  = select_use[SLOT] ? slot_towers_q[SLOT][ROW][LEFT].triple : '0;
+      assign column[c].right[q] = select_use_q[SLOT] ? slot_towers_q[SLOT][ROW][RIGHT].triple : '0;
+      assign column[c].left[q]  = select_use_q[SLOT] ? slot_towers_q[SLOT][ROW][LEFT].triple : '0;
     end
   end
 
@@ -423,15 +488,27 @@ module mzg_jet_stream
   else $error("seed bits and the selected slot belong to different groups");
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_assert_slot
+    a_max_use :
+    assert property (@(posedge clk)
+        max_use_q[0][s] == (slot_group_q[s].valid && slot_group_q[MAX_SLOT].valid
+        && slot_group_q[s].seq == slot_group_q[MAX_SLOT].seq))
+    else $error("registered use of slot %0d for the maximum is stale", s);
+
+    a_select_use :
+    assert property (@(posedge clk)
+        select_use_q[s] == (slot_group_q[s].valid && slot_group_q[SELECT_SLOT].valid
+        && slot_group_q[s].seq == slot_group_q[SELECT_SLOT].seq))
+    else $error("registered use of slot %0d for the seed columns is stale", s);
+
     a_max_own_crossing :
     assert property (@(posedge clk)
-        max_use[s] |-> slot_group_q[s].crossing.tag == slot_group_q[MAX_SLOT].crossing.tag
+        max_use_q[0][s] |-> slot_group_q[s].crossing.tag == slot_group_q[MAX_SLOT].crossing.tag
         && int'(slot_group_q[s].group) == int'(slot_group_q[MAX_SLOT].group) + MAX_SLOT - s)
     else $error("slot %0d read for the maximum of another crossing or group", s);
 
     a_select_own_crossing :
     assert property (@(posedge clk)
-        select_use[s] |-> slot_group_q[s].crossing.tag == slot_group_q[SELECT_SLOT].crossing.tag
+        select_use_q[s] |-> slot_group_q[s].crossing.tag == slot_group_q[SELECT_SLOT].crossing.tag
         && int'(slot_group_q[s].group) == int'(slot_group_q[SELECT_SLOT].group) + SELECT_SLOT - s)
     else $error("slot %0d read for the seed columns of another crossing or group", s);
   end

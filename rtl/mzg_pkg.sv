@@ -125,7 +125,7 @@ package mzg_pkg;
     sorter_stages:  3,
     sums_stages:    26,
     framer_stages:  2,
-    jet_stages:     23
+    jet_stages:     24
   };
 
   // LATENCY ARITHMETIC
