@@ -63,6 +63,7 @@ module fv_jet_merge #(
       .flush_i      (flush),
       .batch_valid_i(batch_valid),
       .batch_first_i(batch_first),
+      .batch_last_i (batch_last),
       .lane_i       (lane),
       .watch_i      (watch),
       .done_i       (done),
@@ -122,24 +123,32 @@ module fv_jet_merge #(
   end
 
   // INDUCTION HELPERS
-  // The list is checked against the observer after every merge, and the presorted batch
-  // against the counts it was registered with.
+  // Each stage of the merge is checked against the observer counts of the batch it holds, and
+  // the held list against the counts of the crossing after every merge.
   logic               started_q;
-  logic               started_d;
-  logic               settled_q;
-  logic               pre_last_d;
   logic               merged_q;
+  logic [2:0]         settled_q;
+  logic               pre_last_d;
+  logic [COUNT_W-1:0] lane_jets_q;
+  logic [COUNT_W-1:0] lane_above_q;
+  logic [COUNT_W-1:0] lane_reach_q;
   logic [COUNT_W-1:0] batch_jets_q;
   logic [COUNT_W-1:0] batch_above_q;
   logic [COUNT_W-1:0] batch_reach_q;
+  logic [COUNT_W-1:0] pre_total_jets_q;
+  logic [COUNT_W-1:0] pre_total_above_q;
+  logic [COUNT_W-1:0] pre_total_reach_q;
   logic [COUNT_W-1:0] held_jets_q;
   logic [COUNT_W-1:0] held_above_q;
   logic [COUNT_W-1:0] held_reach_q;
+  logic               started_d1;
+  logic               started_d2;
 
   always_ff @(posedge clk) begin
     pre_last_d <= dut.pre_last_q;
-    started_d  <= started_q;
-    settled_q  <= rst_n;
+    settled_q  <= {settled_q[1:0], rst_n};
+    started_d1 <= init_q ? 1'b0 : started_q;
+    started_d2 <= init_q ? 1'b0 : started_d1;
     if (init_q) begin
       started_q <= 1'b0;
       merged_q  <= 1'b0;
@@ -151,13 +160,19 @@ module fv_jet_merge #(
         merged_q <= 1'b1;
       end
     end
-    batch_jets_q  <= u_sva.jets_now;
-    batch_above_q <= u_sva.above_now;
-    batch_reach_q <= u_sva.reach_now;
+    lane_jets_q       <= u_sva.jets_now;
+    lane_above_q      <= u_sva.above_now;
+    lane_reach_q      <= u_sva.reach_now;
+    batch_jets_q      <= lane_jets_q;
+    batch_above_q     <= lane_above_q;
+    batch_reach_q     <= lane_reach_q;
+    pre_total_jets_q  <= u_sva.jets_q;
+    pre_total_above_q <= u_sva.above_q;
+    pre_total_reach_q <= u_sva.reach_q;
     if (dut.pre_valid_q) begin
-      held_jets_q  <= u_sva.jets_q;
-      held_above_q <= u_sva.above_q;
-      held_reach_q <= u_sva.reach_q;
+      held_jets_q  <= pre_total_jets_q;
+      held_above_q <= pre_total_above_q;
+      held_reach_q <= pre_total_reach_q;
     end
   end
 
@@ -165,6 +180,10 @@ module fv_jet_merge #(
     return (count > COUNT_W'(LIST_LEN)) ? COUNT_W'(LIST_LEN) : count;
   endfunction
 
+  logic [COUNT_W-1:0] lane_q_jets;
+  logic [COUNT_W-1:0] lane_q_above;
+  logic [COUNT_W-1:0] lane_q_reach;
+  logic               order_ok;
   logic [COUNT_W-1:0] pre_jets;
   logic [COUNT_W-1:0] pre_above;
   logic [COUNT_W-1:0] pre_reach;
@@ -175,6 +194,22 @@ module fv_jet_merge #(
   logic               held_ordered;
 
   always_comb begin
+    lane_q_jets  = '0;
+    lane_q_above = '0;
+    lane_q_reach = '0;
+    order_ok     = 1'b1;
+    for (int j = 0; j < int'(LANE_COUNT); j++) begin
+      if (dut.lane_q[j] != '0) begin
+        lane_q_jets  = lane_q_jets + 1'b1;
+        lane_q_above = lane_q_above + COUNT_W'(dut.lane_q[j] > watch);
+        lane_q_reach = lane_q_reach + COUNT_W'(dut.lane_q[j] >= watch);
+      end
+      for (int k = j + 1; k < int'(LANE_COUNT); k++) begin
+        if (dut.order_q[dut.pair_index(j, k)] != (dut.lane_q[j] >= dut.lane_q[k])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
     pre_jets    = '0;
     pre_above   = '0;
     pre_reach   = '0;
@@ -207,19 +242,40 @@ module fv_jet_merge #(
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      assert (!dut.lane_first_q || dut.lane_valid_q);
+      assert (!dut.lane_last_q || dut.lane_valid_q);
       assert (!dut.pre_first_q || dut.pre_valid_q);
       assert (!dut.pre_last_q || dut.pre_valid_q);
+      assert (!dut.lane_valid_q || started_q);
       assert (!dut.pre_valid_q || started_q);
       assert (!merged_q || started_q);
+      assert (merged_q || !started_q || (dut.pre_valid_q && dut.pre_first_q)
+              || (dut.lane_valid_q && dut.lane_first_q));
+      assert (!(dut.lane_valid_q && dut.lane_first_q) || !dut.pre_valid_q || dut.pre_last_q);
       assert (u_sva.aborted_q == !started_q);
       assert (in_crossing_q || (batches_q == '0));
       assert (batches_q < COUNT_W'(MAX_BATCHES));
       assert (!in_crossing_q || started_q);
-      assert (merged_q || !started_q || (dut.pre_valid_q && dut.pre_first_q));
       assert (u_sva.jets_q <= COUNT_W'(ARRIVAL_COUNT) * batches_q || !in_crossing_q);
       assert (u_sva.jets_q <= COUNT_W'(MAX_JETS));
       assert (u_sva.above_q <= u_sva.reach_q);
       assert (u_sva.reach_q <= u_sva.jets_q);
+      if (started_q) begin
+        if (dut.lane_valid_q) begin
+          assert (order_ok);
+          assert (lane_q_jets == lane_jets_q);
+          assert (lane_q_above == lane_above_q);
+          assert (lane_q_reach == lane_reach_q);
+          assert (lane_jets_q <= COUNT_W'(ARRIVAL_COUNT));
+          assert (u_sva.jets_q == (dut.lane_first_q ? '0 : pre_total_jets_q) + lane_jets_q);
+          assert (u_sva.above_q == (dut.lane_first_q ? '0 : pre_total_above_q) + lane_above_q);
+          assert (u_sva.reach_q == (dut.lane_first_q ? '0 : pre_total_reach_q) + lane_reach_q);
+        end else if (started_d1) begin
+          assert (u_sva.jets_q == pre_total_jets_q);
+          assert (u_sva.above_q == pre_total_above_q);
+          assert (u_sva.reach_q == pre_total_reach_q);
+        end
+      end
       if (merged_q) begin
         assert (held_jets_q <= COUNT_W'(MAX_JETS));
         assert (held_above_q <= held_reach_q);
@@ -233,36 +289,39 @@ module fv_jet_merge #(
         assert (pre_jets == batch_jets_q);
         assert (pre_above == batch_above_q);
         assert (pre_reach == batch_reach_q);
-        assert (!dut.pre_first_q || (u_sva.jets_q == batch_jets_q));
-        assert (!dut.pre_first_q || (u_sva.above_q == batch_above_q));
-        assert (!dut.pre_first_q || (u_sva.reach_q == batch_reach_q));
-        assert (dut.pre_first_q || !merged_q || (u_sva.jets_q == held_jets_q + batch_jets_q));
-        assert (dut.pre_first_q || !merged_q || (u_sva.above_q == held_above_q + batch_above_q));
-        assert (dut.pre_first_q || !merged_q || (u_sva.reach_q == held_reach_q + batch_reach_q));
+        assert (!dut.pre_first_q || (pre_total_jets_q == batch_jets_q));
+        assert (!dut.pre_first_q || (pre_total_above_q == batch_above_q));
+        assert (!dut.pre_first_q || (pre_total_reach_q == batch_reach_q));
+        assert (dut.pre_first_q || !merged_q || (pre_total_jets_q == held_jets_q + batch_jets_q));
+        assert (dut.pre_first_q || !merged_q
+                || (pre_total_above_q == held_above_q + batch_above_q));
+        assert (dut.pre_first_q || !merged_q
+                || (pre_total_reach_q == held_reach_q + batch_reach_q));
         assert (dut.pre_first_q || merged_q);
       end else if (merged_q) begin
-        assert (u_sva.jets_q == held_jets_q);
-        assert (u_sva.above_q == held_above_q);
-        assert (u_sva.reach_q == held_reach_q);
+        assert (pre_total_jets_q == held_jets_q);
+        assert (pre_total_above_q == held_above_q);
+        assert (pre_total_reach_q == held_reach_q);
       end
       if (merged_q) begin
         assert (held_ordered);
         assert (held_jets == at_least(held_jets_q));
         assert (held_above == at_least(held_above_q));
         assert (held_reach == at_least(held_reach_q));
-        assert (held_above <= held_reach);
-        assert (held_reach <= held_jets);
       end
       if (done) begin
         assert (merged_q);
         assert (held_jets_q == u_sva.jets_d);
         assert (held_above_q == u_sva.above_d);
         assert (held_reach_q == u_sva.reach_d);
-        assert (started_d);
+        assert (started_d2);
       end
-      if (settled_q) begin
+      assert (u_sva.due_q == {done, dut.pre_last_q, dut.lane_last_q});
+      if (settled_q[0]) begin
         assert (done == pre_last_d);
-        assert (u_sva.aborted_d == !started_d);
+      end
+      if (&settled_q) begin
+        assert (u_sva.aborted_d == !started_d2);
       end
     end
   end

@@ -2,13 +2,15 @@
 module mzg_jet_merge_sva #(
     parameter int unsigned LANE_COUNT = 8,
     parameter int unsigned LIST_LEN = 7,
-    parameter int unsigned ENTRY_W = 27
+    parameter int unsigned ENTRY_W = 27,
+    parameter int unsigned DONE_DELAY = 3  // last batch in to the list done
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 flush_i,
     input logic                                 batch_valid_i,
     input logic                                 batch_first_i,
+    input logic                                 batch_last_i,
     input logic [LANE_COUNT-1:0][  ENTRY_W-1:0] lane_i,
     input logic [  ENTRY_W-1:0]                 watch_i,  // any value, held for a whole crossing
     input logic                                 done_i,
@@ -66,19 +68,44 @@ module mzg_jet_merge_sva #(
     end
   end
 
-  // The list of a crossing is done two cycles after its last batch, so the counts are
-  // delayed once more to meet it.
+  // A list is due DONE_DELAY cycles after a last batch that meets no flush on the way
+  logic [DONE_DELAY-1:0] due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else if (flush_i) begin
+      due_q <= '0;
+    end else begin
+      due_q <= {due_q[DONE_DELAY-2:0], batch_valid_i && batch_last_i};
+    end
+  end
+
+  // The counts are delayed to meet the list of their crossing
+  typedef struct packed {
+    logic [COUNT_W-1:0] jets;
+    logic [COUNT_W-1:0] above;
+    logic [COUNT_W-1:0] reach;
+    logic               aborted;
+  } tally_t;
+
+  tally_t             tally_q[DONE_DELAY-1];
   logic [COUNT_W-1:0] jets_d;
   logic [COUNT_W-1:0] above_d;
   logic [COUNT_W-1:0] reach_d;
   logic               aborted_d;
 
   always_ff @(posedge clk) begin
-    jets_d    <= jets_q;
-    above_d   <= above_q;
-    reach_d   <= reach_q;
-    aborted_d <= aborted_q;
+    tally_q[0] <= '{jets: jets_q, above: above_q, reach: reach_q, aborted: aborted_q};
+    for (int k = 1; k < int'(DONE_DELAY) - 1; k++) begin
+      tally_q[k] <= tally_q[k-1];
+    end
   end
+
+  assign jets_d    = tally_q[DONE_DELAY-2].jets;
+  assign above_d   = tally_q[DONE_DELAY-2].above;
+  assign reach_d   = tally_q[DONE_DELAY-2].reach;
+  assign aborted_d = tally_q[DONE_DELAY-2].aborted;
 
   // OUTPUT CHECKS
   logic [COUNT_W-1:0] list_jets;
@@ -109,6 +136,9 @@ module mzg_jet_merge_sva #(
   // ASSERTIONS
 `ifdef FORMAL
   always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (done_i == due_q[DONE_DELAY-1]);
+    end
     if (rst_n && done_i && !aborted_d) begin
       assert (ordered);
       assert (counts_ok);
@@ -118,6 +148,13 @@ module mzg_jet_merge_sva #(
   int unsigned failures = 0;
   int unsigned lists = 0;
   int unsigned full_lists = 0;
+
+  a_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) done_i == due_q[DONE_DELAY-1])
+  else begin
+    failures++;
+    $error("a_on_time");
+  end
 
   a_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) done_i && !aborted_d |-> ordered)
