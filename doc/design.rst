@@ -51,6 +51,9 @@ Units
      - a register value taken at phase 0 and presented where a unit uses it
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
+   * - ``mzg_jet_finder``, ``mzg_jet_stream``, ``mzg_jet_energy``, ``mzg_jet_merge``
+     - jet seeds over a 9 by 9 window, raw sum and donut strips, pileup-corrected jet ET,
+       running top seven, count and jet HT
    * - ``mzg_out_framer``
      - object split of the two lists, two output lanes with crossing-seeded CRC-16
    * - ``mzg_monitor``, ``mzg_monitor_slot``
@@ -484,6 +487,117 @@ The register file counts the passes of both ensembles in eight rate counters. Th
 of ensemble 1 latch and clear with those of ensemble 0, at the first candidate of crossing 0
 as seen on ensemble 0's engine 0, because both ensembles see the same crossings in the
 same cycles.
+
+Jet finder
+----------
+
+The jet finder copies the ET of the gated grid at the cluster event, because the cluster
+finder replaces its snapshot four cycles later, and streams the copy in eight groups of three
+eta rows, one group a cycle. Summing the 81 towers of every position in one cycle would cost
+more than the cluster finder, while the box sums and the window maximum are separable: a phi
+pass works on the three rows of the group that arrives, and an eta pass reads a buffer of the
+groups around the one that finishes. The maximum orders towers by the key {E, inverted
+position index}, which is a total order, so the separable maximum is exact. Within a row the
+key is {E, ~phi}, and across the rows of a window the relative row takes the place of eta.
+
+Schedule
+~~~~~~~~
+
+Cycles count from the cluster event (cycle 0), and F is the group, 0 to 7. Each stage works
+in the cycle given and registers its result at the end of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Stage
+     - Cycle
+     - Work
+   * - snapshot
+     - 0
+     - ET of the 768 towers copied, then shifted down one group a cycle
+   * - phi pass
+     - 1+F, 2+F
+     - sums of three and nine towers, maximum of two, four and then nine keys, with wrap
+   * - buffer
+     - 3+F to 10+F
+     - group F in slot s in cycle 3+F+s
+   * - maximum
+     - 5+F, 6+F
+     - F in slot 2: maxima of the window rows shared by the three rows of F and of the rows
+       that differ, then the seed flags
+   * - seed columns
+     - 7+F
+     - F in slot 4: the seed of each block of 3 rows by 4 columns and its column sums
+   * - lane
+     - 8+F to 11+F
+     - three-row parts, R and the strips, pileup estimate, jet ET
+   * - presort
+     - 12+F, 13+F
+     - pair order of the eight lanes, rank and select of six
+   * - merge
+     - 14+F
+     - running top seven
+   * - count and jet HT
+     - 12+F to 15+F
+     - masked jet ET, pairs, halves, accumulation
+   * - output register
+     - 23
+     - list, count, overflow and HT of the crossing
+
+The list of the crossing is complete in cycle 22 and the sums in cycle 23, which is still
+before the first batch of the next crossing reaches the merge. ``jet_stages`` is 24, and the
+balancing delay of 11 stages brings the list to the sorted list 35 cycles after the cluster
+event, so L stays 50. The unit checks ``jet_stages`` against its own stage count at
+elaboration.
+
+Buffer and crossing tags
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer holds eight groups. The maximum of F needs rows 3F-4 to 3F+6 (groups F-2 to F+2)
+and reads them when F sits in slot 2. The strips need rows 3F-7 to 3F+9 (groups F-3 to F+3)
+and are read when F sits in slot 4. A group therefore finishes while the next crossing
+streams in, and the buffer holds groups of two crossings. Every slot carries a two-bit
+crossing number, its group number and the crossing's registers, and shifts every cycle,
+idle cycles included, so a group always sits in slot s exactly s cycles after it entered. A
+slot of another crossing reads as zero for the group that finishes, which is what makes rows
+outside eta 0 to 23 read as zero. Clearing the buffer at a crossing's start would instead
+drop the rows that the last groups of the previous crossing still need.
+
+Whether a slot belongs to the crossing of F is decided one cycle ahead, from the slots before
+they shift, so the masks leave flops. The maximum's masks load three rows of keys in every
+column, so they are kept as one copy per column with the ``keep`` attribute.
+
+Seeds and lanes
+~~~~~~~~~~~~~~~
+
+A tower is a seed when the window maximum sits at its own place and its ET passes
+JET_SEED_THR. The own row of a tower lies in one of the two halves of the shared window rows,
+so the flag is a few compares of registered keys, with no select between them. Two seeds are
+at least five rows or five columns apart, so a block of three rows by four columns holds one
+seed at most, and an AND-OR takes it to one of eight lanes. Each lane carries the seed's
+column: the nine-tower sums of rows -7 to 9 and the three-tower sums beside the window in rows
+-4 to 6, all masked to the crossing. The lane picks the rows of the seed's own row in the
+group, sums R and the four strips, forms the three sums that each leave out one strip beside
+the six strip compares, and selects the one without the highest strip. The last stage
+subtracts, clamps and saturates.
+
+Merge
+~~~~~
+
+At most six of the eight lanes hold a jet, because three adjacent rows hold at most six
+seeds. The presort compares each pair of lanes in one stage and ranks and selects in the
+next. The merge into the held list is the one loop of the unit, as in the sorter, but both
+lists are ordered, so the arrivals that beat a held entry and the held entries that an
+arrival does not beat are each a run from the top. A shift is read from two neighbouring
+compares, with no count in the loop. The first batch of a crossing replaces the list after
+the merge, which keeps that select out of the loop. Count and jet HT add every jet of a
+batch, not only those that stay in the list.
+
+``make formal-jet_merge`` proves at three lanes, two arrivals and a list of three that the
+finished list holds exactly the highest entries of the crossing: for a watched value chosen
+freely, the list holds as many entries above it and at or above it as the crossing did, up to
+the list length. ``make sva-jet_merge`` runs the same properties in the simulator at full size.
 
 Monitoring block
 ----------------
