@@ -94,6 +94,11 @@ def read_points(path):
             key = (source, int(fields["l"]), fields.get("o", ""))
             users[key] = users.get(key, 0) + count
             continue
+        # Every bin of a bench covergroup counts as a cover point of its own
+        if kind == "covergroup":
+            key = (source, int(fields["l"]), fields.get("h", ""))
+            users[key] = users.get(key, 0) + count
+            continue
         if kind not in ("line", "branch"):
             fail(f"{path}: unexpected point type '{kind}' at {source}:{fields.get('l')}")
         if kind == "branch":
@@ -215,7 +220,8 @@ def main():
             broken.append(f"exclusion {rule['glob']} {rule['where']} matches nothing")
 
     # COVER POINTS
-    # Cover statements of the RTL and the benches, counted as Verilator user points.
+    # Cover statements of the RTL and the benches, counted as Verilator user points, and the
+    # bins of the benches' covergroups.
     user_hit = sum(1 for count in users.values() if count > 0)
     print(f"cover points hit: {user_hit}/{len(users)}")
     for (source, line, name), count in sorted(users.items()):
