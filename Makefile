@@ -58,7 +58,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
+        agreement-ens1 agreement-ens1-heldout met-accuracy jet-pileup synth pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -194,6 +194,13 @@ met-accuracy:
 	rm -f $(BUILD)/met_accuracy.txt
 	$(call sim_run,dv/unit/energy_sums/tb.f,tb_energy_sums,$(SEED),+met_dump=$(BUILD)/met_accuracy.txt)
 	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
+
+# Jet ET under flat and random pileup with subtraction off and on, outside CI
+jet-pileup:
+	@mkdir -p $(BUILD)
+	rm -f $(BUILD)/jet_pileup.txt
+	$(call sim_run,dv/unit/jet/tb.f,tb_jet,$(SEED),+pileup_dump=$(BUILD)/jet_pileup.txt)
+	$(PYTHON) dv/unit/jet/jet_pileup.py $(BUILD)/jet_pileup.txt
 
 agreement:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) main
