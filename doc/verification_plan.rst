@@ -54,6 +54,11 @@ Unit testbenches
    * - energy sums
      - thresholds, saturation, random grids, flushes with events that meet them, and the
        missing-ET accuracy run
+   * - jet finder
+     - the worked edge and neighbour cases, flat pileup under an isolated jet on every row,
+       equal towers four and five apart, lattices of 30 seeds, saturated windows, HT at its
+       threshold, random grids, edge rows and lattices back to back, register changes at
+       every phase, short orbits, flushes and a reset in traffic
    * - tree engine and model store
      - feature equal to a threshold, padded trees, score at a working point, swap under
        traffic, swap for a passed crossing, refused target, cancel before and after firing,
@@ -150,6 +155,11 @@ fails when one is never hit.
        reason, invalid bank classified
    * - sorter
      - 0, 1 to 11, exactly 12 and over 12 passing, equal 3x3 ET among the 12
+   * - jets
+     - count 0, 1 to 7, 8 to 29 and 30, overflow, a jet sent with its seed at eta 0, at eta
+       23 and with its window over the phi wrap, a seed whose J is clamped to zero, a jet ET
+       saturated at 65535, jet HT saturated, a counted jet below JET_HT_THR, both JET_PU_EN
+       values
    * - output framer
      - word 0 in the flush cycle, followed by the rest of its frame
    * - registers
@@ -191,6 +201,47 @@ entry was applied at the end of the marker cycle.
    * - ``calib_first_marker``
      - a CALIB_FACTOR and a BIN_EDGE entry applied at the end of the marker cycle that first
        establishes timing, each changing the frame of crossing 0
+
+Jet finder
+----------
+
+The jet bench (``make unit-jet``) drives the unit as the cluster finder and the register file
+would. Each crossing's event comes ALIGN_DEPTH + 21 cycles after its phase 0, back to back,
+with random bits in every field the jet finder does not read and between events. The three
+jet registers are random in every cycle except phase 0 of a crossing with an event, so the
+reference takes them as the ports hold them in phase 0. Every field of every list is compared
+with a reference written from the specification, and each list must come exactly 35 cycles
+after its event (``sort_ready_delay``). A list missing, late or with nothing due fails.
+
+The reference first checks itself on the worked cases of the specification (the seed at eta
+0 under flat pileup, the three single towers and the three compact jets in a row, the
+lattice of 30 seeds) and on cases worked out by hand: equal towers four and five apart over
+the phi wrap, a saturated window and block, an isolated jet under flat pileup below
+JET_SEED_THR on each of rows 7 to 16, and ties at the seventh jet and at JET_HT_THR.
+
+The same cases then run through the unit, with these as well:
+
+- flat pileup below and at JET_SEED_THR under an isolated jet on each of the 24 rows, so the
+  corner seed at (0,0) comes with the jet when the pileup reaches the threshold,
+- lattices of 30 seeds, regular and with six seeds in three adjacent rows, with subtraction
+  off (count 30, overflow) and on (every jet zero), and random lattices back to back,
+- jets in the first rows with the last rows full, and the other way round, in alternate
+  crossings back to back,
+- the registers changed in each cycle 0 to 8 after phase 0 at ALIGN_DEPTH 0, 4 and 8,
+- orbits of 1, 2, 3 and 7 crossings, so that crossings with one number and their own
+  register values are in the unit together,
+- flushes at any cycle of the traffic, a flush in the cycle an event arrives and one in the
+  cycle a list is due, and an asynchronous reset in traffic with an event during reset and
+  crossing 0 at once after it.
+
+A list due in the cycle of a flush may be sent or left out, because its frame would leave
+after the flush and the framer drops it. The bench prints how many of each it saw.
+
+The bench holds a covergroup and a cover statement for each jet cover point. It fails when a
+point is never hit, and ``make coverage`` counts both. ``make jet-pileup``, outside CI,
+measures the jet ET sent less the jet's own ET for jets of 20 to 200 GeV inside and at the
+edges, under flat and random (Poisson) pileup of 0 to 8 counts per tower, with subtraction
+off and on.
 
 Proofs
 ------
