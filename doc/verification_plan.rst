@@ -223,6 +223,8 @@ The same cases then run through the unit, with these as well:
 
 - flat pileup below and at JET_SEED_THR under an isolated jet on each of the 24 rows, so the
   corner seed at (0,0) comes with the jet when the pileup reaches the threshold,
+- pairs of equal towers at every offset inside the window, one pair over the phi wrap, and
+  lattices stepped over the grid so that every tower is a seed once,
 - lattices of 30 seeds, regular and with six seeds in three adjacent rows, with subtraction
   off (count 30, overflow) and on (every jet zero), and random lattices back to back,
 - jets in the first rows with the last rows full, and the other way round, in alternate

@@ -513,6 +513,30 @@ module tb_jet;
       end
     end
 
+    // Pairs of equal towers at every offset inside the window, one pair over the phi wrap
+    for (int de = -HALF; de <= HALF; de++) begin
+      for (int dp = -HALF; dp <= HALF; dp++) begin
+        if (de != 0 || dp != 0) begin
+          xing.clear();
+          xing.put(5, (dp > 0) ? COLS - 1 : 0, 60);
+          xing.put(5 + de, ((dp > 0) ? COLS - 1 : 0) + dp, 60);
+          xing.put(17, 14, 45);
+          xing.put(17 + de, 14 + dp, 45);
+          send(xing, 1, 1'($urandom()), 0, $sformatf("equal towers %0d rows and %0d columns apart", de, dp));
+        end
+      end
+    end
+
+    // Every tower a seed once, in lattices stepped over the grid
+    for (int row = 0; row < 5; row++) begin
+      int offset[6] = '{row, row, row, row, row, row};
+      for (int first = 0; first < 5; first++) begin
+        xing.clear();
+        xing.lattice(row * 5 + first, first, offset, 1'b1);
+        send(xing, 1, 1'(first % 2), 0, "lattice stepped over the grid");
+      end
+    end
+
     // Saturated windows, alone and several, for the jet ET and HT at 65535
     xing.clear();
     for (int de = -4; de <= 4; de++) for (int dp = -4; dp <= 4; dp++) xing.put(12 + de, 20 + dp, MAX_ET - 1);
