@@ -38,16 +38,16 @@ package jet_ref_pkg;
 
   class jet_crossing;
 
-    int et[ROWS][COLS];
+    int        et                                                                  [ROWS] [COLS];
 
     // Filled by reference(): every seed in index order, the counted jets in rank order and the
     // cases the cover points ask for
-    jet_seed_t seeds[$];
-    jet_seed_t ranked[$];
-    bit clamped;       // pileup above the raw sum of a seed, with subtraction on
-    bit saturated;     // a counted jet above 65535 before sat16
-    bit ht_saturated;
-    bit ht_excluded;   // a counted jet below JET_HT_THR
+    jet_seed_t seeds                                                               [   $];
+    jet_seed_t ranked                                                              [   $];
+    bit        clamped;  // pileup above the raw sum of a seed, with subtraction on
+    bit        saturated;  // a counted jet above 65535 before sat16
+    bit        ht_saturated;
+    bit        ht_excluded;  // a counted jet below JET_HT_THR
 
     // GRID
     function void clear();
@@ -93,7 +93,7 @@ package jet_ref_pkg;
     static function int poisson(real mean);
       real limit = $exp(-mean);
       real product = 1.0;
-      int k = 0;
+      int  k = 0;
       do begin
         product = product * ($urandom() / 4294967296.0);
         k++;
@@ -108,7 +108,8 @@ package jet_ref_pkg;
     // A centre tower and its eight neighbours, added to what the grid holds
     function void add_compact(int eta, int phi, int centre, int ring);
       for (int de = -1; de <= 1; de++) begin
-        for (int dp = -1; dp <= 1; dp++) add(eta + de, phi + dp, (de == 0 && dp == 0) ? centre : ring);
+        for (int dp = -1; dp <= 1; dp++)
+        add(eta + de, phi + dp, (de == 0 && dp == 0) ? centre : ring);
       end
     endfunction
 
@@ -136,7 +137,8 @@ package jet_ref_pkg;
     function void lattice(int value, int first, int offset[6], bit vary);
       for (int b = 0; b < 5; b++) begin
         for (int k = 0; k < 6; k++) begin
-          put(5 * b + offset[k], first + 5 * k, vary ? 1 + (value + 37 * b + 11 * k) % MAX_ET : value);
+          put(5 * b + offset[k], first + 5 * k,
+              vary ? 1 + (value + 37 * b + 11 * k) % MAX_ET : value);
         end
       end
     endfunction
@@ -153,9 +155,11 @@ package jet_ref_pkg;
         1: begin
           int noise = $urandom_range(0, 6);
           foreach (et[e, c]) et[e][c] = $urandom_range(noise);
-          repeat ($urandom_range(1, 10)) begin
-            add_compact($urandom_range(ROWS - 1), $urandom_range(COLS - 1),
-                        $urandom_range(20, 1500), $urandom_range(0, 300));
+          repeat ($urandom_range(
+              1, 10
+          )) begin
+            add_compact($urandom_range(ROWS - 1), $urandom_range(COLS - 1), $urandom_range(20, 1500
+                        ), $urandom_range(0, 300));
           end
         end
         2: begin
@@ -163,18 +167,23 @@ package jet_ref_pkg;
         end
         3: begin
           foreach (et[e, c]) et[e][c] = $urandom_range(0, 50);
-          repeat ($urandom_range(1, 4)) begin
+          repeat ($urandom_range(
+              1, 4
+          )) begin
             int eta = $urandom_range(ROWS - 1);
             int phi = $urandom_range(COLS - 1);
             int half = $urandom_range(1, 5);
             for (int de = -half; de <= half; de++) begin
-              for (int dp = -half; dp <= half; dp++) put(eta + de, phi + dp, MAX_ET - $urandom_range(0, 2));
+              for (int dp = -half; dp <= half; dp++)
+              put(eta + de, phi + dp, MAX_ET - $urandom_range(0, 2));
             end
           end
         end
         4: begin
           foreach (et[e, c]) et[e][c] = ($urandom_range(3) == 0) ? $urandom_range(0, 8) : 0;
-          repeat ($urandom_range(1, 6)) begin
+          repeat ($urandom_range(
+              1, 6
+          )) begin
             int eta = $urandom_range(1) ? $urandom_range(0, 2) : $urandom_range(21, 23);
             int phi = $urandom_range(1) ? $urandom_range(0, 4) : $urandom_range(27, 31);
             add_compact(eta, phi, $urandom_range(30, MAX_ET), $urandom_range(0, 400));
@@ -188,7 +197,9 @@ package jet_ref_pkg;
         end
         default: begin
           flat($urandom_range(0, 30));
-          void'(add_jet($urandom_range(ROWS - 1), $urandom_range(COLS - 1), $urandom_range(40, 3000)));
+          void'(add_jet(
+              $urandom_range(ROWS - 1), $urandom_range(COLS - 1), $urandom_range(40, 3000)
+          ));
         end
       endcase
     endfunction
@@ -247,14 +258,10 @@ package jet_ref_pkg;
             s.eta = eta;
             s.phi = phi;
             s.raw = box_sum(eta - HALF, eta + HALF, phi - HALF, phi + HALF);
-            s.strip[UPPER] = box_sum(eta + NEAR, eta + FAR, phi - HALF,
-                                     phi + HALF);
-            s.strip[LOWER] = box_sum(eta - FAR, eta - NEAR, phi - HALF,
-                                     phi + HALF);
-            s.strip[RIGHT] = box_sum(eta - HALF, eta + HALF, phi + NEAR,
-                                     phi + FAR);
-            s.strip[LEFT] = box_sum(eta - HALF, eta + HALF, phi - FAR,
-                                    phi - NEAR);
+            s.strip[UPPER] = box_sum(eta + NEAR, eta + FAR, phi - HALF, phi + HALF);
+            s.strip[LOWER] = box_sum(eta - FAR, eta - NEAR, phi - HALF, phi + HALF);
+            s.strip[RIGHT] = box_sum(eta - HALF, eta + HALF, phi + NEAR, phi + FAR);
+            s.strip[LEFT] = box_sum(eta - HALF, eta + HALF, phi - FAR, phi - NEAR);
             largest = 0;
             s.pileup = 0;
             foreach (s.strip[k]) begin
@@ -295,13 +302,13 @@ package jet_ref_pkg;
       end
       ht_saturated = ht > MAX_SUM;
 
-      r          = '0;
-      r.valid    = 1'b1;
-      r.tag      = tag;
-      r.count    = JET_COUNT_W'(ranked.size());
-      r.overflow = ranked.size() > SENT;
-      r.ht       = SUM_W'(sat16(ht));
-      r.pu_en    = pu_en;
+      r            = '0;
+      r.valid      = 1'b1;
+      r.tag        = tag;
+      r.count      = JET_COUNT_W'(ranked.size());
+      r.overflow   = ranked.size() > SENT;
+      r.ht         = SUM_W'(sat16(ht));
+      r.pu_en      = pu_en;
       for (int k = 0; k < SENT && k < ranked.size(); k++) begin
         r.jets[k].valid = 1'b1;
         r.jets[k].eta   = ETA_W'(ranked[k].eta);
@@ -314,10 +321,21 @@ package jet_ref_pkg;
     function string seed_text();
       string text = "";
       foreach (seeds[i]) begin
-        text = {text, $sformatf(" (%0d,%0d) R %0d strips %0d/%0d/%0d/%0d P %0d J %0d", seeds[i].eta,
-                                seeds[i].phi, seeds[i].raw, seeds[i].strip[UPPER],
-                                seeds[i].strip[LOWER], seeds[i].strip[RIGHT], seeds[i].strip[LEFT],
-                                seeds[i].pileup, seeds[i].et)};
+        text = {
+          text,
+          $sformatf(
+              " (%0d,%0d) R %0d strips %0d/%0d/%0d/%0d P %0d J %0d",
+              seeds[i].eta,
+              seeds[i].phi,
+              seeds[i].raw,
+              seeds[i].strip[UPPER],
+              seeds[i].strip[LOWER],
+              seeds[i].strip[RIGHT],
+              seeds[i].strip[LEFT],
+              seeds[i].pileup,
+              seeds[i].et
+          )
+        };
       end
       return text;
     endfunction
@@ -325,12 +343,27 @@ package jet_ref_pkg;
   endclass
 
   function automatic string jets_text(mzg_jets_t j);
-    string text = $sformatf("tag %0d count %0d overflow %0b ht %0d pu_en %0b jets", j.tag, j.count,
-                            j.overflow, j.ht, j.pu_en);
+    string text = $sformatf(
+        "tag %0d count %0d overflow %0b ht %0d pu_en %0b jets",
+        j.tag,
+        j.count,
+        j.overflow,
+        j.ht,
+        j.pu_en
+    );
     for (int k = 0; k < NUM_JETS; k++) begin
       if (j.jets[k] != '0) begin
-        text = {text, $sformatf(" [%0d](%0d,%0d) %0d%s", k, j.jets[k].eta, j.jets[k].phi,
-                                j.jets[k].et, j.jets[k].valid ? "" : " not valid")};
+        text = {
+          text,
+          $sformatf(
+              " [%0d](%0d,%0d) %0d%s",
+              k,
+              j.jets[k].eta,
+              j.jets[k].phi,
+              j.jets[k].et,
+              j.jets[k].valid ? "" : " not valid"
+          )
+        };
       end
     end
     return text;
@@ -351,8 +384,8 @@ package jet_ref_pkg;
         if (x.seeds[i].eta == eta && x.seeds[i].phi == phi) begin
           if (x.seeds[i].raw != raw || x.seeds[i].pileup != pileup || x.seeds[i].et != et) begin
             failures++;
-            $error("%s: seed (%0d,%0d) R %0d P %0d J %0d, worked R %0d P %0d J %0d", name, eta, phi,
-                   x.seeds[i].raw, x.seeds[i].pileup, x.seeds[i].et, raw, pileup, et);
+            $error("%s: seed (%0d,%0d) R %0d P %0d J %0d, worked R %0d P %0d J %0d", name, eta,
+                   phi, x.seeds[i].raw, x.seeds[i].pileup, x.seeds[i].et, raw, pileup, et);
           end
           return;
         end
@@ -384,7 +417,7 @@ package jet_ref_pkg;
       int offset[6] = '{0, 0, 0, 0, 0, 0};
       int stagger[6] = '{0, 1, 2, 0, 1, 2};
       failures = 0;
-      checks = 0;
+      checks   = 0;
 
       // Seed at eta 0 under flat k with a raw sum over the 45 towers in the grid
       for (int k = 1; k <= 4095; k = k * 4 + 3) begin
@@ -492,7 +525,8 @@ package jet_ref_pkg;
       // A window of 81 saturated towers peaked at its centre, a saturated block seeded at its
       // corner, and a saturated grid
       x.clear();
-      for (int de = -4; de <= 4; de++) for (int dp = -4; dp <= 4; dp++) x.put(12 + de, 20 + dp, MAX_ET - 1);
+      for (int de = -4; de <= 4; de++)
+      for (int dp = -4; dp <= 4; dp++) x.put(12 + de, 20 + dp, MAX_ET - 1);
       x.put(12, 20, MAX_ET);
       r = x.reference('0, MAX_ET, 1'b1, 0);
       expect_seed_count("saturated window", x, 1);
@@ -500,7 +534,8 @@ package jet_ref_pkg;
       x.put(12, 20, MAX_ET - 1);
       r = x.reference('0, 1, 1'b1, 0);
       expect_seed_count("saturated block", x, 1);
-      expect_seed("saturated block", x, 8, 16, 25 * (MAX_ET - 1), 15 * (MAX_ET - 1), 10 * (MAX_ET - 1));
+      expect_seed("saturated block", x, 8, 16, 25 * (MAX_ET - 1), 15 * (MAX_ET - 1),
+                  10 * (MAX_ET - 1));
       x.flat(MAX_ET);
       r = x.reference('0, MAX_ET, 1'b1, 0);
       expect_seed("saturated grid", x, 0, 0, 45 * MAX_ET, 30 * MAX_ET, 15 * MAX_ET);

@@ -149,7 +149,7 @@ module tb_jet;
   end
 
   task automatic marker(int depth);
-    marker_depth = depth;
+    marker_depth   = depth;
     marker_request = 1'b1;
     @(negedge clk);
   endtask
@@ -158,20 +158,20 @@ module tb_jet;
   // At phase 0 of a crossing the next queued crossing takes its number. The registers take
   // its values in that cycle or in the later cycle it names, and the reference uses what the
   // register ports hold in phase 0. The event is sent where the cluster finder sends it.
-  pending_t             pending        [$];
-  expect_t              expected       [$];
-  mzg_cluster_t         event_at       [longint];
-  registers_t           register_at    [longint];
-  bit                   register_noise = 1'b1;
-  int                   met_flush      = 0;
-  int                   flush_outputs  = 0;
-  int                   flush_kept     = 0;
-  int                   taken          = 0;
+  pending_t     pending               [$];
+  expect_t      expected              [$];
+  mzg_cluster_t event_at              [longint];
+  registers_t   register_at           [longint];
+  bit           register_noise = 1'b1;
+  int           met_flush = 0;
+  int           flush_outputs = 0;
+  int           flush_kept = 0;
+  int           taken = 0;
 
   always @(negedge clk) begin
     pending_t item;
-    expect_t x;
-    longint event_cycle;
+    expect_t  x;
+    longint   event_cycle;
     cluster = noise_event();
     cluster.valid = 1'b0;
     if (register_noise) drive_registers(noise_registers());
@@ -213,8 +213,9 @@ module tb_jet;
   end
 
   // Queues a copy of x and returns at once
-  task automatic queue(jet_crossing x, registers_t values, string name, int reg_at = 0,
-                       probe_t probe = '{active: 1'b0, kind: "", mean: 0, eta: 0, phi: 0, own: 0});
+  task automatic queue(
+      jet_crossing x, registers_t values, string name, int reg_at = 0,
+      probe_t probe = '{active: 1'b0, kind: "", mean: 0, eta: 0, phi: 0, own: 0});
     pending_t item;
     item.x      = x.copy();
     item.values = values;
@@ -240,8 +241,10 @@ module tb_jet;
     wait (pending.size() == 0);
     repeat (MAX_SKEW + EVENT_OFFSET + LATENCY + FRAME_WORDS + 2) @(negedge clk);
     if (expected.size() != 0) begin
-      fail($sformatf("%0d jet lists still expected after draining, first %s", expected.size(),
-                     expected[0].name));
+      fail(
+          $sformatf(
+          "%0d jet lists still expected after draining, first %s", expected.size(), expected[0].name
+          ));
       expected.delete();
     end
   endtask
@@ -270,11 +273,21 @@ module tb_jet;
   int cover_count[CP_POINTS];
   logic [CP_POINTS-1:0] cover_now;
 
-  covergroup jet_cover with function sample (int count, bit overflow, bit eta_first, bit eta_last,
-                                             bit phi_wrap, bit clamped, bit saturated,
-                                             bit ht_saturated, bit ht_excluded, bit pu_en);
-    cp_count: coverpoint count {bins none = {0}; bins sent = {[1 : 7]}; bins over = {[8 : 29]};
-                                bins full = {30};}
+  covergroup jet_cover with function sample (
+      int count,
+      bit overflow,
+      bit eta_first,
+      bit eta_last,
+      bit phi_wrap,
+      bit clamped,
+      bit saturated,
+      bit ht_saturated,
+      bit ht_excluded,
+      bit pu_en
+  );
+    cp_count: coverpoint count {
+      bins none = {0}; bins sent = {[1 : 7]}; bins over = {[8 : 29]}; bins full = {30};
+    }
     cp_overflow: coverpoint overflow {bins set = {1};}
     cp_seed_eta_0: coverpoint eta_first {bins hit = {1};}
     cp_seed_eta_23: coverpoint eta_last {bins hit = {1};}
@@ -361,8 +374,12 @@ module tb_jet;
       while (expected.size() > 0 && expected[0].dropped) void'(expected.pop_front());
       if (jets.valid !== 1'b0 && jets.valid !== 1'b1) fail("jet list valid unknown");
       while (expected.size() > 0 && expected[0].due < cycle) begin
-        fail($sformatf("jet list of tag %0d (%s) missing at cycle %0d", expected[0].jets.tag,
-                       expected[0].name, expected[0].due));
+        fail($sformatf(
+             "jet list of tag %0d (%s) missing at cycle %0d",
+             expected[0].jets.tag,
+             expected[0].name,
+             expected[0].due
+             ));
         void'(expected.pop_front());
       end
       if (expected.size() > 0 && expected[0].due == cycle) begin
@@ -375,8 +392,14 @@ module tb_jet;
             sample_cover(x);
             if (dump_fd != 0 && x.probe.active) dump_probe(x);
           end else begin
-            fail($sformatf("jet list of tag %0d (%s) differs, registers seed %0d pu %0b ht %0d",
-                           x.jets.tag, x.name, x.used.seed_thr, x.used.pu_en, x.used.ht_thr));
+            fail($sformatf(
+                 "jet list of tag %0d (%s) differs, registers seed %0d pu %0b ht %0d",
+                 x.jets.tag,
+                 x.name,
+                 x.used.seed_thr,
+                 x.used.pu_en,
+                 x.used.ht_thr
+                 ));
             $display("  expected %s", jets_text(x.jets));
             $display("  seen     %s", jets_text(jets));
             $display("  seeds   %s", x.x.seed_text());
@@ -392,20 +415,34 @@ module tb_jet;
     end
   end
 
-  cp_jet_count_0: cover property (@(posedge clk) cover_now[CP_COUNT_0]);
-  cp_jet_count_1_to_7: cover property (@(posedge clk) cover_now[CP_COUNT_1_TO_7]);
-  cp_jet_count_8_to_29: cover property (@(posedge clk) cover_now[CP_COUNT_8_TO_29]);
-  cp_jet_count_30: cover property (@(posedge clk) cover_now[CP_COUNT_30]);
-  cp_jet_overflow: cover property (@(posedge clk) cover_now[CP_OVERFLOW]);
-  cp_jet_seed_eta_0: cover property (@(posedge clk) cover_now[CP_SEED_ETA_0]);
-  cp_jet_seed_eta_23: cover property (@(posedge clk) cover_now[CP_SEED_ETA_23]);
-  cp_jet_seed_phi_wrap: cover property (@(posedge clk) cover_now[CP_SEED_PHI_WRAP]);
-  cp_jet_clamped: cover property (@(posedge clk) cover_now[CP_CLAMPED]);
-  cp_jet_saturated: cover property (@(posedge clk) cover_now[CP_SATURATED]);
-  cp_jet_ht_saturated: cover property (@(posedge clk) cover_now[CP_HT_SATURATED]);
-  cp_jet_ht_excluded: cover property (@(posedge clk) cover_now[CP_HT_EXCLUDED]);
-  cp_jet_pu_en_0: cover property (@(posedge clk) cover_now[CP_PU_EN_0]);
-  cp_jet_pu_en_1: cover property (@(posedge clk) cover_now[CP_PU_EN_1]);
+  cp_jet_count_0 :
+  cover property (@(posedge clk) cover_now[CP_COUNT_0]);
+  cp_jet_count_1_to_7 :
+  cover property (@(posedge clk) cover_now[CP_COUNT_1_TO_7]);
+  cp_jet_count_8_to_29 :
+  cover property (@(posedge clk) cover_now[CP_COUNT_8_TO_29]);
+  cp_jet_count_30 :
+  cover property (@(posedge clk) cover_now[CP_COUNT_30]);
+  cp_jet_overflow :
+  cover property (@(posedge clk) cover_now[CP_OVERFLOW]);
+  cp_jet_seed_eta_0 :
+  cover property (@(posedge clk) cover_now[CP_SEED_ETA_0]);
+  cp_jet_seed_eta_23 :
+  cover property (@(posedge clk) cover_now[CP_SEED_ETA_23]);
+  cp_jet_seed_phi_wrap :
+  cover property (@(posedge clk) cover_now[CP_SEED_PHI_WRAP]);
+  cp_jet_clamped :
+  cover property (@(posedge clk) cover_now[CP_CLAMPED]);
+  cp_jet_saturated :
+  cover property (@(posedge clk) cover_now[CP_SATURATED]);
+  cp_jet_ht_saturated :
+  cover property (@(posedge clk) cover_now[CP_HT_SATURATED]);
+  cp_jet_ht_excluded :
+  cover property (@(posedge clk) cover_now[CP_HT_EXCLUDED]);
+  cp_jet_pu_en_0 :
+  cover property (@(posedge clk) cover_now[CP_PU_EN_0]);
+  cp_jet_pu_en_1 :
+  cover property (@(posedge clk) cover_now[CP_PU_EN_1]);
 
   task automatic check_cover();
     for (int p = 0; p < CP_POINTS; p++) begin
@@ -424,7 +461,9 @@ module tb_jet;
   jet_crossing xing;
 
   function automatic int random_seed_thr();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return 1;
       1: return $urandom_range(1, 20);
       2: return $urandom_range(1, 300);
@@ -433,7 +472,9 @@ module tb_jet;
   endfunction
 
   function automatic int random_ht_thr();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return 0;
       1: return $urandom_range(1, 500);
       2: return $urandom_range(1, 5000);
@@ -494,7 +535,8 @@ module tb_jet;
       xing.add_compact(eta, eta + 3, 250, 15);
       send(xing, 10, 1'b1, 0, $sformatf("jet at row %0d over pileup below the threshold", eta));
       send(xing, 9, 1'b1, 0, $sformatf("jet at row %0d over pileup at the threshold", eta));
-      if (eta % 3 == 0) send(xing, 10, 1'b0, 0, $sformatf("jet at row %0d without subtraction", eta));
+      if (eta % 3 == 0)
+        send(xing, 10, 1'b0, 0, $sformatf("jet at row %0d without subtraction", eta));
     end
 
     // Equal towers four and five apart in eta and in phi, inside, at the edges and over the wrap
@@ -522,7 +564,8 @@ module tb_jet;
           xing.put(5 + de, ((dp > 0) ? COLS - 1 : 0) + dp, 60);
           xing.put(17, 14, 45);
           xing.put(17 + de, 14 + dp, 45);
-          send(xing, 1, 1'($urandom()), 0, $sformatf("equal towers %0d rows and %0d columns apart", de, dp));
+          send(xing, 1, 1'($urandom()), 0, $sformatf(
+               "equal towers %0d rows and %0d columns apart", de, dp));
         end
       end
     end
@@ -539,7 +582,8 @@ module tb_jet;
 
     // Saturated windows, alone and several, for the jet ET and HT at 65535
     xing.clear();
-    for (int de = -4; de <= 4; de++) for (int dp = -4; dp <= 4; dp++) xing.put(12 + de, 20 + dp, MAX_ET - 1);
+    for (int de = -4; de <= 4; de++)
+      for (int dp = -4; dp <= 4; dp++) xing.put(12 + de, 20 + dp, MAX_ET - 1);
     xing.put(12, 20, MAX_ET);
     for (int pu = 0; pu < 2; pu++) send(xing, MAX_ET, 1'(pu), 0, "saturated window");
     xing.put(12, 20, MAX_ET - 1);
@@ -578,7 +622,8 @@ module tb_jet;
   task automatic test_random(int count);
     for (int k = 0; k < count; k++) begin
       xing.make_random(k % 7);
-      send(xing, random_seed_thr(), 1'($urandom()), random_ht_thr(), $sformatf("random style %0d", k % 7));
+      send(xing, random_seed_thr(), 1'($urandom()), random_ht_thr(), $sformatf(
+           "random style %0d", k % 7));
     end
     drain();
   endtask
@@ -591,13 +636,18 @@ module tb_jet;
       xing.clear();
       foreach (xing.et[e, c]) xing.et[e][c] = $urandom_range(0, 3);
       for (int e = 0; e < 4; e++) begin
-        for (int c = 0; c < COLS; c++) xing.put(low ? ROWS - 1 - e : e, c, $urandom_range(100, MAX_ET));
+        for (int c = 0; c < COLS; c++)
+        xing.put(low ? ROWS - 1 - e : e, c, $urandom_range(100, MAX_ET));
       end
-      repeat ($urandom_range(1, 4)) begin
+      repeat ($urandom_range(
+          1, 4
+      )) begin
         int eta = low ? $urandom_range(0, 2) : $urandom_range(ROWS - 3, ROWS - 1);
-        xing.add_compact(eta, $urandom_range(COLS - 1), $urandom_range(200, MAX_ET), $urandom_range(0, 100));
+        xing.add_compact(eta, $urandom_range(COLS - 1), $urandom_range(200, MAX_ET), $urandom_range(
+                         0, 100));
       end
-      send(xing, $urandom_range(1, 150), 1'($urandom()), random_ht_thr(), low ? "jets in the first rows" : "jets in the last rows");
+      send(xing, $urandom_range(1, 150), 1'($urandom()), random_ht_thr(),
+           low ? "jets in the first rows" : "jets in the last rows");
     end
     drain();
   endtask
@@ -628,8 +678,8 @@ module tb_jet;
         values.seed_thr = random_seed_thr();
         values.pu_en = 1'($urandom());
         values.ht_thr = random_ht_thr();
-        queue(xing, values, $sformatf("registers changed %0d cycles after phase 0", k % FRAME_WORDS),
-              k % FRAME_WORDS);
+        queue(xing, values, $sformatf("registers changed %0d cycles after phase 0", k % FRAME_WORDS
+              ), k % FRAME_WORDS);
         wait (pending.size() == 0);
         @(negedge clk);
       end
@@ -642,8 +692,7 @@ module tb_jet;
         values.seed_thr = (k % 3 == 0) ? 6 : 100;
         values.pu_en = 1'(k % 2);
         values.ht_thr = (k % 4 < 2) ? 0 : 500;
-        queue(xing, values, $sformatf("register toggle %0d cycles after phase 0", k / 2),
-              k / 2);
+        queue(xing, values, $sformatf("register toggle %0d cycles after phase 0", k / 2), k / 2);
         wait (pending.size() == 0);
         @(negedge clk);
       end
@@ -741,7 +790,7 @@ module tb_jet;
     probe_t probe;
     registers_t values;
     values.seed_thr = 20;
-    values.ht_thr = 0;
+    values.ht_thr   = 0;
     foreach (kinds[kind]) begin
       foreach (means[m]) begin
         if (kind == 1 && means[m] == 0) continue;
@@ -753,7 +802,8 @@ module tb_jet;
           probe.kind = kinds[kind];
           probe.mean = means[m];
           probe.eta = (k % 2 == 0) ? $urandom_range(FAR, ROWS - 1 - FAR) :
-              ($urandom_range(1) ? $urandom_range(0, FAR - 1) : $urandom_range(ROWS - FAR, ROWS - 1));
+              ($urandom_range(1) ? $urandom_range(0, FAR - 1) :
+               $urandom_range(ROWS - FAR, ROWS - 1));
           probe.phi = $urandom_range(0, COLS - 1);
           probe.own = xing.add_jet(probe.eta, probe.phi, $urandom_range(40, 400));
           for (int pu = 0; pu < 2; pu++) begin
@@ -781,7 +831,7 @@ module tb_jet;
     foreach (cover_count[p]) cover_count[p] = 0;
     random_count = 160;
     void'($value$plusargs("random=%d", random_count));
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     cluster = '0;
     drive_registers(noise_registers());
     repeat (3) @(negedge clk);
