@@ -233,8 +233,8 @@ The same cases then run through the unit, with these as well:
 - orbits of 1, 2, 3 and 7 crossings, so that crossings with one number and their own
   register values are in the unit together,
 - flushes at any cycle of the traffic, a flush in the cycle an event arrives and one in the
-  cycle a list is due, and an asynchronous reset in traffic with an event during reset and
-  crossing 0 at once after it.
+  cycle a list is due, and asynchronous resets at six points of the traffic, one with an
+  event during reset, each followed by crossing 0 at once.
 
 A list due in the cycle of a flush may be sent or left out, because its frame would leave
 after the flush and the framer drops it. The bench prints how many of each it saw.

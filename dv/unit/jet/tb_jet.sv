@@ -752,31 +752,36 @@ module tb_jet;
     else passed++;
   endtask
 
+  // Resets at several points of the traffic, the first with an event during reset. Timing is
+  // established in the first cycle after each release, with crossing 0 queued at once.
   task automatic test_reset();
-    repeat (5) random_crossing("before a reset");
-    #3;
-    rst_n = 1'b0;
-    expected.delete();
-    event_at.delete();
-    register_at.delete();
-    #1;
-    if (jets.valid !== 1'b0) fail("jet list valid not cleared by reset");
-    // An event during reset must leave no trace
-    @(negedge clk);
-    event_at[cycle+1] = noise_event();
-    event_at[cycle+1].valid = 1'b1;
-    @(negedge clk);
-    @(negedge clk);
-    // Timing established in the first cycle after the release, and crossing 0 at once
-    rst_n = 1'b1;
-    xing.clear();
-    xing.add_compact(0, 31, 800, 50);
-    xing.add_compact(23, 15, 700, 60);
-    queue(xing, '{seed_thr: 5, pu_en: 1'b1, ht_thr: 0}, "first crossing after reset");
-    marker($urandom_range(0, MAX_SKEW));
-    wait (pending.size() == 0);
-    @(negedge clk);
-    repeat (5) random_crossing("after a reset");
+    for (int k = 0; k < 6; k++) begin
+      repeat (2 + k) random_crossing("before a reset");
+      repeat ((7 * k) % 11) @(negedge clk);
+      #3;
+      rst_n = 1'b0;
+      expected.delete();
+      event_at.delete();
+      register_at.delete();
+      #1;
+      if (jets.valid !== 1'b0) fail("jet list valid not cleared by reset");
+      @(negedge clk);
+      if (k == 0) begin
+        event_at[cycle+1] = noise_event();
+        event_at[cycle+1].valid = 1'b1;
+      end
+      @(negedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      xing.clear();
+      xing.add_compact(0, 31, 800, 50);
+      xing.add_compact(23, 15 + k, 700, 60);
+      queue(xing, '{seed_thr: 5, pu_en: 1'(k % 2), ht_thr: 0}, "first crossing after reset");
+      marker($urandom_range(0, MAX_SKEW));
+      wait (pending.size() == 0);
+      @(negedge clk);
+      repeat (3) random_crossing("after a reset");
+    end
     drain();
     passed++;
   endtask
