@@ -44,6 +44,11 @@ endif
 ifeq ($(DESIGN_NAME),mzg_cluster)
   export CORE_UTILIZATION = 35
 endif
+# The jet finder takes the same cluster event as the energy sums (about 15,000 ports) but holds
+# some 25,700 um2 of cells, so 30% gives a die of about 290 um a side, near the energy sums'.
+ifeq ($(DESIGN_NAME),mzg_jet_finder)
+  export CORE_UTILIZATION = 30
+endif
 ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_tree_engine),)
   export CORE_UTILIZATION =
   export DIE_AREA  = 0 0 950 950
@@ -70,7 +75,8 @@ endif
 # The register file is among these: its 1,586 ports need two more pin places than every second
 # track of its die offers.
 ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums mzg_cluster mzg_feature mzg_model_store \
-                                mzg_tree_engine mzg_model_store_reduced mzg_tree_engine_reduced mzg_regfile),)
+                                mzg_tree_engine mzg_model_store_reduced mzg_tree_engine_reduced mzg_regfile \
+                                mzg_jet_finder),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
