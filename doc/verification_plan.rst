@@ -297,7 +297,7 @@ runs a cover task, which must reach each of its cover statements.
        with the same pending flag and target while it waits and firing both in the same
        cycle
    * - monitoring slots
-     - all ten slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
+     - all eleven slots at 1,152 words, lane data tied to zero, each slot memory replaced by a
        model that keeps no contents and returns any word after a read, ORBIT_LEN 1 to 3, a
        re-timing with any ALIGN_DEPTH from 0 to 8 in any cycle, register requests held until
        ready, test enable only while timing runs
