@@ -619,7 +619,9 @@ ranked below seventh.
 
 A crossing N whose jet overflow flag is set sets STATUS bit 15 in cycle T(N)+48, in which
 its jet list reaches the framer together with the sorted lists, the same cycle in which a
-list overflow of that crossing sets bit 5 or 14. The bit reads 1 from cycle T(N)+49.
+list overflow of that crossing sets bit 5 or 14. The register holds the bit from cycle
+T(N)+49, so the first STATUS read that returns it has its setup phase in T(N)+49 and
+completes in T(N)+50.
 
 Edges and neighbouring jets. These effects follow from the rules and are not corrected:
 
@@ -938,7 +940,9 @@ All registers are 32 bits at word-aligned byte addresses. An access with ``paddr
 a write to a read-only register, a refused value, a write with ``pstrb_i`` other than 0xF,
 or a refusal by a unit returns PSLVERR and changes nothing. Refusals of a value look only at
 the register's fields, and bits outside the fields are ignored on write and read as zero. Reads of write-only registers
-return zero. Registers of the register file itself answer without wait states. Accesses to
+return zero. Registers of the register file itself answer without wait states, and a read
+of one returns the value it holds in the transfer's setup cycle, the cycle before
+``pready_o`` is high. Accesses to
 the calibration, counter, model and monitor windows insert wait states until the unit answers,
 and one more, because the register file registers the unit's answer before it drives
 ``pready_o``, ``pslverr_o`` and ``prdata_o``. A window access takes effect in the cycle its unit
