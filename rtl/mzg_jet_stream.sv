@@ -534,6 +534,35 @@ module mzg_jet_stream
     end
   end
 
+  // Seeds of the two groups before, within four rows and four columns of a seed of this group
+  function automatic logic crowded_by(logic [GROUP_ROWS-1:0][PHI_COLS-1:0] seeds,
+                                      logic [GROUP_ROWS-1:0][PHI_COLS-1:0] earlier,
+                                      int unsigned gap);
+    logic crowded;
+    crowded = 1'b0;
+    for (int unsigned k = 0; k < GROUP_ROWS; k++) begin
+      for (int unsigned other = 0; other < GROUP_ROWS; other++) begin
+        if (gap + k <= JET_HALF + other) begin
+          for (int unsigned c = 0; c < PHI_COLS; c++) begin
+            for (int unsigned d = 0; d <= 2 * JET_HALF; d++) begin
+              if (seeds[k][c] && earlier[other][(c+PHI_COLS+d-JET_HALF)%PHI_COLS]) begin
+                crowded = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+    return crowded;
+  endfunction
+
+  a_seeds_apart_across :
+  assert property (@(posedge clk) disable iff (!rst_n || flush_i)
+      seed_group_q.valid && seed_group_q.group != '0 |->
+      !crowded_by(seed_q, $past(seed_q), GROUP_ROWS)
+      && (seed_group_q.group == GROUP_W'(1) || !crowded_by(seed_q, $past(seed_q, 2), 2 * GROUP_ROWS)))
+  else $error("seed of group %0d within a window of a seed of the groups before", seed_group_q.group);
+
   a_arrivals_bound :
   assert property (@(posedge clk)
       batch_valid_q |-> $countones(cand_valid_q) <= ARRIVALS)
