@@ -105,8 +105,8 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
      - 2
      - 50
 
-The energy sums start at the cluster event and are delayed to meet the sorted list, so
-they add nothing to L.
+The energy sums and the jet finder start at the cluster event and are delayed to meet the
+sorted list, so they add nothing to L.
 
 Playback adds nothing to L either. The monitor presents word j of a played crossing N in
 cycle P(N)+A+j+2, in which the aligner's read slot holds that word, and the aligner selects
