@@ -599,6 +599,29 @@ finished list holds exactly the highest entries of the crossing: for a watched v
 freely, the list holds as many entries above it and at or above it as the crossing did, up to
 the list length. ``make sva-jet_merge`` runs the same properties in the simulator at full size.
 
+Area and timing
+~~~~~~~~~~~~~~~
+
+The copy of the grid takes 9,216 flops and the buffer most of the rest, about 55,000
+registers in all. ``make synth-mzg_jet_finder`` gives 175,381 cells and 25,697 um^2, and the
+tool's layout estimate meets the clock with 169 ps to spare. The unit layout
+(``make pnr-mzg_jet_finder``) has 194,953 cells in 29,428 um^2, under half of the cluster
+finder's 422,275 cells, and meets setup with 353 ps at WC and hold with 36 ps at WC and 16 ps at
+BC. Its latest output arrives at 480 ps of the 833 ps budget. The routed netlist is equal to
+the RTL.
+
+Four paths set the stage split, each first seen with negative slack in synthesis before
+buffering:
+
+- The slot masks of the maximum load three rows of keys in every column. They are decided one
+  cycle ahead, kept per column, and applied after the first compare of a slot's rows.
+- Two compare-and-select levels in the seed stage were replaced by compares of the two halves
+  against each other and against the rows that differ.
+- The lane's last stage held a three-input sum before the clamp. The pileup estimate is now
+  selected in the stage before, so the last stage holds one subtraction.
+- The presort's pair compares, rank and select did not fit one stage, and a count in the merge
+  loop did not either. The presort takes two stages, which set ``jet_stages`` to 24.
+
 Monitoring block
 ----------------
 
