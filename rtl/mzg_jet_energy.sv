@@ -21,15 +21,15 @@ module mzg_jet_energy
   end
 
   typedef struct packed {
-    logic               valid;
-    logic [ETA_W-1:0]   eta;
-    logic [PHI_W-1:0]   phi;
-    logic               pu_en;
+    logic             valid;
+    logic [ETA_W-1:0] eta;
+    logic [PHI_W-1:0] phi;
+    logic             pu_en;
   } side_t;
 
   // Row r of the seed's own window or strips, that is row r+k of the group's columns
   function automatic logic [ROW_SUM_W-1:0] window_at(logic [WIDE_ROWS-1:0][ROW_SUM_W-1:0] window,
-                                                      logic [ROW_W-1:0] k, int row);
+                                                     logic [ROW_W-1:0] k, int row);
     logic [ROW_SUM_W-1:0] value;
     value = window[row+WIDE_BASE];
     if (k == ROW_W'(1)) begin
@@ -53,11 +53,11 @@ module mzg_jet_energy
   endfunction
 
   // STAGE 1: THREE-ROW PARTS
-  logic [PARTS-1:0][STRIP_W-1:0] raw_part;
-  logic [PARTS-1:0][STRIP_W-1:0] right_part;
-  logic [PARTS-1:0][STRIP_W-1:0] left_part;
-  logic [STRIP_W-1:0]            upper;
-  logic [STRIP_W-1:0]            lower;
+  logic [  PARTS-1:0][STRIP_W-1:0] raw_part;
+  logic [  PARTS-1:0][STRIP_W-1:0] right_part;
+  logic [  PARTS-1:0][STRIP_W-1:0] left_part;
+  logic [STRIP_W-1:0]              upper;
+  logic [STRIP_W-1:0]              lower;
 
   always_comb begin
     for (int p = 0; p < int'(PARTS); p++) begin
@@ -78,12 +78,12 @@ module mzg_jet_energy
     end
   end
 
-  side_t                          side_q      [ENERGY_STAGES-1];
-  logic  [PARTS-1:0][STRIP_W-1:0] raw_part_q;
-  logic  [PARTS-1:0][STRIP_W-1:0] right_part_q;
-  logic  [PARTS-1:0][STRIP_W-1:0] left_part_q;
-  logic  [STRIP_W-1:0]            upper_q;
-  logic  [STRIP_W-1:0]            lower_q;
+  side_t                            side_q       [ENERGY_STAGES-1];
+  logic  [  PARTS-1:0][STRIP_W-1:0] raw_part_q;
+  logic  [  PARTS-1:0][STRIP_W-1:0] right_part_q;
+  logic  [  PARTS-1:0][STRIP_W-1:0] left_part_q;
+  logic  [STRIP_W-1:0]              upper_q;
+  logic  [STRIP_W-1:0]              lower_q;
 
   always_ff @(posedge clk) begin
     side_q[0]    <= '{valid: cand_i.valid, eta: cand_i.eta, phi: cand_i.phi, pu_en: pu_en_i};
@@ -131,11 +131,11 @@ module mzg_jet_energy
     upper_wins = (upper_q2 >= lower_q2) && (upper_q2 >= right_q2) && (upper_q2 >= left_q2);
     lower_wins = (lower_q2 > upper_q2) && (lower_q2 >= right_q2) && (lower_q2 >= left_q2);
     right_wins = (right_q2 > upper_q2) && (right_q2 > lower_q2) && (right_q2 >= left_q2);
-    left_wins  = (left_q2 > upper_q2) && (left_q2 > lower_q2) && (left_q2 > right_q2);
+    left_wins = (left_q2 > upper_q2) && (left_q2 > lower_q2) && (left_q2 > right_q2);
     without_upper = TOTAL_W'(lower_q2) + TOTAL_W'(right_q2) + TOTAL_W'(left_q2);
     without_lower = TOTAL_W'(upper_q2) + TOTAL_W'(right_q2) + TOTAL_W'(left_q2);
     without_right = TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2) + TOTAL_W'(left_q2);
-    without_left  = TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2) + TOTAL_W'(right_q2);
+    without_left = TOTAL_W'(upper_q2) + TOTAL_W'(lower_q2) + TOTAL_W'(right_q2);
     pileup = ({TOTAL_W{upper_wins}} & without_upper) | ({TOTAL_W{lower_wins}} & without_lower)
         | ({TOTAL_W{right_wins}} & without_right) | ({TOTAL_W{left_wins}} & without_left);
   end
@@ -146,7 +146,7 @@ module mzg_jet_energy
   end
 
   // STAGE 4: JET ET
-  logic signed [DIFF_W-1:0] diff;
+  logic signed [  DIFF_W-1:0] diff;
   logic        [JET_ET_W-1:0] corrected;
   logic        [JET_ET_W-1:0] uncorrected;
   rsp_t                       jet_d;
@@ -178,6 +178,7 @@ module mzg_jet_energy
   assign jet_o = jet_q;
 
   // ASSERTIONS
+  // verilog_format: off
   a_raw_bound :
   assert property (@(posedge clk)
       side_q[2].valid |-> raw_q3 <= JET_RAW_W'(WINDOW_COLS * WINDOW_COLS * TOWER_MAX))
@@ -187,5 +188,7 @@ module mzg_jet_energy
   assert property (@(posedge clk)
       side_q[2].valid |-> pileup_q3 <= TOTAL_W'(3 * STRIP_COLS * WINDOW_COLS * TOWER_MAX))
   else $error("pileup estimate above three saturated strips");
+
+  // verilog_format: on
 
 endmodule

@@ -41,10 +41,10 @@ module mzg_jet_finder
     logic [SUM_W-1:0]    ht_thr;
   } settings_t;
 
-  settings_t          settings_now;
-  settings_t          settings;
-  logic      [TAG_W-1:0] settings_crossing;
-  jet_crossing_t      crossing;
+  settings_t                 settings_now;
+  settings_t                 settings;
+  logic          [TAG_W-1:0] settings_crossing;
+  jet_crossing_t             crossing;
 
   assign settings_now = '{seed_thr: seed_thr_i, pu_en: pu_en_i, ht_thr: ht_thr_i};
 
@@ -61,11 +61,11 @@ module mzg_jet_finder
   );
 
   assign crossing = '{
-      tag: cluster_i.tag,
-      seed_thr: settings.seed_thr,
-      pu_en: settings.pu_en,
-      ht_thr: settings.ht_thr
-  };
+          tag: cluster_i.tag,
+          seed_thr: settings.seed_thr,
+          pu_en: settings.pu_en,
+          ht_thr: settings.ht_thr
+      };
 
   // ROW-GROUP STREAM AND SEED COLUMNS
   jet_batch_t batch;
@@ -131,7 +131,7 @@ module mzg_jet_finder
 
   // TOP SEVEN
   logic       list_done;
-  jet_entry_t list     [NUM_JETS];
+  jet_entry_t list      [NUM_JETS];
 
   mzg_jet_merge #(
       .LANE_COUNT   (LANES),
@@ -153,8 +153,8 @@ module mzg_jet_finder
   // COUNT AND JET HT
   // Every counted jet counts, not only the seven sent. The sums run one stage behind the
   // merge, so the list is read in its second cycle, before the next crossing's first batch.
-  logic [LANES-1:0][JET_ET_W-1:0] ht_part;
-  logic [   LANE_CNT_W-1:0]       count_part;
+  logic [     LANES-1:0][JET_ET_W-1:0] ht_part;
+  logic [LANE_CNT_W-1:0]               count_part;
 
   always_comb begin
     count_part = '0;
@@ -165,14 +165,14 @@ module mzg_jet_finder
     end
   end
 
-  logic        [SUM_STAGES-1:0]                 sum_valid_q;
-  batch_side_t                                  sum_side_q    [SUM_STAGES];
-  logic        [     LANES-1:0][  JET_ET_W-1:0] ht_part_q;
-  logic        [ LANES/2-1:0][ HT_PAIR_W-1:0]   ht_pair_q;
-  logic        [           1:0][ HT_PART_W-1:0] ht_half_q;
-  logic        [  LANE_CNT_W-1:0]               count_part_q [SUM_STAGES-1];
+  logic        [ SUM_STAGES-1:0]                sum_valid_q;
+  batch_side_t                                  sum_side_q  [  SUM_STAGES];
+  logic        [      LANES-1:0][ JET_ET_W-1:0] ht_part_q;
+  logic        [    LANES/2-1:0][HT_PAIR_W-1:0] ht_pair_q;
+  logic        [            1:0][HT_PART_W-1:0] ht_half_q;
+  logic        [ LANE_CNT_W-1:0]                count_part_q[SUM_STAGES-1];
   logic        [   HT_ACC_W-1:0]                ht_acc_q;
-  logic        [ JET_COUNT_W-1:0]               count_acc_q;
+  logic        [JET_COUNT_W-1:0]                count_acc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

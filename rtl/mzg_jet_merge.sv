@@ -15,7 +15,7 @@ module mzg_jet_merge
     input  logic   batch_first_i,
     input  logic   batch_last_i,
     input  entry_t lane_i       [LANE_COUNT],
-    output logic   done_o,                    // the list holds every batch of a crossing
+    output logic   done_o,                     // the list holds every batch of a crossing
     output entry_t list_o       [  LIST_LEN]
 );
 
@@ -75,7 +75,7 @@ module mzg_jet_merge
 
   // PRESORT, RANK AND SELECT
   // Only the first ARRIVAL_COUNT ranks can hold a jet.
-  logic [LANE_COUNT-1:0][RANK_W-1:0]     lane_rank;
+  logic [   LANE_COUNT-1:0][ RANK_W-1:0] lane_rank;
   logic [ARRIVAL_COUNT-1:0][ENTRY_W-1:0] presorted;
 
   always_comb begin
@@ -126,9 +126,9 @@ module mzg_jet_merge
   // entry's shift is where its run ends, read from two neighbouring compares without a count.
   // The first batch of a crossing replaces the list after the merge, which keeps that select
   // out of the loop.
-  logic [LIST_LEN-1:0][ENTRY_W-1:0]       list_q;
-  logic [LIST_LEN-1:0][ENTRY_W-1:0]       merged;
-  logic [LIST_LEN-1:0][ENTRY_W-1:0]       fresh;
+  logic [     LIST_LEN-1:0][ ENTRY_W-1:0] list_q;
+  logic [     LIST_LEN-1:0][ ENTRY_W-1:0] merged;
+  logic [     LIST_LEN-1:0][ ENTRY_W-1:0] fresh;
   logic [ARRIVAL_COUNT-1:0][LIST_LEN-1:0] beats;
   logic                                   done_q;
 
@@ -142,8 +142,8 @@ module mzg_jet_merge
 
   // held_moves[i][d]: held entry i moves down by d; arrival_moves[j][d]: arrival j lands d
   // places below its own rank
-  logic [LIST_LEN-1:0][ARRIVAL_COUNT:0]      held_moves;
-  logic [ARRIVAL_COUNT-1:0][LIST_LEN-1:0]    arrival_moves;
+  logic [     LIST_LEN-1:0][ARRIVAL_COUNT:0] held_moves;
+  logic [ARRIVAL_COUNT-1:0][   LIST_LEN-1:0] arrival_moves;
 
   always_comb begin
     for (int unsigned i = 0; i < LIST_LEN; i++) begin
@@ -214,6 +214,7 @@ module mzg_jet_merge
   end
 
   // ASSERTIONS
+  // verilog_format: off
   a_arrivals_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid_q |-> $countones(lane_nonzero) <= ARRIVAL_COUNT)
@@ -229,5 +230,7 @@ module mzg_jet_merge
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |=> !done_q)
   else $error("list done on two consecutive cycles");
+
+  // verilog_format: on
 
 endmodule

@@ -53,10 +53,10 @@ package mzg_jet_pkg;
   } jet_crossing_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [SEQ_W-1:0]    seq;
-    logic [GROUP_W-1:0]  group;
-    jet_crossing_t       crossing;
+    logic               valid;
+    logic [SEQ_W-1:0]   seq;
+    logic [GROUP_W-1:0] group;
+    jet_crossing_t      crossing;
   } jet_group_t;
 
   // One tower position after the phi pass
@@ -76,19 +76,19 @@ package mzg_jet_pkg;
   } jet_column_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [ROW_W-1:0]   row;  // inside the group
-    logic [ETA_W-1:0]   eta;
-    logic [PHI_W-1:0]   phi;
-    jet_column_t        column;
+    logic             valid;
+    logic [ROW_W-1:0] row;     // inside the group
+    logic [ETA_W-1:0] eta;
+    logic [PHI_W-1:0] phi;
+    jet_column_t      column;
   } jet_cand_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic                       first;
-    logic                       last;
-    jet_crossing_t              crossing;
-    jet_cand_t [LANES-1:0]      cands;
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    jet_crossing_t         crossing;
+    jet_cand_t [LANES-1:0] cands;
   } jet_batch_t;
 
   // Jet of one lane, ordered as the ranking key when read as a number

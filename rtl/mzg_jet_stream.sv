@@ -50,11 +50,11 @@ module mzg_jet_stream
   endfunction
 
   // STREAM CONTROL
-  logic                 take;
-  logic                 stream_q;
-  logic [  GROUP_W-1:0] group_q;
-  logic [    SEQ_W-1:0] seq_q;
-  jet_crossing_t        crossing_q;
+  logic                        take;
+  logic                        stream_q;
+  logic          [GROUP_W-1:0] group_q;
+  logic          [  SEQ_W-1:0] seq_q;
+  jet_crossing_t               crossing_q;
 
   assign take = cluster_i.valid && !flush_i;
 
@@ -119,7 +119,7 @@ module mzg_jet_stream
     end
   end
 
-  jet_group_t                                         front_group_q;
+  jet_group_t                                               front_group_q;
   logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][ CAL_ET_W-1:0] front_et_q;
   logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][ROW_KEY_W-1:0] front_quad_q;
   logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][ TRIPLE_W-1:0] front_triple_q;
@@ -144,19 +144,19 @@ module mzg_jet_stream
   end
 
   // PHI PASS, SECOND HALF
-  jet_towers_t                                         towers;
+  jet_towers_t                                               towers;
+  logic        [GROUP_ROWS-1:0][PHI_COLS-1:0][ROW_KEY_W-1:0] front_key;
   logic        [GROUP_ROWS-1:0][PHI_COLS-1:0][ROW_KEY_W-1:0] oct_max;
 
   always_comb begin
     for (int unsigned i = 0; i < GROUP_ROWS; i++) begin
       for (int unsigned c = 0; c < PHI_COLS; c++) begin
-        oct_max[i][c] = row_max(front_quad_q[i][c], front_quad_q[i][(c+4)%PHI_COLS]);
+        front_key[i][c] = {front_et_q[i][c], ~PHI_W'(c)};
+        oct_max[i][c]   = row_max(front_quad_q[i][c], front_quad_q[i][(c+4)%PHI_COLS]);
       end
       for (int unsigned c = 0; c < PHI_COLS; c++) begin
-        towers[i][c].row_max = row_max(oct_max[i][(c+PHI_COLS-JET_HALF)%PHI_COLS], {
-                                       front_et_q[i][(c+JET_HALF)%PHI_COLS],
-                                       ~PHI_W'((c + JET_HALF) % PHI_COLS)
-                                       });
+        towers[i][c].row_max = row_max(oct_max[i][(c+PHI_COLS-JET_HALF)%PHI_COLS],
+                                       front_key[i][(c+JET_HALF)%PHI_COLS]);
         towers[i][c].window = ROW_SUM_W'(front_triple_q[i][(c+PHI_COLS-JET_HALF)%PHI_COLS])
             + ROW_SUM_W'(front_triple_q[i][(c+PHI_COLS-1)%PHI_COLS])
             + ROW_SUM_W'(front_triple_q[i][(c+2)%PHI_COLS]);
@@ -197,10 +197,10 @@ module mzg_jet_stream
   // before they shift, so the masks leave flops. The maximum keeps one copy of its masks for
   // each column, which holds the load of a copy to three rows of keys, and the copies carry
   // keep because synthesis would join them otherwise.
-  jet_group_t [SLOTS-1:0]                      next_group;
-  logic       [SLOTS-1:0]                      max_use;
-  (* keep *)logic [PHI_COLS-1:0][SLOTS-1:0]    max_use_q;
-  logic       [SLOTS-1:0]                      select_use_q;
+  jet_group_t [   SLOTS-1:0]            next_group;
+  logic       [   SLOTS-1:0]            max_use;
+  (* keep *)logic       [PHI_COLS-1:0][SLOTS-1:0] max_use_q;
+  logic       [   SLOTS-1:0]            select_use_q;
 
   always_comb begin
     next_group[0] = front_group_q;
@@ -241,12 +241,15 @@ module mzg_jet_stream
   localparam int BOTTOM_SLOT = slot_of(MAX_SLOT, JET_HALF, 0);
   localparam int TOP_SLOT = slot_of(MAX_SLOT, JET_HALF, SPAN_ROWS - 1);
 
-  if (LOW_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 1)
-      || LOW_SLOT != slot_of(MAX_SLOT, JET_HALF, 1)
-      || slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 2) != MAX_SLOT
-      || slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 4) != MAX_SLOT
-      || HIGH_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH - 1)
-      || HIGH_SLOT != slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH + 1))
+  localparam int NEXT_LOW_SLOT = slot_of(MAX_SLOT, JET_HALF, 1);
+  localparam int INNER_LOW_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 1);
+  localparam int FIRST_OWN_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 2);
+  localparam int LAST_OWN_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_LOW + 4);
+  localparam int INNER_HIGH_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH - 1);
+  localparam int NEXT_HIGH_SLOT = slot_of(MAX_SLOT, JET_HALF, COMMON_HIGH + 1);
+
+  if (NEXT_LOW_SLOT != LOW_SLOT || INNER_LOW_SLOT != LOW_SLOT || FIRST_OWN_SLOT != MAX_SLOT
+      || LAST_OWN_SLOT != MAX_SLOT || INNER_HIGH_SLOT != HIGH_SLOT || NEXT_HIGH_SLOT != HIGH_SLOT)
   begin : g_span_check
     $error("span rows of the maximum do not fall on the slots the masks assume");
   end
@@ -263,12 +266,13 @@ module mzg_jet_stream
     end
   end
 
-  logic [PHI_COLS-1:0][SPAN_KEY_W-1:0]                 low_max;
-  logic [PHI_COLS-1:0][SPAN_KEY_W-1:0]                 high_max;
-  logic [GROUP_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_max;
+  logic [  PHI_COLS-1:0][SPAN_KEY_W-1:0]                 low_max;
+  logic [  PHI_COLS-1:0][SPAN_KEY_W-1:0]                 high_max;
+  logic [GROUP_ROWS-1:0][  PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_max;
 
   always_comb begin
     logic [SPAN_KEY_W-1:0] below;
+    logic [SPAN_KEY_W-1:0] middle;
     logic [SPAN_KEY_W-1:0] above;
     logic [SPAN_KEY_W-1:0] bottom;
     logic [SPAN_KEY_W-1:0] next_below;
@@ -277,24 +281,23 @@ module mzg_jet_stream
     for (int unsigned c = 0; c < PHI_COLS; c++) begin
       below = span_max(span_key[COMMON_LOW][c], span_key[COMMON_LOW+1][c]);
       above = span_max(span_key[COMMON_HIGH-1][c], span_key[COMMON_HIGH][c]);
-      low_max[c] = span_max(max_use_q[c][LOW_SLOT] ? below : '0,
-                            span_max(span_key[COMMON_LOW+2][c], span_key[COMMON_LOW+3][c]));
-      high_max[c] = span_max(span_key[COMMON_LOW+4][c],
-                             max_use_q[c][HIGH_SLOT] ? above : '0);
-      bottom     = max_use_q[c][BOTTOM_SLOT] ? span_key[0][c] : '0;
+      middle = span_max(span_key[COMMON_LOW+2][c], span_key[COMMON_LOW+3][c]);
+      low_max[c] = span_max(max_use_q[c][LOW_SLOT] ? below : '0, middle);
+      high_max[c] = span_max(span_key[COMMON_LOW+4][c], max_use_q[c][HIGH_SLOT] ? above : '0);
+      bottom = max_use_q[c][BOTTOM_SLOT] ? span_key[0][c] : '0;
       next_below = max_use_q[c][LOW_SLOT] ? span_key[1][c] : '0;
       next_above = max_use_q[c][HIGH_SLOT] ? span_key[COMMON_HIGH+1][c] : '0;
-      top        = max_use_q[c][TOP_SLOT] ? span_key[COMMON_HIGH+2][c] : '0;
+      top = max_use_q[c][TOP_SLOT] ? span_key[COMMON_HIGH+2][c] : '0;
       extra_max[0][c] = span_max(bottom, next_below);
       extra_max[1][c] = span_max(next_below, next_above);
       extra_max[2][c] = span_max(next_above, top);
     end
   end
 
-  jet_group_t                                          max_group_q;
-  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0]           low_q;
-  logic       [PHI_COLS-1:0][SPAN_KEY_W-1:0]           high_q;
-  logic       [GROUP_ROWS-1:0][PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_q;
+  jet_group_t                                                  max_group_q;
+  logic       [  PHI_COLS-1:0][SPAN_KEY_W-1:0]                 low_q;
+  logic       [  PHI_COLS-1:0][SPAN_KEY_W-1:0]                 high_q;
+  logic       [GROUP_ROWS-1:0][  PHI_COLS-1:0][SPAN_KEY_W-1:0] extra_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,15 +407,15 @@ module mzg_jet_stream
         end
       end
       cand[b].valid = column_hit != '0;
-      cand[b].eta = ETA_W'(GROUP_ROWS) * ETA_W'(seed_group_q.group) + ETA_W'(cand[b].row);
+      cand[b].eta   = ETA_W'(GROUP_ROWS) * ETA_W'(seed_group_q.group) + ETA_W'(cand[b].row);
     end
   end
 
-  logic                  batch_valid_q;
-  logic                  batch_first_q;
-  logic                  batch_last_q;
-  jet_crossing_t         batch_crossing_q;
-  jet_cand_t [LANES-1:0] batch_cands_q;
+  logic                      batch_valid_q;
+  logic                      batch_first_q;
+  logic                      batch_last_q;
+  jet_crossing_t             batch_crossing_q;
+  jet_cand_t     [LANES-1:0] batch_cands_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
