@@ -5,14 +5,14 @@ module fv_jet_merge #(
     localparam int unsigned LIST_LEN = 3,
     localparam int unsigned ENTRY_W = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 flush,
-    input logic                                 batch_valid,
-    input logic                                 batch_first,
-    input logic                                 batch_last,
-    input logic [LANE_COUNT-1:0][  ENTRY_W-1:0] lane,
-    input logic [  ENTRY_W-1:0]                 watch
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input logic                               batch_valid,
+    input logic                               batch_first,
+    input logic                               batch_last,
+    input logic [LANE_COUNT-1:0][ENTRY_W-1:0] lane,
+    input logic [   ENTRY_W-1:0]              watch
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -84,10 +84,10 @@ module fv_jet_merge #(
   // ENVIRONMENT
   // One watch for the whole trace, which the solver may choose freely. Batches of a crossing
   // begin with a first batch and end with a last one, and hold no more jets than arrivals.
-  logic   [ENTRY_W-1:0] watch_q;
-  logic                 in_crossing_q;
-  logic   [COUNT_W-1:0] batches_q;
-  logic   [COUNT_W-1:0] lane_jets;
+  logic [ENTRY_W-1:0] watch_q;
+  logic               in_crossing_q;
+  logic [COUNT_W-1:0] batches_q;
+  logic [COUNT_W-1:0] lane_jets;
 
   always_ff @(posedge clk) begin
     watch_q <= watch;
@@ -127,7 +127,7 @@ module fv_jet_merge #(
   // the held list against the counts of the crossing after every merge.
   logic               started_q;
   logic               merged_q;
-  logic [2:0]         settled_q;
+  logic [        2:0] settled_q;
   logic               pre_last_d;
   logic [COUNT_W-1:0] lane_jets_q;
   logic [COUNT_W-1:0] lane_above_q;

@@ -5,19 +5,21 @@ module mzg_jet_merge_sva #(
     parameter int unsigned ENTRY_W = 27,
     parameter int unsigned DONE_DELAY = 3  // last batch in to the list done
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 flush_i,
-    input logic                                 batch_valid_i,
-    input logic                                 batch_first_i,
-    input logic                                 batch_last_i,
-    input logic [LANE_COUNT-1:0][  ENTRY_W-1:0] lane_i,
-    input logic [  ENTRY_W-1:0]                 watch_i,  // any value, held for a whole crossing
-    input logic                                 done_i,
-    input logic [  LIST_LEN-1:0][  ENTRY_W-1:0] list_i
+    input logic clk,
+    input logic rst_n,
+    input logic flush_i,
+    input logic batch_valid_i,
+    input logic batch_first_i,
+    input logic batch_last_i,
+    input logic [LANE_COUNT-1:0][ENTRY_W-1:0] lane_i,
+    input logic [ENTRY_W-1:0] watch_i,
+    input logic done_i,
+    input logic [LIST_LEN-1:0][ENTRY_W-1:0] list_i
 );
 
   localparam int unsigned COUNT_W = 8;
+
+  // The watch is any value, held from the first batch of a crossing until its list is done.
 
   // A list entry or lane counts when it holds a jet, and is then measured against the watch.
   // Knowing, for every watch, how many jets lie above it and at or above it fixes the list.
@@ -89,11 +91,11 @@ module mzg_jet_merge_sva #(
     logic               aborted;
   } tally_t;
 
-  tally_t             tally_q[DONE_DELAY-1];
-  logic [COUNT_W-1:0] jets_d;
-  logic [COUNT_W-1:0] above_d;
-  logic [COUNT_W-1:0] reach_d;
-  logic               aborted_d;
+  tally_t               tally_q   [DONE_DELAY-1];
+  logic   [COUNT_W-1:0] jets_d;
+  logic   [COUNT_W-1:0] above_d;
+  logic   [COUNT_W-1:0] reach_d;
+  logic                 aborted_d;
 
   always_ff @(posedge clk) begin
     tally_q[0] <= '{jets: jets_q, above: above_q, reach: reach_q, aborted: aborted_q};
@@ -129,8 +131,8 @@ module mzg_jet_merge_sva #(
         ordered = 1'b0;
       end
     end
-    counts_ok = (list_jets == at_least(jets_d)) && (list_above == at_least(above_d))
-        && (list_reach == at_least(reach_d));
+    counts_ok = (list_jets == at_least(jets_d)) && (list_above == at_least(above_d)) &&
+        (list_reach == at_least(reach_d));
   end
 
   // ASSERTIONS

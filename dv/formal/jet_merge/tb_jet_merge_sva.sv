@@ -9,17 +9,17 @@ module tb_jet_merge_sva
   localparam int unsigned ENTRY_W = $bits(jet_entry_t);
   localparam int unsigned WATCHDOG_CYCLES = CROSSINGS * 40 + 1000;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  flush;
-  logic                                  batch_valid;
-  logic                                  batch_first;
-  logic                                  batch_last;
-  jet_entry_t                            lane      [LANES];
-  logic       [LANES-1:0][ ENTRY_W-1:0] lane_packed;
-  logic       [ ENTRY_W-1:0]             watch;
-  logic                                  done;
-  jet_entry_t                            list      [NUM_JETS];
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   flush;
+  logic                                   batch_valid;
+  logic                                   batch_first;
+  logic                                   batch_last;
+  jet_entry_t                             lane        [   LANES];
+  logic       [   LANES-1:0][ENTRY_W-1:0] lane_packed;
+  logic       [ ENTRY_W-1:0]              watch;
+  logic                                   done;
+  jet_entry_t                             list        [NUM_JETS];
   logic       [NUM_JETS-1:0][ENTRY_W-1:0] list_packed;
 
   mzg_jet_merge #(
@@ -94,9 +94,9 @@ module tb_jet_merge_sva
     bit          full;
     bit          rising;
     narrow = $urandom_range(2) == 0;
-    full = $urandom_range(2) == 0;
+    full   = $urandom_range(2) == 0;
     rising = $urandom_range(3) == 0;
-    most = $urandom_range(ARRIVALS);
+    most   = $urandom_range(ARRIVALS);
     picks.delete();
     for (int g = 0; g < int'(GROUPS); g++) begin
       seeds = full ? ARRIVALS : $urandom_range(most);
@@ -109,7 +109,8 @@ module tb_jet_merge_sva
           b = $urandom_range(LANES - 1);
         end while (plan[g][b].valid);
         plan[g][b].valid = 1'b1;
-        plan[g][b].et    = narrow ? JET_ET_W'($urandom_range(1, 6)) : JET_ET_W'($urandom_range(1, 65535));
+        plan[g][b].et = narrow ? JET_ET_W'($urandom_range(1, 6)) :
+            JET_ET_W'($urandom_range(1, 65535));
         if (rising) begin
           plan[g][b].et = JET_ET_W'(8000 * g + $urandom_range(1, narrow ? 3 : 7999));
         end
@@ -176,12 +177,14 @@ module tb_jet_merge_sva
     for (int n = 0; n < int'(CROSSINGS); n++) begin
       plan_crossing();
       if ($urandom_range(3) == 0) begin
-        repeat ($urandom_range(3, 12)) begin
+        repeat ($urandom_range(
+            3, 12
+        )) begin
           idle();
           @(posedge clk);
         end
         if (picks.size() != 0 && $urandom_range(4) != 0) begin
-          watch <= picks[$urandom_range(picks.size() - 1)];
+          watch <= picks[$urandom_range(picks.size()-1)];
         end else begin
           watch <= ENTRY_W'($urandom);
         end
@@ -193,8 +196,8 @@ module tb_jet_merge_sva
 
     passed = u_sva.lists;
     failed = u_sva.failures;
-    $display("lists %0d, lists of more than seven jets %0d, crossings cut by a flush %0d", u_sva.lists,
-             u_sva.full_lists, flushed);
+    $display("lists %0d, lists of more than seven jets %0d, crossings cut by a flush %0d",
+             u_sva.lists, u_sva.full_lists, flushed);
     // A flush cuts its own crossing and can drop the list of the one before
     if (u_sva.lists + 2 * flushed < CROSSINGS || u_sva.full_lists == 0 || flushed == 0) begin
       $error("expected %0d lists less those cut, some above seven jets and some cut", CROSSINGS);
