@@ -2,7 +2,7 @@ Merzig-BDT design description
 =============================
 
 The block is one fixed-latency pipeline on a single 360 MHz clock. A crossing enters as 48
-link frames of nine words and leaves as two output frames of nine words. Every stage
+link frames of nine words and leaves as three output frames of nine words. Every stage
 carries a valid bit and the 12-bit crossing tag, and there is no backpressure, so the
 latency cannot depend on occupancy, lane mask or model.
 
@@ -51,10 +51,14 @@ Units
      - a register value taken at phase 0 and presented where a unit uses it
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
+   * - ``mzg_jet_finder``, ``mzg_jet_stream``, ``mzg_jet_energy``, ``mzg_jet_merge``
+     - jet seeds over a 9 by 9 window, raw sum and donut strips, pileup-corrected jet ET,
+       running top seven, count and jet HT
    * - ``mzg_out_framer``
-     - object split of the two lists, two output lanes with crossing-seeded CRC-16
+     - object split of the two lists, jet lane, three output lanes with crossing-seeded
+       CRC-16
    * - ``mzg_monitor``, ``mzg_monitor_slot``
-     - ten spy and playback slots, capture start at the lane's first ``sof``, playback read
+     - eleven spy and playback slots, capture start at the lane's first ``sof``, playback read
        ahead of the aligner's read slot, MON register window
    * - ``mzg_ram_sp``
      - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
@@ -102,8 +106,8 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
      - 2
      - 50
 
-The energy sums start at the cluster event and are delayed to meet the sorted list, so
-they add nothing to L.
+The energy sums and the jet finder start at the cluster event and are delayed to meet the
+sorted list, so they add nothing to L.
 
 Playback adds nothing to L either. The monitor presents word j of a played crossing N in
 cycle P(N)+A+j+2, in which the aligner's read slot holds that word, and the aligner selects
@@ -470,10 +474,177 @@ of ensemble 1 latch and clear with those of ensemble 0, at the first candidate o
 as seen on ensemble 0's engine 0, because both ensembles see the same crossings in the
 same cycles.
 
+Jet finder
+----------
+
+The jet finder copies the ET of the gated grid at the cluster event, because the cluster
+finder replaces its snapshot four cycles later, and streams the copy in eight groups of three
+eta rows, one group a cycle. Summing the 81 towers of every position in one cycle would cost
+more than the cluster finder, while the box sums and the window maximum are separable: a phi
+pass works on the three rows of the group that arrives, and an eta pass reads a buffer of the
+groups around the one that finishes. The maximum orders towers by the key {E, inverted
+position index}, which is a total order, so the separable maximum is exact. Within a row the
+key is {E, ~phi}, and across the rows of a window the relative row takes the place of eta.
+
+Schedule
+~~~~~~~~
+
+Cycles count from the cluster event (cycle 0), and F is the group, 0 to 7. Each stage works
+in the cycle given and registers its result at the end of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Stage
+     - Cycle
+     - Work
+   * - snapshot
+     - 0
+     - ET of the 768 towers copied, then shifted down one group a cycle
+   * - phi pass
+     - 1+F, 2+F
+     - sums of three and nine towers, maximum of two, four and then nine keys, with wrap
+   * - buffer
+     - 3+F to 10+F
+     - group F in slot s in cycle 3+F+s
+   * - maximum
+     - 5+F, 6+F
+     - F in slot 2: maxima of the window rows shared by the three rows of F and of the rows
+       that differ, then the seed flags
+   * - seed columns
+     - 7+F
+     - F in slot 4: the seed of each block of 3 rows by 4 columns and its column sums
+   * - lane
+     - 8+F to 11+F
+     - three-row parts, R and the strips, pileup estimate, jet ET
+   * - presort
+     - 12+F, 13+F
+     - pair order of the eight lanes, rank and select of six
+   * - merge
+     - 14+F
+     - running top seven
+   * - count and jet HT
+     - 12+F to 15+F
+     - masked jet ET, pairs, halves, accumulation
+   * - output register
+     - 23
+     - list, count, overflow and HT of the crossing
+
+The list of the crossing is complete in cycle 22 and the sums in cycle 23, which is still
+before the first batch of the next crossing reaches the merge. ``jet_stages`` is 24, and the
+balancing delay of 11 stages brings the list to the sorted list 35 cycles after the cluster
+event, so L stays 50. The unit checks ``jet_stages`` against its own stage count at
+elaboration.
+
+Buffer and crossing tags
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer holds eight groups. The maximum of F needs rows 3F-4 to 3F+6 (groups F-2 to F+2)
+and reads them when F sits in slot 2. The strips need rows 3F-7 to 3F+9 (groups F-3 to F+3)
+and are read when F sits in slot 4. A group therefore finishes while the next crossing
+streams in, and the buffer holds groups of two crossings. Every slot carries a two-bit
+crossing number, its group number and the crossing's registers, and shifts every cycle,
+idle cycles included, so a group always sits in slot s exactly s cycles after it entered. A
+slot of another crossing reads as zero for the group that finishes, which is what makes rows
+outside eta 0 to 23 read as zero. Clearing the buffer at a crossing's start would instead
+drop the rows that the last groups of the previous crossing still need.
+
+Whether a slot belongs to the crossing of F is decided one cycle ahead, from the slots before
+they shift, so the masks leave flops. The maximum's masks load three rows of keys in every
+column, so they are kept as one copy per column with the ``keep`` attribute.
+
+Seeds and lanes
+~~~~~~~~~~~~~~~
+
+A tower is a seed when the window maximum sits at its own place and its ET passes
+JET_SEED_THR. The own row of a tower lies in one of the two halves of the shared window rows,
+so the flag is a few compares of registered keys, with no select between them. Two seeds are
+at least five rows or five columns apart, so a block of three rows by four columns holds one
+seed at most, and an AND-OR takes it to one of eight lanes. Each lane carries the seed's
+column: the nine-tower sums of rows -7 to 9 and the three-tower sums beside the window in rows
+-4 to 6, all masked to the crossing. The lane picks the rows of the seed's own row in the
+group, sums R and the four strips, forms the three sums that each leave out one strip beside
+the six strip compares, and selects the one without the highest strip. The last stage
+subtracts, clamps and saturates.
+
+Merge
+~~~~~
+
+At most six of the eight lanes hold a jet, because three adjacent rows hold at most six
+seeds. The presort compares each pair of lanes in one stage and ranks and selects in the
+next. The merge into the held list is the one loop of the unit, as in the sorter, but both
+lists are ordered, so the arrivals that beat a held entry and the held entries that an
+arrival does not beat are each a run from the top. A shift is read from two neighbouring
+compares, with no count in the loop. The first batch of a crossing replaces the list after
+the merge, which keeps that select out of the loop. Count and jet HT add every jet of a
+batch, not only those that stay in the list.
+
+``make formal-jet_merge`` proves at three lanes, two arrivals and a list of three that the
+finished list holds exactly the highest entries of the crossing: for a watched value chosen
+freely, the list holds as many entries above it and at or above it as the crossing did, up to
+the list length. ``make sva-jet_merge`` runs the same properties in the simulator at full size.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The copy of the grid takes 9,216 flops and the buffer most of the rest, about 55,000
+registers in all. ``make synth-mzg_jet_finder`` gives 175,381 cells and 25,697 um^2, and the
+tool's layout estimate meets the clock with 169 ps to spare. The unit layout
+(``make pnr-mzg_jet_finder``) has 194,953 cells in 29,428 um^2, under half of the cluster
+finder's 422,275 cells, and meets setup with 353 ps at WC and hold with 36 ps at WC and 16 ps at
+BC. Its latest output arrives at 480 ps of the 833 ps budget. The routed netlist is equal to
+the RTL.
+
+Four paths set the stage split, each first seen with negative slack in synthesis before
+buffering:
+
+- The slot masks of the maximum load three rows of keys in every column. They are decided one
+  cycle ahead, kept per column, and applied after the first compare of a slot's rows.
+- Two compare-and-select levels in the seed stage were replaced by compares of the two halves
+  against each other and against the rows that differ.
+- The lane's last stage held a three-input sum before the clamp. The pileup estimate is now
+  selected in the stage before, so the last stage holds one subtraction.
+- The presort's pair compares, rank and select did not fit one stage, and a count in the merge
+  loop did not either. The presort takes two stages, which set ``jet_stages`` to 24.
+
+Jet lane and the jet tag check
+------------------------------
+
+The jet finder reads the same cluster event as the energy sums and delivers its list in the
+cycle the sorted lists reach the framer, with the tag of the crossing it was found in. The
+top level asserts that the jet list and list 0 are valid in the same cycles with equal tags,
+and that the three lanes are valid and start their frames together.
+
+The framer builds the lane 2 payload beside the object lanes in the stage in front of the
+frame register. A jet word only places the fields of a valid entry and zeroes the others,
+and word 7 packs jet HT, count, overflow and JET_PU_EN, so the stage gains no logic depth.
+The frame register grows by eight words and the jet tag, and the word sequencer, CRC and
+trailer logic run per lane as before. Lanes 0 and 1 are built exactly as in release 1.1.
+Lane 2's CRC is seeded with the frame's crossing from list 0, the same seed as lanes 0 and
+1, so a jet list with a wrong tag changes only lane 2's tag-error bit and never the CRC.
+
+The framer puts the jet tag on ``out_jet_tag_o`` at word 0, beside ``out_tag_o``. The tag
+checker compares both with its counter in the same cycle and answers at word 1:
+
+- ``tag_err_o`` for the object tag or a word 0 at the wrong phase, which marks lane 1 word
+  6 bit 9 and the status byte of all three lanes,
+- ``jet_tag_err_o`` for a jet tag that differs from the counter, which marks only lane 2's
+  status byte (a phase error is already flagged on every lane by the object check),
+- ``frame_tag_err_o``, the OR of the two, which counts once in TAG_ERR_COUNT and sets STATUS
+  bit 0.
+
+The three jet registers are plain flops in the register file, wired straight to the finder,
+which takes each one at phase 0 of a crossing like the other datapath registers. A write of
+0 to JET_SEED_THR is refused through the same value check as ORBIT_LEN, and an assertion
+keeps the register above zero. STATUS bit 15 is set by the valid jet list with its overflow
+flag at the framer's input, the cycle in which the list overflow bits are set for the same
+crossing.
+
 Monitoring block
 ----------------
 
-Each of the ten slots owns one 1,152 by 34-bit memory behind ``mzg_ram_sp``, which maps it
+Each of the eleven slots owns one 1,152 by 34-bit memory behind ``mzg_ram_sp``, which maps it
 onto one ``fakeram7_2048x39`` macro. A capture or playback uses the memory port every cycle,
 so the host reaches a slot only while it is idle.
 
@@ -496,6 +667,11 @@ until the monitor answers and one more for the registered answer. The monitor ma
 in 0xA000 to 0xBFFF. Both model regions go to the model window with the whole word address
 ``paddr[15:2]``, so the swap unit can tell the two ensembles apart. The monitor's three
 event pulses set STATUS bits 9 to 11.
+
+The output slots follow ``MON_OUT_SLOTS``, which equals the package's ``OUT_LANES``, so slot
+10 on lane 2 is one more output slot instance with its own macro and the start rule of
+slots 8 and 9. The 4-bit slot select still covers slots 0 to 10, and the MON_ARM, MON_STOP,
+MON_WINDOW and MON_SLOT_STATUS decodes are sized by ``MON_SLOTS``.
 
 Design rules
 ------------
