@@ -55,7 +55,7 @@ for path in sys.argv[1:]:
     with open(path, "w") as dst:
         dst.write(text)
 PY
-cp rtl/mzg_pkg.sv dv/mutants/formal/${ID}_*.sv "$WORK/stripped/"
+cp rtl/*_pkg.sv dv/mutants/formal/${ID}_*.sv "$WORK/stripped/"
 cp "$CONFIG" "$WORK/stripped/$ID.sby"
 
 # PROOF
