@@ -14,6 +14,13 @@ package mzg_ref_pkg;
   localparam int REF_WPS         = 4;
   localparam int REF_ENSEMBLES   = 2;
   localparam int REF_IMAGE_WORDS = REF_NODES + REF_WPS + REF_LEAVES;
+  localparam int REF_OUT_LANES   = 3;
+  localparam int REF_JET_LANE    = 2;
+  localparam int REF_JETS_SENT   = 7;
+  localparam int REF_JET_SEEDS   = 30;   // seeds at least five rows or columns apart
+  localparam int REF_JET_HALF    = 4;    // 9 by 9 window
+  localparam int REF_STRIP_NEAR  = 5;    // donut strips 5 to 7 towers out
+  localparam int REF_STRIP_FAR   = 7;
 
   // RANDOM NUMBERS
   // A private generator keeps stimulus identical in every simulator for one seed.
@@ -206,6 +213,9 @@ package mzg_ref_pkg;
     bit [1:0]  wp_sel;
     bit [3:0]  wp_mask1;
     bit [3:0]  split;
+    bit [11:0] jet_seed_thr;
+    bit        jet_pu_en;
+    bit [15:0] jet_ht_thr;
 
     function new();
       reset();
@@ -221,6 +231,9 @@ package mzg_ref_pkg;
       wp_sel    = 2'd0;
       wp_mask1  = 4'd0;
       split     = 4'd0;
+      jet_seed_thr = 12'd1;
+      jet_pu_en    = 1'b0;
+      jet_ht_thr   = 16'd0;
     endfunction
 
     function void copy_from(mzg_ref_regs other);
@@ -232,6 +245,9 @@ package mzg_ref_pkg;
       wp_sel    = other.wp_sel;
       wp_mask1  = other.wp_mask1;
       split     = other.split;
+      jet_seed_thr = other.jet_seed_thr;
+      jet_pu_en    = other.jet_pu_en;
+      jet_ht_thr   = other.jet_ht_thr;
     endfunction
   endclass
 
@@ -256,6 +272,7 @@ package mzg_ref_pkg;
     bit        unlocked;
     bit        bad_frame;
     bit        tag_error;
+    bit        jet_tag_error;
     int        bank_index[REF_ENSEMBLES];
     bit        bank_valid[REF_ENSEMBLES];
 
@@ -289,8 +306,23 @@ package mzg_ref_pkg;
     int        met_phi;
     longint    column_sum[REF_PHI];
 
+    // jet seeds in raster order, then the counted jets in rank order
+    int        jet_seeds;
+    int        jet_seed_eta[REF_JET_SEEDS];
+    int        jet_seed_phi[REF_JET_SEEDS];
+    longint    jet_raw[REF_JET_SEEDS];
+    longint    jet_strip[REF_JET_SEEDS][4];   // upper, lower, right, left
+    longint    jet_pileup[REF_JET_SEEDS];
+    int        jet_value[REF_JET_SEEDS];
+    int        jet_count;
+    int        jet_rank[REF_JET_SEEDS];       // seed of each counted jet, largest first
+    bit        jet_overflow;
+    bit        jet_pu_en;
+    int        jet_ht;
+    bit [31:0] jet_word[REF_JETS_SENT];
+
     // output frames
-    bit [31:0] out[2][9];
+    bit [31:0] out[REF_OUT_LANES][9];
 
     function void clear_input();
       for (int l = 0; l < REF_LANES; l++) begin
@@ -301,6 +333,7 @@ package mzg_ref_pkg;
       unlocked   = 1'b0;
       bad_frame  = 1'b0;
       tag_error  = 1'b0;
+      jet_tag_error = 1'b0;
       bank_index = '{0, 0};
       bank_valid = '{1'b0, 1'b0};
     endfunction
@@ -313,6 +346,7 @@ package mzg_ref_pkg;
       unlocked   = other.unlocked;
       bad_frame  = other.bad_frame;
       tag_error  = other.tag_error;
+      jet_tag_error = other.jet_tag_error;
       bank_index = other.bank_index;
       bank_valid = other.bank_valid;
     endfunction
@@ -560,6 +594,127 @@ package mzg_ref_pkg;
       met_phi = ((z + 128) >> 8) & 8'hFF;
     endfunction
 
+    // JETS
+    function int tower_index(int eta, int phi);
+      return eta * REF_PHI + (phi + REF_PHI) % REF_PHI;
+    endfunction
+
+    // The seed's key is the largest of its 9 by 9 window: E above every tower with a lower
+    // index and at least every tower with a higher one. Rows outside the grid read as zero.
+    function bit is_jet_seed(int eta, int phi, int thr);
+      int e;
+      int own;
+      e = et[eta][phi];
+      own = tower_index(eta, phi);
+      if (e < ((thr < 1) ? 1 : thr)) return 0;
+      for (int de = -REF_JET_HALF; de <= REF_JET_HALF; de++) begin
+        for (int dp = -REF_JET_HALF; dp <= REF_JET_HALF; dp++) begin
+          int w;
+          if (de == 0 && dp == 0) continue;
+          if (eta + de < 0 || eta + de >= REF_ETA) continue;
+          w = e_at(eta + de, phi + dp);
+          if (tower_index(eta + de, phi + dp) < own) begin
+            if (!(e > w)) return 0;
+          end else begin
+            if (!(e >= w)) return 0;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
+    function longint block_sum(int eta_low, int eta_high, int phi_low, int phi_high);
+      longint sum;
+      sum = 0;
+      for (int r = eta_low; r <= eta_high; r++)
+        for (int c = phi_low; c <= phi_high; c++) sum += e_at(r, c);
+      return sum;
+    endfunction
+
+    // larger J first, ties to the lower seed index
+    function bit jet_before(int a, int b);
+      if (jet_value[a] != jet_value[b]) return jet_value[a] > jet_value[b];
+      return tower_index(jet_seed_eta[a], jet_seed_phi[a]) < tower_index(jet_seed_eta[b], jet_seed_phi[b]);
+    endfunction
+
+    function void find_jets(mzg_ref_regs regs);
+      longint ht_sum;
+      jet_seeds = 0;
+      jet_pu_en = regs.jet_pu_en;
+      for (int eta = 0; eta < REF_ETA; eta++) begin
+        for (int phi = 0; phi < REF_PHI; phi++) begin
+          if (is_jet_seed(eta, phi, int'(regs.jet_seed_thr))) begin
+            // two seeds are five apart, so more than 30 means the rule above is broken
+            if (jet_seeds == REF_JET_SEEDS) $fatal(1, "more than %0d jet seeds in one crossing", REF_JET_SEEDS);
+            jet_seed_eta[jet_seeds] = eta;
+            jet_seed_phi[jet_seeds] = phi;
+            jet_seeds++;
+          end
+        end
+      end
+
+      // raw sum, strips and jet ET
+      for (int s = 0; s < jet_seeds; s++) begin
+        int eta;
+        int phi;
+        longint largest;
+        eta = jet_seed_eta[s];
+        phi = jet_seed_phi[s];
+        jet_raw[s] = block_sum(eta - REF_JET_HALF, eta + REF_JET_HALF, phi - REF_JET_HALF, phi + REF_JET_HALF);
+        jet_strip[s][0] = block_sum(eta + REF_STRIP_NEAR, eta + REF_STRIP_FAR, phi - REF_JET_HALF, phi + REF_JET_HALF);
+        jet_strip[s][1] = block_sum(eta - REF_STRIP_FAR, eta - REF_STRIP_NEAR, phi - REF_JET_HALF, phi + REF_JET_HALF);
+        jet_strip[s][2] = block_sum(eta - REF_JET_HALF, eta + REF_JET_HALF, phi + REF_STRIP_NEAR, phi + REF_STRIP_FAR);
+        jet_strip[s][3] = block_sum(eta - REF_JET_HALF, eta + REF_JET_HALF, phi - REF_STRIP_FAR, phi - REF_STRIP_NEAR);
+        largest = 0;
+        jet_pileup[s] = 0;
+        for (int k = 0; k < 4; k++) begin
+          jet_pileup[s] += jet_strip[s][k];
+          if (jet_strip[s][k] > largest) largest = jet_strip[s][k];
+        end
+        jet_pileup[s] -= largest;
+        if (regs.jet_pu_en)
+          jet_value[s] = int'(sat16((jet_raw[s] > jet_pileup[s]) ? jet_raw[s] - jet_pileup[s] : 0));
+        else
+          jet_value[s] = int'(sat16(jet_raw[s]));
+      end
+
+      // counted jets in rank order
+      jet_count = 0;
+      for (int s = 0; s < jet_seeds; s++) begin
+        if (jet_value[s] > 0) begin
+          jet_rank[jet_count] = s;
+          jet_count++;
+        end
+      end
+      for (int a = 0; a < jet_count; a++) begin
+        int best;
+        best = a;
+        for (int b = a + 1; b < jet_count; b++) if (jet_before(jet_rank[b], jet_rank[best])) best = b;
+        if (best != a) begin
+          int keep;
+          keep = jet_rank[a];
+          jet_rank[a] = jet_rank[best];
+          jet_rank[best] = keep;
+        end
+      end
+      jet_overflow = jet_count > REF_JETS_SENT;
+
+      ht_sum = 0;
+      for (int n = 0; n < jet_count; n++)
+        if (jet_value[jet_rank[n]] >= int'(regs.jet_ht_thr)) ht_sum += jet_value[jet_rank[n]];
+      jet_ht = int'(sat16(ht_sum));
+
+      for (int n = 0; n < REF_JETS_SENT; n++) begin
+        if (n < jet_count) begin
+          int s;
+          s = jet_rank[n];
+          jet_word[n] = {1'b1, 5'h0, 5'(jet_seed_phi[s]), 5'(jet_seed_eta[s]), 16'(jet_value[s])};
+        end else begin
+          jet_word[n] = '0;
+        end
+      end
+    endfunction
+
     // CLASSIFY AND SORT
     function void classify(mzg_ref_bank banks[REF_ENSEMBLES], mzg_ref_regs regs);
       int total[2];
@@ -663,8 +818,12 @@ package mzg_ref_pkg;
       if (split != 0)
         out[1][7] = {12'h0, 4'(split), 7'h0, !bank_valid[1], 1'(bank_index[1]), list_overflow[1],
                      6'(list_count[1])};
-      for (int lane = 0; lane < 2; lane++) begin
+      for (int n = 0; n < REF_JETS_SENT; n++) out[REF_JET_LANE][n] = jet_word[n];
+      out[REF_JET_LANE][7] = {9'h0, jet_pu_en, jet_overflow, 5'(jet_count), 16'(jet_ht)};
+      for (int lane = 0; lane < REF_OUT_LANES; lane++) begin
         out[lane][8] = {16'h0, 6'(lane), tag == 0, 1'b0, status};
+        // a jet tag error marks lane 2 alone
+        if (lane == REF_JET_LANE && jet_tag_error) out[lane][8][3] = 1'b1;
         out[lane][8][31:16] = frame_crc(tag, out[lane]);
       end
     endfunction
@@ -677,6 +836,7 @@ package mzg_ref_pkg;
       find_seeds(regs);
       classify(banks, regs);
       energy_sums(regs);
+      find_jets(regs);
       build_frames();
     endfunction
 
