@@ -38,6 +38,9 @@ package mzg_ref_chip_pkg;
   localparam int unsigned A_RATE_COUNT4   = 32'h0B0;
   localparam int unsigned A_WP_MASK1      = 32'h0C0;
   localparam int unsigned A_OBJ_SPLIT     = 32'h0C4;
+  localparam int unsigned A_JET_SEED_THR  = 32'h0C8;
+  localparam int unsigned A_JET_PU_EN     = 32'h0CC;
+  localparam int unsigned A_JET_HT_THR    = 32'h0D0;
   localparam int unsigned A_CALIB_FACTOR  = 32'h1000;
   localparam int unsigned A_BIN_EDGE      = 32'h1800;
   localparam int unsigned A_LANE_ERR      = 32'h2000;
@@ -64,8 +67,8 @@ package mzg_ref_chip_pkg;
   localparam bit [31:0] SWAP_CANCEL = 32'h8000_0000;
 
   localparam bit [31:0] ID_VALUE      = 32'h4D5A_4742;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
-  localparam int        STATUS_BITS   = 15;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam int        STATUS_BITS   = 16;
 
   // STATUS BITS
   localparam int ST_TAG_ERR   = 0;
@@ -80,6 +83,7 @@ package mzg_ref_chip_pkg;
   localparam int ST_SEAL_FAIL1 = 12;
   localparam int ST_SWAP1     = 13;
   localparam int ST_LIST1_OVF = 14;
+  localparam int ST_JET_OVF   = 15;
 
   // Receiver class codes, -1 for a good frame
   localparam int CLS_GOOD      = -1;
@@ -218,7 +222,7 @@ package mzg_ref_chip_pkg;
     longint          p_time;
     int              tag;
     int              anchor;
-    bit [31:0]       words[2][9];
+    bit [31:0]       words[REF_OUT_LANES][9];
     mzg_ref_crossing detail;
     mzg_ref_regs     regs;
   endclass
@@ -389,9 +393,9 @@ package mzg_ref_chip_pkg;
     int          joint_fires;      // crossings at which both stores fired
 
     // per-cycle outputs
-    bit          out_valid[2];
-    bit          out_sof[2];
-    bit [31:0]   out_data[2];
+    bit          out_valid[REF_OUT_LANES];
+    bit          out_sof[REF_OUT_LANES];
+    bit [31:0]   out_data[REF_OUT_LANES];
 
     function new(bit snoop_mode);
       snoop = snoop_mode;
@@ -455,7 +459,7 @@ package mzg_ref_chip_pkg;
       stores[1].reset();
       swaps_fired = 0;
       joint_fires = 0;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < REF_OUT_LANES; i++) begin
         out_valid[i] = 0;
         out_sof[i] = 0;
         out_data[i] = '0;
@@ -802,6 +806,7 @@ package mzg_ref_chip_pkg;
 
       // flags and rates
       for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
+      if (x.jet_overflow) status[ST_JET_OVF] = 1;
       list_flags(x);
       if (slot.tag == 0) begin
         for (int k = 0; k < 8; k++) begin
@@ -883,14 +888,14 @@ package mzg_ref_chip_pkg;
     function void drive_outputs();
       longint next;
       next = cycle + 1;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < REF_OUT_LANES; i++) begin
         out_valid[i] = 0;
         out_sof[i] = 0;
         out_data[i] = '0;
       end
       while (outputs.size() > 0 && outputs[0].start + 8 < next) void'(outputs.pop_front());
       if (outputs.size() > 0 && outputs[0].start <= next) begin
-        for (int i = 0; i < 2; i++) begin
+        for (int i = 0; i < REF_OUT_LANES; i++) begin
           out_valid[i] = 1;
           out_sof[i] = outputs[0].start == next;
           out_data[i] = outputs[0].words[i][next - outputs[0].start];
@@ -1064,6 +1069,28 @@ package mzg_ref_chip_pkg;
             regs_written = 1;
           end
           rdata = {28'h0, regs.split};
+        end
+        A_JET_SEED_THR: begin
+          if (write) begin
+            if (!snoop && wdata[11:0] == 0) return 1;
+            regs.jet_seed_thr = wdata[11:0];
+            regs_written = 1;
+          end
+          rdata = {20'h0, regs.jet_seed_thr};
+        end
+        A_JET_PU_EN: begin
+          if (write) begin
+            regs.jet_pu_en = wdata[0];
+            regs_written = 1;
+          end
+          rdata = {31'h0, regs.jet_pu_en};
+        end
+        A_JET_HT_THR: begin
+          if (write) begin
+            regs.jet_ht_thr = wdata[15:0];
+            regs_written = 1;
+          end
+          rdata = {16'h0, regs.jet_ht_thr};
         end
         A_COUNTER_CLEAR: begin
           if (write) begin
