@@ -3,7 +3,7 @@ package mzg_ref_monitor_pkg;
   import mzg_ref_chip_pkg::*;
 
   // SLOTS
-  localparam int REF_MON_SLOTS     = 10;
+  localparam int REF_MON_SLOTS     = 11;
   localparam int MON_INPUTS    = 8;
   localparam int MON_FRAMES    = 128;
   localparam int MON_WORDS     = 9 * MON_FRAMES;
@@ -91,9 +91,9 @@ package mzg_ref_monitor_pkg;
     int        now_crossing;
     longint    now_abs;
     int        now_depth;
-    bit        port_valid[2];
-    bit        port_sof[2];
-    bit [31:0] port_data[2];
+    bit        port_valid[REF_OUT_LANES];
+    bit        port_sof[REF_OUT_LANES];
+    bit [31:0] port_data[REF_OUT_LANES];
 
     // pending end of cycle
     bit [REF_MON_SLOTS-1:0] stop_request;
@@ -138,7 +138,7 @@ package mzg_ref_monitor_pkg;
       now_crossing = 0;
       now_abs = 0;
       now_depth = 8;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < REF_OUT_LANES; i++) begin
         port_valid[i] = 0;
         port_sof[i] = 0;
         port_data[i] = '0;
@@ -214,7 +214,7 @@ package mzg_ref_monitor_pkg;
         end
         A_MON_WINDOW: begin
           if (write) begin
-            if (rules && wdata[3:0] > 9) return 1;
+            if (rules && wdata[3:0] > REF_MON_SLOTS - 1) return 1;
             window = int'(wdata[3:0]);
           end
           rdata = 32'(window);
@@ -230,9 +230,9 @@ package mzg_ref_monitor_pkg;
 
     function bit arm(bit [31:0] wdata, bit rules);
       int        crossing;
-      bit [9:0]  named;
+      bit [REF_MON_SLOTS-1:0] named;
       crossing = int'(wdata[11:0]);
-      named = wdata[25:16];
+      named = wdata[16+:REF_MON_SLOTS];
       if (rules) begin
         if (crossing >= chip.orbit_len_in_force || named == '0) return 1;
         for (int s = 0; s < REF_MON_SLOTS; s++) begin
@@ -240,7 +240,7 @@ package mzg_ref_monitor_pkg;
           if (named[s] && s < MON_INPUTS && mode[s]) return 1;
         end
       end
-      arm_value = {6'h0, named, 4'h0, wdata[11:0]};
+      arm_value = {5'h0, named, 4'h0, wdata[11:0]};
       for (int s = 0; s < REF_MON_SLOTS; s++) begin
         if (named[s]) begin
           for (int a = 0; a < MON_WORDS; a++) begin
@@ -339,7 +339,7 @@ package mzg_ref_monitor_pkg;
       now_crossing = chip.crossing;
       now_abs      = chip.abs_crossing;
       now_depth    = chip.align_in_force;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < REF_OUT_LANES; i++) begin
         port_valid[i] = chip.out_valid[i];
         port_sof[i]   = chip.out_sof[i];
         port_data[i]  = chip.out_data[i];

@@ -4,8 +4,8 @@ mzg_ref_monitor monitor;
 
 // PORT RECORD
 // What the link sources drove and what the global-trigger receiver saw, per cycle: lanes 0 to
-// 47, then output lanes 0 and 1, each as {unknown, sof, valid, data}.
-typedef bit [34:0] mon_row_t[REF_LANES + 2];
+// 47, then output lanes 0 to 2, each as {unknown, sof, valid, data}.
+typedef bit [34:0] mon_row_t[REF_LANES + REF_OUT_LANES];
 
 bit       mon_recording;
 longint   mon_port_cycle;
@@ -34,15 +34,15 @@ always @(posedge clk) begin
   if (mon_recording) begin
     mon_row_t row;
     for (int l = 0; l < REF_LANES; l++) row[l] = {1'b0, link_sof[l] === 1'b1, link_valid[l] === 1'b1, 32'(link_data[l])};
-    for (int i = 0; i < 2; i++)
+    for (int i = 0; i < REF_OUT_LANES; i++)
       row[REF_LANES+i] = {$isunknown(out_data[i]), out_sof[i] === 1'b1, out_valid[i] === 1'b1, 32'(out_data[i])};
     mon_record[mon_port_cycle] = row;
   end
 end
 
 // HELPERS
-function automatic bit [31:0] mon_arm_word(bit [9:0] slots, int crossing);
-  return {6'h0, slots, 4'h0, 12'(crossing)};
+function automatic bit [31:0] mon_arm_word(bit [REF_MON_SLOTS-1:0] slots, int crossing);
+  return {5'h0, slots, 4'h0, 12'(crossing)};
 endfunction
 
 function automatic longint mon_p(longint abs_crossing);
@@ -71,7 +71,7 @@ task automatic mon_start(int orbit, int depth, bit with_model, int wp_style);
 endtask
 
 // Waits for the model to end every named slot, then leaves the device a few cycles.
-task automatic mon_wait_idle(bit [9:0] slots, int limit, string what);
+task automatic mon_wait_idle(bit [REF_MON_SLOTS-1:0] slots, int limit, string what);
   int waited;
   bit busy;
   waited = 0;
@@ -111,7 +111,7 @@ task automatic mon_expect_status(int slot, string what, int tolerance, output in
                   expected, tolerance));
 endtask
 
-task automatic mon_expect_done(bit [9:0] slots, string what);
+task automatic mon_expect_done(bit [REF_MON_SLOTS-1:0] slots, string what);
   int seen_count;
   for (int s = 0; s < REF_MON_SLOTS; s++) if (slots[s]) mon_expect_status(s, what, 0, seen_count);
 endtask
@@ -349,8 +349,8 @@ task automatic mon_write_taking_effect_at(longint target, int unsigned addr, bit
                                                  addr, value, done_at, target + 1, err));
 endtask
 
-task automatic mon_stop(bit [9:0] slots);
-  apb_write(A_MON_STOP, {22'h0, slots});
+task automatic mon_stop(bit [REF_MON_SLOTS-1:0] slots);
+  apb_write(A_MON_STOP, {21'h0, slots});
 endtask
 
 // A write that completes well inside a crossing, away from the phase 0 that samples it
@@ -872,16 +872,16 @@ task automatic test_mon_regs();
   apb_write(A_MON_MODE, 32'h02, 1);
   apb_write(A_MON_MODE, 32'h08);
   apb_write(A_MON_ARM, mon_arm_word(10'h008, 7), 1);
-  apb_write(A_MON_WINDOW, 32'd10, 1);
+  apb_write(A_MON_WINDOW, 32'd11, 1);
   apb_write(A_MON_WINDOW, 32'd1);
-  apb_expect(A_MON_WINDOW, 32'd1, 32'hFFFF_FFFF, "MON_WINDOW after a refused 10");
+  apb_expect(A_MON_WINDOW, 32'd1, 32'hFFFF_FFFF, "MON_WINDOW after a refused 11");
   apb_read(A_MON_DATA, data, 1);
   apb_read(A_MON_FLAGS + 8 * 1151, data, 1);
   apb_write(A_MON_DATA + 8 * 3, 32'h1234_5678, 1);
   apb_write(A_MON_STATUS + 4, 32'h0, 1);
   apb_write(A_MON_WINDOW, 32'd9, 1, 4'h7);
   apb_read(32'h8010, data, 1);
-  apb_read(32'h8068, data, 1);
+  apb_read(32'h806C, data, 1);
   apb_read(A_MON_END, data, 1);
   apb_read(A_MON_DATA + 2, data, 1);
   apb_expect(A_MON_STOP, 32'h0, 32'hFFFF_FFFF, "MON_STOP reads zero");
