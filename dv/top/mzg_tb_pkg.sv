@@ -209,6 +209,7 @@ package mzg_tb_pkg;
     scene_e    style;
     int        style_mix;       // 0 fixed style, 1 random mix per crossing
     int        count_plan[$];   // seeds of SCENE_COUNT crossing k, repeating
+    bit [15:0] planned[int][REF_ETA][REF_PHI];  // towers of every crossing with this tag
 
     // faults per lane and absolute crossing
     fault_e    fault[longint][REF_LANES];
@@ -307,7 +308,8 @@ package mzg_tb_pkg;
         scene.count = seeds;
       end
       scene.make(s);
-      grids[k] = scene.grid;
+      if (planned.exists(tag_of(k))) grids[k] = planned[tag_of(k)];
+      else grids[k] = scene.grid;
       // keep the cache short
       if (grids.exists(k - 8)) grids.delete(k - 8);
     endfunction

@@ -13,9 +13,9 @@ module mzg_top_ref
   input  logic [NUM_LANES-1:0][LANE_W-1:0]    link_data_i,
   input  logic                                fc_valid_i,
   input  logic [1:0]                          fc_code_i,
-  output logic [1:0]                          out_valid_o,
-  output logic [1:0]                          out_sof_o,
-  output logic [1:0][LANE_W-1:0]              out_data_o,
+  output logic [REF_OUT_LANES-1:0]            out_valid_o,
+  output logic [REF_OUT_LANES-1:0]            out_sof_o,
+  output logic [REF_OUT_LANES-1:0][LANE_W-1:0] out_data_o,
   input  logic [15:0]                         paddr_i,
   input  logic                                psel_i,
   input  logic                                penable_i,
@@ -102,7 +102,7 @@ module mzg_top_ref
         pslverr_o <= 1'b0;
       end
 
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < REF_OUT_LANES; i++) begin
         out_valid_o[i] <= chip.out_valid[i];
         out_sof_o[i]   <= chip.out_sof[i];
         out_data_o[i]  <= chip.out_data[i];

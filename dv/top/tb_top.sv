@@ -34,9 +34,9 @@ module tb_top;
   logic [NUM_LANES-1:0][LANE_W-1:0] link_data;
   logic                             fc_valid;
   logic [1:0]                       fc_code;
-  logic [1:0]                       out_valid;
-  logic [1:0]                       out_sof;
-  logic [1:0][LANE_W-1:0]           out_data;
+  logic [REF_OUT_LANES-1:0]             out_valid;
+  logic [REF_OUT_LANES-1:0]             out_sof;
+  logic [REF_OUT_LANES-1:0][LANE_W-1:0] out_data;
   logic                             irq;
 
   mzg_apb_if apb_bus (.clk(clk));
@@ -102,8 +102,8 @@ module tb_top;
   int     receiver_old_orbit_len;
   longint receiver_switch;     // cycle after the flush: frames starting earlier keep the old counter
   longint flush_cycle;         // flush cycle of the last re-timing
-  longint model_start[2];
-  longint word_failed[2];
+  longint model_start[REF_OUT_LANES];
+  longint word_failed[REF_OUT_LANES];
   longint n_cycles;
   longint n_quiet;
   int     write_sensitive;     // crossings whose output a write just before them changed
@@ -123,6 +123,7 @@ module tb_top;
   int     full_crossings;      // crossings with 36 candidates
   int     full_seen;
   int     mismatch_frames;
+  int     jet_overflow_frames; // frames whose crossing counted more than seven jets
   bit     expect_frames;
 
   // completion cycle of every APB transfer while track_transfers is set
@@ -137,10 +138,15 @@ module tb_top;
   longint    corrupt_start;      // word 0 cycle of the frame being corrupted
   int        lane1_crc_errors;   // corrupted frames the receiver caught
 
+  // lane 2 frames corrupted the same way, lanes 0 and 1 then decoded alone
+  int        corrupt_lane2;
+  longint    corrupt2_start;
+  int        lane2_crc_errors;
+
   // observed frames
-  int        seen_index[2];
-  longint    seen_start[2];
-  bit [31:0] seen_words[2][9];
+  int        seen_index[REF_OUT_LANES];
+  longint    seen_start[REF_OUT_LANES];
+  bit [31:0] seen_words[REF_OUT_LANES][9];
 
   // CHECK BOOKKEEPING
   function automatic void pass(string what);
@@ -208,16 +214,16 @@ module tb_top;
   always @(posedge clk) begin
     bit [31:0] data[REF_LANES];
     bit [31:0] rdata;
-    bit        in_valid[2];
-    bit        in_sof[2];
-    bit [31:0] in_data[2];
-    bit        model_valid[2];
-    bit        model_sof[2];
-    bit [31:0] model_data[2];
+    bit        in_valid[REF_OUT_LANES];
+    bit        in_sof[REF_OUT_LANES];
+    bit [31:0] in_data[REF_OUT_LANES];
+    bit        model_valid[REF_OUT_LANES];
+    bit        model_sof[REF_OUT_LANES];
+    bit [31:0] model_data[REF_OUT_LANES];
     longint    c;
     int        overruns;
     c = predictor.cycle;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       in_valid[i] = out_valid[i] === 1'b1;
       in_sof[i]   = out_sof[i] === 1'b1;
       in_data[i]  = out_data[i];
@@ -227,7 +233,7 @@ module tb_top;
 
     // The previous step left the model's outputs for this cycle. A low rst_n clears the
     // lanes at once, so a frame in flight is cut.
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       model_valid[i] = rst_n && predictor.out_valid[i];
       model_sof[i]   = rst_n && predictor.out_sof[i];
       model_data[i]  = predictor.out_data[i];
@@ -251,7 +257,7 @@ module tb_top;
 
     // A tag error is the one STATUS bit the model never sets. The check starts two cycles
     // after the enable, to allow for the interrupt register.
-    tag_irq_cycles = (rst_n && predictor.irq_enable == 9'h1) ? tag_irq_cycles + 1 : 0;
+    tag_irq_cycles = (rst_n && predictor.irq_enable == STATUS_BITS'(1)) ? tag_irq_cycles + 1 : 0;
     if (tag_irq_cycles > 2 && irq !== 1'b0 && !irq_reported) begin
       fail($sformatf("irq raised at cycle %0d with only the tag-error bit enabled", c), 1);
       irq_reported = 1;
@@ -262,8 +268,7 @@ module tb_top;
 
     if (!rst_n) begin
       expected_frames.delete();
-      seen_index[0] = -1;
-      seen_index[1] = -1;
+      for (int i = 0; i < REF_OUT_LANES; i++) seen_index[i] = -1;
       receiver_running = 0;
       receiver_switch = -1;
       previous_frame = null;
@@ -294,6 +299,11 @@ module tb_top;
         corrupt_lane1--;
       end
       if (c == corrupt_start + 3) in_data[1] ^= 32'h0000_0100;
+      if (corrupt_lane2 > 0 && in_valid[REF_JET_LANE] && in_sof[REF_JET_LANE]) begin
+        corrupt2_start = c;
+        corrupt_lane2--;
+      end
+      if (c == corrupt2_start + 3) in_data[REF_JET_LANE] ^= 32'h0000_0100;
       observe(c, in_valid, in_sof, in_data);
       expire(c);
     end
@@ -307,6 +317,7 @@ module tb_top;
     write_log.push_back(c);
     kind = register_kind(addr);
     if (kind >= 0 && predictor.running) phase_hit[kind][predictor.phase] = 1;
+    note_jet_write(addr);
     if (kind >= 0 && log_writes)
       $display("write %04h <= %08h completed in cycle %0d, crossing %0d phase %0d", addr, data, c,
                predictor.crossing, predictor.phase);
@@ -347,9 +358,10 @@ module tb_top;
   endfunction
 
   // Every output cycle against the model: valid and sof always, data inside frames
-  function automatic void compare_cycle(longint c, bit v[2], bit s[2], bit [31:0] d[2], bit model_v[2],
-                                        bit model_s[2], bit [31:0] model_d[2]);
-    for (int i = 0; i < 2; i++) begin
+  function automatic void compare_cycle(longint c, bit v[REF_OUT_LANES], bit s[REF_OUT_LANES],
+                                        bit [31:0] d[REF_OUT_LANES], bit model_v[REF_OUT_LANES],
+                                        bit model_s[REF_OUT_LANES], bit [31:0] model_d[REF_OUT_LANES]);
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       if (model_v[i] && model_s[i]) model_start[i] = c;
       n_cycles++;
       if (v[i] != model_v[i]) begin
@@ -368,8 +380,9 @@ module tb_top;
     end
   endfunction
 
-  function automatic void observe(longint c, bit v[2], bit s[2], bit [31:0] d[2]);
-    for (int i = 0; i < 2; i++) begin
+  function automatic void observe(longint c, bit v[REF_OUT_LANES], bit s[REF_OUT_LANES], bit [31:0] d[REF_OUT_LANES]);
+    bit all_done;
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       if (v[i]) begin
         if (s[i]) begin
           if (seen_index[i] > 0 && seen_index[i] < 9)
@@ -390,17 +403,28 @@ module tb_top;
         end
       end
     end
-    if (seen_index[0] == 9 && seen_index[1] == 9) begin
-      if (seen_start[0] != seen_start[1]) fail($sformatf("output lanes out of step: %0d and %0d", seen_start[0], seen_start[1]));
+    all_done = 1;
+    for (int i = 0; i < REF_OUT_LANES; i++) all_done &= seen_index[i] == 9;
+    if (all_done) begin
+      for (int i = 1; i < REF_OUT_LANES; i++)
+        if (seen_start[i] != seen_start[0])
+          fail($sformatf("output lanes out of step: lane 0 at %0d, lane %0d at %0d", seen_start[0], i, seen_start[i]));
       check_pair(seen_start[0]);
-      seen_index[0] = -1;
-      seen_index[1] = -1;
-    end else if (seen_index[0] == 9 && seen_index[1] != 8 && seen_index[1] != 9) begin
-      fail($sformatf("lane 0 frame at cycle %0d without lane 1", seen_start[0]));
-      seen_index[0] = -1;
-    end else if (seen_index[1] == 9 && seen_index[0] != 8 && seen_index[0] != 9) begin
-      fail($sformatf("lane 1 frame at cycle %0d without lane 0", seen_start[1]));
-      seen_index[1] = -1;
+      for (int i = 0; i < REF_OUT_LANES; i++) seen_index[i] = -1;
+      return;
+    end
+    // a finished frame waits at most one cycle for the other lanes
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
+      bit alone;
+      if (seen_index[i] != 9) continue;
+      alone = 0;
+      for (int j = 0; j < REF_OUT_LANES; j++) begin
+        if (j != i && seen_index[j] != 8 && seen_index[j] != 9) begin
+          fail($sformatf("lane %0d frame at cycle %0d without lane %0d", i, seen_start[i], j));
+          alone = 1;
+        end
+      end
+      if (alone) seen_index[i] = -1;
     end
   endfunction
 
@@ -438,11 +462,14 @@ module tb_top;
       format_ok = 0;
     end
     tag = int'((rel / 9) % orbit_len);
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       crc = frame_crc(tag, seen_words[i]);
       if (i == 1 && t0 == corrupt_start) begin
         check(crc != seen_words[i][8][31:16], $sformatf("corrupted lane 1 frame at cycle %0d fails its CRC", t0));
         if (crc != seen_words[i][8][31:16]) lane1_crc_errors++;
+      end else if (i == REF_JET_LANE && t0 == corrupt2_start) begin
+        check(crc != seen_words[i][8][31:16], $sformatf("corrupted lane 2 frame at cycle %0d fails its CRC", t0));
+        if (crc != seen_words[i][8][31:16]) lane2_crc_errors++;
       end else if (crc != seen_words[i][8][31:16]) begin
         fail($sformatf("lane %0d frame at cycle %0d: CRC %04h, expected %04h for crossing %0d",
                        i, t0, seen_words[i][8][31:16], crc, tag));
@@ -466,6 +493,15 @@ module tb_top;
       format_ok = 0;
     end
     if (flags_word[9]) fail($sformatf("frame at cycle %0d, crossing %0d: tag error flagged", t0, tag));
+    // lane 2 carries the same status byte, its tag-error bit also set by a jet tag error
+    if (seen_words[REF_JET_LANE][8][2:0] != {flags_word[8], flags_word[1], flags_word[0]} ||
+        (flags_word[9] && !seen_words[REF_JET_LANE][8][3])) begin
+      fail($sformatf("frame at cycle %0d: lane 2 status byte %02h disagrees with lane 1 word 6 %08h", t0,
+                     seen_words[REF_JET_LANE][8][7:0], flags_word));
+      format_ok = 0;
+    end
+    if (seen_words[REF_JET_LANE][8][3] && !flags_word[9])
+      fail($sformatf("frame at cycle %0d, crossing %0d: lane 2 tag-error bit set, a jet tag error", t0, tag));
 
     // expected frame
     while (expected_frames.size() > 0 && expected_frames[0].start < t0) begin
@@ -478,6 +514,7 @@ module tb_top;
     end
     e = expected_frames.pop_front();
     if (e.tag != tag) fail($sformatf("frame at cycle %0d: model crossing %0d, anchor counter %0d", t0, e.tag, tag));
+    if (e.detail.jet_count > REF_JETS_SENT) jet_overflow_frames++;
     if (t0 - e.p_time != longint'(e.anchor))
       fail($sformatf("frame of crossing %0d: word 0 %0d cycles after phase 0, expected %0d", e.tag,
                      t0 - e.p_time, e.anchor));
@@ -541,7 +578,7 @@ module tb_top;
   endfunction
 
   function automatic bit same_words(mzg_ref_crossing x, int last_word);
-    for (int i = 0; i < 2; i++)
+    for (int i = 0; i < REF_OUT_LANES; i++)
       for (int j = 0; j <= last_word; j++) if (seen_words[i][j] != x.out[i][j]) return 0;
     return 1;
   endfunction
@@ -563,11 +600,18 @@ module tb_top;
     // the frame whose lane 1 was corrupted on the way in is judged from lane 0 alone
     if (t0 == corrupt_start) begin
       check_lane0_alone(e);
+      check(lane_matches(REF_JET_LANE, e), $sformatf("crossing %0d: lane 2 whole beside a corrupted lane 1", e.tag));
+      return;
+    end
+    if (t0 == corrupt2_start) begin
+      check(lane_matches(0, e) && lane_matches(1, e),
+            $sformatf("crossing %0d: lanes 0 and 1 decode alone to the model's frame beside a corrupted lane 2", e.tag));
       return;
     end
     same = 1;
-    for (int i = 0; i < 2; i++)
+    for (int i = 0; i < REF_OUT_LANES; i++)
       for (int j = 0; j < 9; j++) if (seen_words[i][j] != e.words[i][j]) same = 0;
+    note_jet_cover(e);
 
     // with no split the ensemble-1 and split fields stay zero, as in release 1.0
     if (e.regs.split == 0)
@@ -582,7 +626,7 @@ module tb_top;
       bit differs;
       earlier = recompute(e, previous_frame.regs);
       differs = 0;
-      for (int i = 0; i < 2; i++)
+      for (int i = 0; i < REF_OUT_LANES; i++)
         for (int j = 0; j < 9; j++) if (earlier.out[i][j] != e.words[i][j]) differs = 1;
       if (differs) write_sensitive++;
     end
@@ -642,15 +686,46 @@ module tb_top;
       if (same_words(later, 7))
         fail($sformatf("crossing %0d matches the registers of the next crossing, so it took a write one crossing early", e.tag));
     end
+    if (!lane_matches(REF_JET_LANE, e)) explain_jets(e);
     if (mismatch_frames <= PRINT_LIMIT) describe_mismatch(e);
   endfunction
 
+  function automatic bit lane_matches(int lane, mzg_ref_out e);
+    for (int j = 0; j < 9; j++) if (seen_words[lane][j] != e.words[lane][j]) return 0;
+    return 1;
+  endfunction
+
+  // Jet words 0 to 7 of a neighbouring crossing in lane 2 point at a jet delay line one
+  // crossing off.
+  function automatic void explain_jets(mzg_ref_out e);
+    bit prior;
+    bit next;
+    prior = previous_frame != null;
+    next = expected_frames.size() > 0;
+    for (int j = 0; j < 8; j++) begin
+      if (prior && seen_words[REF_JET_LANE][j] != previous_frame.words[REF_JET_LANE][j]) prior = 0;
+      if (next && seen_words[REF_JET_LANE][j] != expected_frames[0].words[REF_JET_LANE][j]) next = 0;
+    end
+    if (prior && !same_jets(previous_frame, e))
+      fail($sformatf("crossing %0d: lane 2 carries the jets of the crossing before", e.tag));
+    if (next && !same_jets(expected_frames[0], e))
+      fail($sformatf("crossing %0d: lane 2 carries the jets of the crossing after", e.tag));
+  endfunction
+
+  function automatic bit same_jets(mzg_ref_out a, mzg_ref_out b);
+    for (int j = 0; j < 8; j++) if (a.words[REF_JET_LANE][j] != b.words[REF_JET_LANE][j]) return 0;
+    return 1;
+  endfunction
+
   function automatic void describe_mismatch(mzg_ref_out e);
-    string names[2][9];
+    string names[REF_OUT_LANES][9];
     for (int j = 0; j < 6; j++) begin
       names[0][j] = $sformatf("object %0d", j);
       names[1][j] = $sformatf("object %0d", j + 6);
     end
+    for (int j = 0; j < REF_JETS_SENT; j++) names[REF_JET_LANE][j] = $sformatf("jet %0d", j);
+    names[REF_JET_LANE][7] = "jet flags | count | HT";
+    names[REF_JET_LANE][8] = "CRC | ID | status";
     names[0][6] = "total ET | HT";
     names[0][7] = "MET | MET phi";
     names[1][6] = "flags | pass count";
@@ -661,7 +736,10 @@ module tb_top;
              e.tag, e.detail.bank_index[0], e.detail.bank_index[1], e.detail.bank_valid[0], e.detail.bank_valid[1],
              e.detail.unlocked, e.detail.bad_frame, e.detail.candidates(), e.detail.list_count[0],
              e.detail.list_count[1], e.detail.split);
-    for (int i = 0; i < 2; i++)
+    $display("  crossing %0d: jet seeds %0d, counted %0d, jet HT %0d, JET_SEED_THR %0d, JET_PU_EN %0b, JET_HT_THR %0d",
+             e.tag, e.detail.jet_seeds, e.detail.jet_count, e.detail.jet_ht, e.regs.jet_seed_thr, e.regs.jet_pu_en,
+             e.regs.jet_ht_thr);
+    for (int i = 0; i < REF_OUT_LANES; i++)
       for (int j = 0; j < 9; j++)
         if (seen_words[i][j] != e.words[i][j])
           $display("  lane %0d word %0d (%s): expected %08h, seen %08h", i, j, names[i][j], e.words[i][j],
@@ -853,6 +931,7 @@ module tb_top;
   `include "tests/sof_mid_unlocked.svh"
   `include "tests/calib_first_marker.svh"
   `include "tests/ensemble_tests.svh"
+  `include "tests/jet_tests.svh"
 
   // WATCHDOG
   initial begin
@@ -900,9 +979,10 @@ module tb_top;
     last_write_phase = 0;
     calib_reads = 0;
     track_transfers = 0;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < REF_OUT_LANES; i++) begin
       model_start[i] = -1;
       word_failed[i] = -1;
+      seen_index[i] = -1;
     end
     for (int k = 0; k < 8; k++)
       for (int p = 0; p < 9; p++) phase_hit[k][p] = 0;
@@ -913,12 +993,14 @@ module tb_top;
     corrupt_lane1 = 0;
     corrupt_start = -100;
     lane1_crc_errors = 0;
+    corrupt_lane2 = 0;
+    corrupt2_start = -100;
+    lane2_crc_errors = 0;
+    jet_overflow_frames = 0;
     full_crossings = 0;
     full_seen = 0;
     mismatch_frames = 0;
     expect_frames = 1;
-    seen_index[0] = -1;
-    seen_index[1] = -1;
     host = new(apb_bus);
     host.idle();
     link_valid = '0;

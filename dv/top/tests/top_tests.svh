@@ -26,7 +26,7 @@ task automatic drain_outputs();
 endtask
 
 task automatic common_end_checks();
-  bit [8:0] enables;
+  bit [STATUS_BITS-1:0] enables;
   apb_expect(A_TAG_ERR_COUNT, 32'h0, 32'h0000_FFFF, "no tag errors");
   apb_expect(A_STATUS, 32'h0, 32'h0000_0001, "STATUS tag-error bit clear");
   enables = predictor.irq_enable;
