@@ -13,10 +13,11 @@ WORK=$(cd "$WORK" && pwd)
 pattern_of() {
   case "$1" in
     "frame tag-error bit") echo 'FAIL frame at cycle [0-9]+, crossing [0-9]+: tag error flagged' ;;
+    "lane 2 tag-error bit") echo 'FAIL frame at cycle [0-9]+, crossing [0-9]+: lane 2 tag-error bit set' ;;
     "STATUS tag-error bit") echo 'FAIL STATUS tag-error bit clear: register 0080 reads [0-9a-f]{7}[13579bdf],' ;;
-    "TAG_ERR_COUNT") echo 'FAIL no tag errors: register 0088 reads' ;;
-    "irq") echo 'FAIL (irq raised at cycle [0-9]+ with only the tag-error bit enabled|no interrupt with the tag-error bit enabled)' ;;
-    "frame word") echo 'FAIL lane [01] cycle [0-9]+: word [0-9]+ of the frame from cycle [0-9]+ is' ;;
+    "TAG_ERR_COUNT") echo 'FAIL (no tag errors|TAG_ERR_COUNT zero after jet traffic): register 0088 reads' ;;
+    "irq") echo 'FAIL (irq raised at cycle [0-9]+ with only the tag-error bit enabled|no interrupt with the tag-error bit enabled|no irq with only the tag-error bit enabled)' ;;
+    "frame word") echo 'FAIL lane [012] cycle [0-9]+: word [0-9]+ of the frame from cycle [0-9]+ is' ;;
     *) return 1 ;;
   esac
 }
