@@ -288,6 +288,7 @@ package mzg_tb_pkg;
 
     function void make_grid(longint k);
       scene_e s;
+      int     tag;
       if (grids.exists(k)) return;
       s = style;
       if (style_mix) begin
@@ -308,7 +309,8 @@ package mzg_tb_pkg;
         scene.count = seeds;
       end
       scene.make(s);
-      if (planned.exists(tag_of(k))) grids[k] = planned[tag_of(k)];
+      tag = tag_of(k);
+      if (planned.exists(tag)) grids[k] = planned[tag];
       else grids[k] = scene.grid;
       // keep the cache short
       if (grids.exists(k - 8)) grids.delete(k - 8);
