@@ -8,7 +8,8 @@ reading of the requirements, the plan and the specification's monitoring, timing
 register sections. The second ensemble of release 1.1 had a review of its own, from a
 reading of the requirements, the plan and the specification of the built block. Each row gives the failing case in the project's terms, its severity, the
 fix that is now in the specification, and the test or run that covers it. A cover entry
-names a make target only where that target exists and runs the case.
+names a make target only where that target exists and runs the case. The jet finder of
+release 1.2 has a table of its own, in which the fixes of J1 and J3 are in the RTL.
 
 First review
 ------------
@@ -309,3 +310,56 @@ Review of the second ensemble
        0.
      - every release 1.0 top-level test, unchanged, with ensemble 1 never loaded, and the
        scoreboard's check of the zero fields
+
+Review of the jet finder
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - J1
+     - The eta buffer was sized for one finishing row. The strip rows of a three-row group
+       were lost, and clearing the buffer at a crossing start erased rows that the last
+       group of the crossing before still needed.
+     - medium-high
+     - The buffer holds every row that any row of the group needs (11 rows for the window
+       and 17 for the strips), and each slot carries its crossing.
+     - ``make top-jet_flat_below`` (flat pileup below JET_SEED_THR under an isolated jet
+       with its seed on each of rows 0 to 23, so on every row modulo three, and
+       back-to-back crossings with jets on rows 0 and 23, each jet ET against the worked
+       case)
+   * - J2
+     - Nothing checked the crossing of lane 2, so a jet delay line one crossing off sent the
+       jets of crossing N+1 in frame N with a good CRC.
+     - medium
+     - The jet list carries the tag of its crossing to the framer, and the tag checker
+       compares it with its counter. A jet tag error sets the tag-error bit of lane 2,
+       STATUS bit 0 and TAG_ERR_COUNT.
+     - a jet delay line one crossing long or short as a deliberate test bug on a copy of the
+       RTL, run against ``top-jet_flat_below`` (lane 2 tag-error bit, STATUS tag-error bit,
+       TAG_ERR_COUNT and irq), and the receiver's check of the lane 2 tag-error bit in every
+       frame of every test
+   * - J3
+     - A two-cycle top-seven merge that took a batch every other cycle overran into the next
+       crossing when six seeds came in every three rows.
+     - medium
+     - The merge takes one batch a cycle.
+     - ``make top-jet_lattice`` (30 seeds, six in every three rows, in back-to-back
+       crossings with subtraction off, 30 jets counted and overflow set in every one)
+   * - J4
+     - With subtraction on, the 30 seeds of the lattice all clamp to zero, and flat pileup
+       above the seed threshold makes tower (0,0) a seed, so two planned cases tested
+       nothing.
+     - medium
+     - The rule stays. The specification states the over-subtraction with worked cases, the
+       30-seed case runs with subtraction off and on, and flat pileup runs below and above
+       the threshold.
+     - ``make top-jet_lattice`` (subtraction off, then on with every jet zero),
+       ``top-jet_flat_below``, ``top-jet_flat_above`` (the jet at eta 0, phi 0 expected)
+       and ``top-jet_compact`` (three compact jets five apart)
