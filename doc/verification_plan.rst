@@ -12,8 +12,8 @@ Environment
 - Link sources build crossings from noise towers plus compact and wide clusters, give every
   lane its own skew from 0 to 8, and inject bit errors, stale repeats, frozen lanes,
   crossing slips, word slips and lane loss.
-- A global-trigger receiver checks both output lanes' CRC against its own crossing number,
-  the orbit marker, the exact latency, and every word against the model.
+- A global-trigger receiver checks the CRC of all three output lanes against its own crossing
+  number, the orbit marker, the exact latency, and every word against the model.
 - An APB4 host programs registers, loads, seals and swaps models and checks PSLVERR.
 - A Python flow trains the ensembles, exports them to ONNX, quantizes the bank images and
   measures decision agreement.
@@ -110,8 +110,9 @@ Invariants checked on every top-level test:
 
 - while the split in force is 0, lane 1 word 7 and bits 27:24 of lane 0 word 7 are zero,
 
-- every output cycle of both lanes matches the model, valid, sof and data, with quiet
+- every output cycle of the three lanes matches the model, valid, sof and data, with quiet
   cycles quiet, around register writes, re-timings and resets too,
+- lane 2 carries the status byte of lanes 0 and 1 with a clear tag-error bit,
 - a datapath write taking effect in cycle t is used by exactly the crossings with P(N) > t,
 - every calibration read returns the table as it stood two cycles before it completes, and
   no calibration write takes effect while an earlier one waits in the holding register,
@@ -350,7 +351,9 @@ rows are drawn in their place. ``make mutants MUTANT_IDS="..."`` runs some rows 
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
-``irq_o`` (``make planted-tag``, outside CI).
+``irq_o`` (``make planted-tag``, outside CI). The jet tag is shown by a jet delay line one
+crossing long or short in a copy of the jet finder, against ``top-jet_flat_below``, which must
+see the lane 2 tag-error bit, STATUS bit 0, TAG_ERR_COUNT and ``irq_o``.
 
 Second ensemble
 ---------------
@@ -459,3 +462,89 @@ also check that start cycle against the one the sources' skews and faults imply.
 Counts cut by a MON_STOP or a re-timing are compared exactly with the model, which follows
 the specification's write delays and its rule for the crossing in flight at a stop. The
 individual tests and further limits are listed with the testbench.
+
+Jet finder
+----------
+
+The reference model finds the jets of every crossing from the gated grid by the rules of the
+specification, written without the RTL: the 9 by 9 key comparison with the phi wrap, the raw
+sum, the four strips and the pileup estimate, the ranked list, the overflow flag and jet HT.
+It builds lane 2 of every frame, and the cycle wrapper holds JET_SEED_THR, JET_PU_EN and
+JET_HT_THR under the rule for datapath registers, STATUS bit 15 and output slot 10. Every
+earlier top-level test compares lane 2 too, so the jets of random crossings are checked in
+all of them.
+
+The jet tests drive raw ETs through the link sources with calibration at its reset factor of
+1.0, so E is the raw ET. Most crossings are planned grids repeated every orbit, and each
+planned crossing is also checked against a jet list worked out by hand from the rules (a
+second, shorter statement of the list rules ranks and sums it). The tests sit in
+``dv/top/tests/jet_tests.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Test
+   * - flat pileup below JET_SEED_THR under an isolated jet with its seed on each of rows 0
+       to 23 in back-to-back crossings, the jet ET given back exactly on rows 7 to 16, and
+       back-to-back crossings with jets on rows 0 and 23
+     - ``jet_flat_below``
+   * - flat pileup at and above JET_SEED_THR, with and without an isolated jet, the jet at
+       eta 0, phi 0 expected, subtraction on and off
+     - ``jet_flat_above``
+   * - seeds at eta 0 and 23, across the phi wrap, equal towers four apart (one seed, the
+       lower index) and five apart (two seeds), across the wrap as well
+     - ``jet_edges``
+   * - 30 seeds, six in every three rows, in back-to-back crossings with subtraction off
+       (30 counted, overflow, jet HT past the seventh jet), then on (every jet zero), STATUS
+       bit 15 and irq
+     - ``jet_lattice``
+   * - three compact jets five apart in phi, in eta and across the wrap, and three single
+       towers, with subtraction on and off
+     - ``jet_compact``
+   * - a saturating window, grids of equal towers (saturated and not), four saturated jets
+       with jet HT saturated, JET_HT_THR at 65535
+     - ``jet_saturate``
+   * - reset values, fields and refusals of the jet registers (JET_SEED_THR of 0 refused),
+       each register written in traffic at every phase and back to back, STATUS bit 15 on
+       random crossings
+     - ``jet_regs``
+   * - masked lanes under a jet (the seed's lane and lanes of its window) and bad frames with
+       saturated towers on the seed's lane and a neighbour
+     - ``jet_masked``
+   * - lane 2 failing its CRC with lanes 0 and 1 decoded alone, and lane 1 failing beside a
+       whole lane 2
+     - ``jet_lane2_crc``
+   * - output slot 10 armed with slot 8 and checked word by word against the receiver's
+       frames, MON_WINDOW 10 taken and 11 refused, a capture of slot 10 stopped
+     - ``jet_spy``
+   * - reset in mid-traffic with the jet registers written and a JET_SEED_THR read in the
+       first cycle after it, reset values, then a fresh start
+     - ``jet_reset``
+
+The review of the jet finder maps to these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Test
+   * - J1
+     - ``jet_flat_below``
+   * - J2
+     - the jet delay line one crossing off as a deliberate test bug, against
+       ``jet_flat_below``, and the lane 2 tag-error check of every frame
+   * - J3
+     - ``jet_lattice``
+   * - J4
+     - ``jet_lattice``, ``jet_flat_below``, ``jet_flat_above`` and ``jet_compact``
+
+Cover points of the jet finder are cover statements in the top-level bench, counted by
+``make coverage``: a counted jet on a row of each residue modulo three, at eta 0 and at eta
+23, one whose window holds energy across the phi wrap, 30 seeds, overflow, seeds with every
+jet zero, a saturated jet, a saturated jet HT, a jet left out of jet HT by JET_HT_THR and one
+ranked below seventh counted in it, two sent jets of equal ET, the corner seed of a flat
+grid, a lane 2 frame caught by its CRC, slot 10 filled by a capture, a JET_SEED_THR of 0
+refused, and each jet register taken at every phase.
