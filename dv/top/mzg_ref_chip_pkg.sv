@@ -84,6 +84,7 @@ package mzg_ref_chip_pkg;
   localparam int ST_SWAP1     = 13;
   localparam int ST_LIST1_OVF = 14;
   localparam int ST_JET_OVF   = 15;
+  localparam int JET_STATUS_DELAY = 48;   // STATUS bit 15 is set in cycle T(N)+48
 
   // Receiver class codes, -1 for a good frame
   localparam int CLS_GOOD      = -1;
@@ -384,6 +385,7 @@ package mzg_ref_chip_pkg;
     bit [STATUS_BITS-1:0] irq_enable;
     int          tag_err_count;
     int          misplaced_count;
+    longint      jet_overflow_due[$];  // cycles in which STATUS bit 15 is set
     int          rate_live[8];     // ensemble 0 working points 0 to 3, then ensemble 1
     int          rate_count[8];
 
@@ -449,6 +451,7 @@ package mzg_ref_chip_pkg;
       calib_first_marker = 0;
       status = '0;
       irq_enable = '0;
+      jet_overflow_due.delete();
       tag_err_count = 0;
       misplaced_count = 0;
       for (int k = 0; k < 8; k++) begin
@@ -516,6 +519,11 @@ package mzg_ref_chip_pkg;
           finish_crossing(slots[done[i]]);
           slots.delete(done[i]);
         end
+      end
+
+      while (jet_overflow_due.size() > 0 && jet_overflow_due[0] <= cycle) begin
+        void'(jet_overflow_due.pop_front());
+        status[ST_JET_OVF] = 1;
       end
 
       // model store housekeeping
@@ -806,7 +814,7 @@ package mzg_ref_chip_pkg;
 
       // flags and rates
       for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
-      if (x.jet_overflow) status[ST_JET_OVF] = 1;
+      if (x.jet_overflow) jet_overflow_due.push_back(cycle + JET_STATUS_DELAY);
       list_flags(x);
       if (slot.tag == 0) begin
         for (int k = 0; k < 8; k++) begin

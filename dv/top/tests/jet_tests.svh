@@ -467,6 +467,32 @@ task automatic test_jet_edges();
   jet_end_checks();
 endtask
 
+// STATUS bit 15 read so that the read completes in cycle T(N)+offset, for the first crossing N
+// that overflows after JET_PU_EN is cleared in traffic. Subtraction keeps every earlier
+// crossing of the lattice at zero.
+task automatic jet_status_cycle(int offset, bit expected);
+  longint latency;
+  longint t;
+  longint p;
+  longint last_word;
+  longint done_at;
+  bit [31:0] rdata;
+  bit err;
+  apb_write(A_JET_PU_EN, 32'h1);
+  wait_cycles(predictor.anchor() + 30);
+  apb_write(A_STATUS, 32'h8000);
+  mon_latency(0, A_STATUS, latency);
+  apb_write(A_JET_PU_EN, 32'h0);
+  t = last_write_cycle;
+  p = t + 1;
+  while (sources.phase_of(p) != 0) p++;
+  last_word = p + predictor.align_in_force + 8;
+  mon_access_at(last_word + offset - latency, 0, A_STATUS, 32'h0, rdata, err, done_at);
+  check(!err && done_at == last_word + offset && rdata[15] == expected,
+        $sformatf("STATUS bit 15 read completing in cycle T(N)+%0d (%0d, done %0d) reads %0b, expected %0b", offset,
+                  last_word + offset, done_at, rdata[15], expected));
+endtask
+
 // 30 SEEDS, SIX IN EVERY THREE ROWS, IN BACK-TO-BACK CROSSINGS
 // With subtraction off every crossing counts 30 jets. With it on every strip inside the grid
 // holds one neighbour, so every jet is zero.
@@ -503,6 +529,8 @@ task automatic test_jet_lattice();
       expect_jet_overflow_irq(0, "30 jets at zero");
     end
   end
+  jet_status_cycle(48, 0);
+  jet_status_cycle(49, 1);
   jet_end_checks();
 endtask
 
