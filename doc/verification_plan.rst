@@ -498,7 +498,7 @@ second, shorter statement of the list rules ranks and sums it). The tests sit in
      - ``jet_edges``
    * - 30 seeds, six in every three rows, in back-to-back crossings with subtraction off
        (30 counted, overflow, jet HT past the seventh jet), then on (every jet zero), STATUS
-       bit 15 and irq
+       bit 15 and irq, and STATUS bit 15 read in cycles T(N)+48 and T(N)+49
      - ``jet_lattice``
    * - three compact jets five apart in phi, in eta and across the wrap, and three single
        towers, with subtraction on and off
