@@ -9,7 +9,7 @@ include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync \
-              regmap monitor
+              regmap monitor jet
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
@@ -46,10 +46,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor
+SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor
+FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout coverage
@@ -59,7 +59,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout met-accuracy synth pnr \
+        agreement-ens1 agreement-ens1-heldout met-accuracy jet-pileup synth pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -196,6 +196,13 @@ met-accuracy:
 	$(call sim_run,dv/unit/energy_sums/tb.f,tb_energy_sums,$(SEED),+met_dump=$(BUILD)/met_accuracy.txt)
 	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
 
+# Jet ET under flat and random pileup with subtraction off and on, outside CI
+jet-pileup:
+	@mkdir -p $(BUILD)
+	rm -f $(BUILD)/jet_pileup.txt
+	$(call sim_run,dv/unit/jet/tb.f,tb_jet,$(SEED),+pileup_dump=$(BUILD)/jet_pileup.txt)
+	$(PYTHON) dv/unit/jet/jet_pileup.py $(BUILD)/jet_pileup.txt
+
 agreement:
 	NPROC=$(NPROC) bash dv/agreement/run.sh $(BUILD) main
 
@@ -238,7 +245,7 @@ PNR_F := syn/pnr/units.f
 # laid out at full size, and make pnr-mzg_tree_engine_reduced still runs its stand-in.
 PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
              mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_cluster mzg_feature \
-             mzg_model_store_reduced mzg_tree_engine mzg_monitor mzg_model_swap
+             mzg_model_store_reduced mzg_tree_engine mzg_monitor mzg_model_swap mzg_jet_finder
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
