@@ -529,6 +529,19 @@ task automatic test_jet_lattice();
       expect_jet_overflow_irq(0, "30 jets at zero");
     end
   end
+  jet_end_checks();
+endtask
+
+// STATUS BIT 15 TO THE CYCLE
+// The lattice with subtraction on, cleared in traffic twice: a read completing in T(N)+48
+// sees bit 15 clear and one completing in T(N)+49 sees it set.
+task automatic test_jet_status_cycle();
+  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+    grid_fill(0);
+    grid_lattice(40 + tag);
+    sources.planned[tag] = jet_grid;
+  end
+  jet_start(4, 1, 1, 0);
   jet_status_cycle(48, 0);
   jet_status_cycle(49, 1);
   jet_end_checks();
@@ -907,6 +920,7 @@ endtask
 `MZG_TOP_TEST("jet_flat_above", begin test_jet_flat_above(); jet_print_cover(); end)
 `MZG_TOP_TEST("jet_edges", begin test_jet_edges(); jet_print_cover(); end)
 `MZG_TOP_TEST("jet_lattice", begin test_jet_lattice(); jet_print_cover(); end)
+`MZG_TOP_TEST("jet_status_cycle", begin test_jet_status_cycle(); jet_print_cover(); end)
 `MZG_TOP_TEST("jet_compact", begin test_jet_compact(); jet_print_cover(); end)
 `MZG_TOP_TEST("jet_saturate", begin test_jet_saturate(); jet_print_cover(); end)
 `MZG_TOP_TEST("jet_regs", begin test_jet_regs(); jet_print_cover(); end)
