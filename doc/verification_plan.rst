@@ -551,8 +551,11 @@ second, shorter statement of the list rules ranks and sums it). The tests sit in
      - ``jet_edges``
    * - 30 seeds, six in every three rows, in back-to-back crossings with subtraction off
        (30 counted, overflow, jet HT past the seventh jet), then on (every jet zero), STATUS
-       bit 15 and irq, and STATUS bit 15 read in cycles T(N)+48 and T(N)+49
+       bit 15 and irq
      - ``jet_lattice``
+   * - STATUS bit 15 read by reads completing in cycles T(N)+48 and T(N)+49 of the first
+       crossing that overflows after JET_PU_EN is cleared in traffic
+     - ``jet_status_cycle``
    * - three compact jets five apart in phi, in eta and across the wrap, and three single
        towers, with subtraction on and off
      - ``jet_compact``
