@@ -553,8 +553,8 @@ second, shorter statement of the list rules ranks and sums it). The tests sit in
        (30 counted, overflow, jet HT past the seventh jet), then on (every jet zero), STATUS
        bit 15 and irq
      - ``jet_lattice``
-   * - STATUS bit 15 read by reads completing in cycles T(N)+48 and T(N)+49 of the first
-       crossing that overflows after JET_PU_EN is cleared in traffic
+   * - STATUS bit 15 read by reads completing in cycles T(N)+49 (clear) and T(N)+50 (set) of
+       the first crossing that overflows after JET_PU_EN is cleared in traffic
      - ``jet_status_cycle``
    * - three compact jets five apart in phi, in eta and across the wrap, and three single
        towers, with subtraction on and off

@@ -533,8 +533,9 @@ task automatic test_jet_lattice();
 endtask
 
 // STATUS BIT 15 TO THE CYCLE
-// The lattice with subtraction on, cleared in traffic twice: a read completing in T(N)+48
-// sees bit 15 clear and one completing in T(N)+49 sees it set.
+// The lattice with subtraction on, cleared in traffic twice. The register holds the bit from
+// T(N)+49 and a read returns the value of its setup cycle, so a read completing in T(N)+49
+// sees bit 15 clear and one completing in T(N)+50 sees it set.
 task automatic test_jet_status_cycle();
   for (int tag = 0; tag < JET_ORBIT; tag++) begin
     grid_fill(0);
@@ -542,8 +543,8 @@ task automatic test_jet_status_cycle();
     sources.planned[tag] = jet_grid;
   end
   jet_start(4, 1, 1, 0);
-  jet_status_cycle(48, 0);
-  jet_status_cycle(49, 1);
+  jet_status_cycle(49, 0);
+  jet_status_cycle(50, 1);
   jet_end_checks();
 endtask
 
