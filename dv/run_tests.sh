@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs make targets as tests, several at once, one log each, and prints one summary line.
 # Targets after a "--" argument start only when every target before it has finished.
-# Targets named in dv/known_failures.txt still run and are reported, but do not fail the run.
+# Targets named in dv/known_failures.txt still run and are reported, and their failure does not
+# fail the run. A listed target that passes fails it.
 set -u
 build="${BUILD:-build}"
 logs="$build/logs"
@@ -56,7 +57,6 @@ for group in first later; do
 done
 
 # SUMMARY
-# A listed target that passes fails the run, so that the list stays true
 passed=0
 failed=0
 known=()
