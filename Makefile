@@ -106,9 +106,10 @@ TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter v
               $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(filter top-%,$(TEST_TARGETS))) \
               $(filter-out vl-unit-% top-% coverage,$(TEST_TARGETS))
 
-# One test a core. A test in the simulator takes more than one core at times, and the proofs
-# and mutants of make ci run below the tests' priority.
-JOBS ?= $(NPROC)
+# One test a core, at most six. A test in the simulator takes more than one core at times, the
+# proofs and mutants of make ci run below the tests' priority, and a top-level test holds up to
+# 1.5 GB, so six leave room for the proofs within 24 GB.
+JOBS ?= $(shell n=$(NPROC); echo $$(( n > 6 ? 6 : n )))
 
 test:
 	rm -rf $(COV_DIR)/dat $(COV_DIR)/status $(COV_DIR)/logs
