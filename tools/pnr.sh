@@ -13,7 +13,10 @@ command -v make >/dev/null || { echo "pnr: missing tool make"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: FLOW_HOME has no flow Makefile"; exit 1; }
 [ -s "$build/$unit.v" ] || { echo "pnr: missing netlist $build/$unit.v"; exit 1; }
 
-rm -rf "$build/flow"
+# PNR_RESUME=1 keeps the steps that a stopped run finished, so the flow goes on from the next one
+if [ "${PNR_RESUME:-0}" != 1 ]; then
+  rm -rf "$build/flow"
+fi
 mkdir -p "$build/flow"
 start=$(date +%s)
 

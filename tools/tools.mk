@@ -91,6 +91,11 @@ set -o pipefail; $(call synth_run,$(PNR_F),$(1),syn/mzg.sdc,$(2)/$(1).v,--stages
 NUM_CORES=$(PNR_CORES) LAYPNR=$(LAYPNR) bash tools/pnr.sh $(1) $(2)
 endef
 
+# $(1) unit, $(2) build folder of a layout that was stopped; the flow goes on from its last finished step
+define pnr_resume_run
+NUM_CORES=$(PNR_CORES) LAYPNR=$(LAYPNR) PNR_RESUME=1 bash tools/pnr.sh $(1) $(2)
+endef
+
 # $(1) unit, $(2) build folder left by pnr_run, $(3) cell names; the routed paths into those cells at WC
 define pnr_paths_run
 cd $(2)/flow && PNR_PATH_CELLS='$(3)' make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$(1) \
