@@ -296,6 +296,11 @@ pnr-%:
 	$(call pnr_run,$*,$(BUILD)/pnr/$*)
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
 
+# A layout stopped after synthesis (by the kernel for memory, say) goes on from its last finished step
+pnr-resume-%:
+	$(call pnr_resume_run,$*,$(BUILD)/pnr/$*)
+	$(call eq_run,$*,$(BUILD)/pnr/$*)
+
 # The equivalence check alone, on a layout that make pnr-<unit> left behind
 pnr-eq-%:
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
