@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 
@@ -61,10 +63,14 @@ def main():
             results.append((fault_id, "not applied", f"no proof task {task} in {unit}.sby"))
             continue
         command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0].split()[0]]
+        # The proof runs in a session of its own, so a time-out also stops its solver processes
+        run = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
         try:
-            run = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT_S)
-            log = run.stdout
+            log, _ = run.communicate(timeout=TIMEOUT_S)
         except subprocess.TimeoutExpired:
+            os.killpg(run.pid, signal.SIGKILL)
+            run.communicate()
             results.append((fault_id, "time-out", f"no verdict after {TIMEOUT_S} s"))
             continue
         # A counterexample (FAIL) or an induction failure (UNKNOWN) on a named assertion
