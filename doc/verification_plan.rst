@@ -294,6 +294,56 @@ and the joint swap properties, checked to a bound of 20 cycles from reset becaus
 k-induction fails from a state that reset cannot reach. Its cover tasks run alone in
 ``make formal-crossing-cover``, outside CI, because they did not finish in 25 minutes.
 
+The bank-mix rows run against the two per-ensemble proof tasks, ``crossing:prove`` for
+ensemble 0 and ``crossing:prove_ensemble1``. The last run of each row gave the verdicts
+below. Each row was run alone by the script of ``make formal-planted``
+(``dv/formal/planted_faults.py`` with the row's name), at most two side by side, on a
+machine shared with other jobs at a load average of 12 to 48, so the times are long. A row
+that reaches the table's limit of 1,800 s has no verdict, even where the solver had already
+reported a failure, because the run had not ended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 20 32
+
+   * - Row
+     - Task
+     - Verdict
+     - Assertion and time
+   * - ``bank_mix_node``
+     - ``prove``
+     - caught
+     - induction failure on the score check, 1,356 s
+   * - ``bank_mix_node_ensemble1``
+     - ``prove_ensemble1``
+     - caught
+     - induction failure on the score check, 1,274 s
+   * - ``bank_mix_leaf``
+     - ``prove``
+     - caught
+     - counterexample from reset on the leaf-bank check at step 18, 1,065 s
+   * - ``bank_mix_leaf_ensemble1``
+     - ``prove_ensemble1``
+     - caught
+     - counterexample from reset on the leaf-bank check at step 18, 787 s
+   * - ``bank_mix_wp``
+     - ``prove``
+     - time-out, no verdict
+     - the solver reported an induction failure on the pass-bit check after 1,020 s, and
+       the run was still writing its trace files at 1,800 s
+   * - ``bank_mix_wp_ensemble1``
+     - ``prove_ensemble1``
+     - caught
+     - induction failure on the pass-bit check, 1,629 s
+
+The top-level rows (``make planted-tag``) gave these verdicts in one run of 2,527 s:
+``tag_one_ahead`` caught by ``top-clean_a4`` with all four tag checks (116 s), ``bank_mix_wp``
+caught by ``top-swap`` (136 s), and ``bank_mix_node_ens_swap``, ``bank_mix_leaf_ens_swap``
+and ``bank_mix_wp_ens_swap`` caught by ``top-ens_swap`` (676 s, 587 s and 846 s). The same
+run found that ``top-swap`` passes with the leaf-select fault (164 s), and a run of the
+node-stage row against ``top-swap`` on the same tree passed as well (176 s). Both rows left
+the table, and the two faults run against ``top-ens_swap`` only.
+
 Measurements
 ------------
 
