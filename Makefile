@@ -227,6 +227,7 @@ mutant-proofs:
 	bash dv/mutants/eqy/prove.sh m17
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
+	bash dv/mutants/formal/prove.sh m96
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
