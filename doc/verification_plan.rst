@@ -400,6 +400,20 @@ unit, sorter, framer and register file, drawn with ``dv/mutants/draw.sh -s`` fro
 commit of release 1.0. Rows that do not build leave for ``dv/mutants/removed.tsv`` and new
 rows are drawn in their place. ``make mutants MUTANT_IDS="..."`` runs some rows alone.
 
+Rows m90 to m99 lie on the jet finder's lines, five in control logic and five in the
+datapath, drawn with ``dv/mutants/draw.sh -f 'rtl/mzg_jet*.sv' 5 5`` and run against
+``unit-jet``. Two survive the bench, and both change a reset value that never reaches the
+port. Row m96 leaves the first balancing stage's data out of the reset, and its proof ties
+the outputs of the finder's submodules between the two copies, because the balancing stages
+feed none of them. Row m95 resets the stream's group counter to its last group, which only
+reaches the group number of records whose valid bit is clear and the eta of candidates in
+batches that are not valid. The finder takes an invalid batch only into pipelines whose
+results it drops (the energy lanes, the merge's input stages and the HT and count parts,
+which add a batch only while it is valid). Its miter (``dv/mutants/formal/m95_miter.sv``)
+covers the stream alone and has not finished yet: its model took over ten minutes to build
+on a shared machine, and one run was stopped by the kernel for memory. Until it is proved,
+the row is open and ``make mutants`` fails on it.
+
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
