@@ -328,9 +328,9 @@ reported a failure, because the run had not ended.
      - counterexample from reset on the leaf-bank check at step 18, 787 s
    * - ``bank_mix_wp``
      - ``prove``
-     - time-out, no verdict
-     - the solver reported an induction failure on the pass-bit check after 1,020 s, and
-       the run was still writing its trace files at 1,800 s
+     - caught
+     - induction failure on the pass-bit check, 704 s (the run before it reached 1,800 s
+       without a verdict while it wrote its trace files, after the same failure at 1,020 s)
    * - ``bank_mix_wp_ensemble1``
      - ``prove_ensemble1``
      - caught
