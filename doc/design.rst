@@ -418,6 +418,73 @@ For hold, the earliest input is taken at 15% of the period. The driving flops ha
 same clock tree as the receiving ones, so both see about the same insertion delay, which the
 unit layout counts only on the receiving side.
 
+Whole-block synthesis estimate
+------------------------------
+
+``make synth`` keeps missing the clock on its layout estimate (415 ps in release 1.2, on the
+CORDIC gain correction of the energy sums), while every unit laid out alone meets it. We
+compared the estimate's latest paths in the whole block, in each unit synthesized alone, and
+in the unit's layout. The synthesis figures below are slacks by ideal clocks and unrepaired
+cells, with the estimate's wires and with the pin loads alone (``make synth-paths`` and
+``make synth-paths-<unit>``), taken on the RTL before the jet finder was merged. The layout
+figures are the slow-corner slacks of the same paths after routing (``make
+pnr-paths-mzg_energy_sums``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10 10
+
+   * - Path (endpoint)
+     - Cells, block / unit
+     - Largest fan-out, block / unit
+     - Block, wires
+     - Block, pins only
+     - Unit, wires
+     - Unit, pins only
+     - Unit layout
+   * - CORDIC gain byte product (``partial_q[85]``)
+     - 38 / 37
+     - 5 / 7
+     - -428.9
+     - +667.9
+     - -358.0
+     - +540.7
+     - +796.8
+   * - CORDIC iteration 11 (``rot_q[11][70]``)
+     - 33 / 33
+     - 47 / 47
+     - -418.9
+     - +639.3
+     - -159.9
+     - +641.8
+     - +1,162.6
+   * - reciprocal, third part (``u_recip5.part3_q[76]``)
+     - 41 / 37
+     - 23 / 19
+     - -613.7
+     - +529.5
+     - -332.8
+     - +561.1
+     - not taken
+   * - calibration product (``s2_product_q[2283]``)
+     - 35 / not taken
+     - 12 / not taken
+     - -362.7
+     - +712.7
+     - not taken
+     - not taken
+     - not taken
+
+The cells alone take 2.0 to 2.2 ns of the 2,778 ps period on every path, with more than 500
+ps to spare before any sizing, and the routed CORDIC path arrives 1,836 ps after its clock
+edge. What the whole block adds is wire: 1.07 to 1.14 ns on these paths against 0.80 to 0.90
+ns for the same logic in a unit of 100,000 to 230,000 cells, because the estimate scales its
+wires with the die of four million cells. The estimate of the energy sums alone meets the
+clock with 28 ps, and that of the feature builder alone with 7 ps. We therefore found no path
+whose logic is too long, and the CORDIC was not split further. The miss is listed as the
+estimate's wire model, and the real answer is a floorplan of the whole block, which is not
+laid out.
+
 Register writes in traffic
 --------------------------
 
