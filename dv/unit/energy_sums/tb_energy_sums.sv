@@ -21,7 +21,8 @@ module tb_energy_sums
       tree_stages: MZG_CFG_DEFAULT.tree_stages,
       sorter_stages: MZG_CFG_DEFAULT.sorter_stages,
       sums_stages: SUMS_STAGES,
-      framer_stages: MZG_CFG_DEFAULT.framer_stages
+      framer_stages: MZG_CFG_DEFAULT.framer_stages,
+      jet_stages: MZG_CFG_DEFAULT.jet_stages
   };
   localparam int unsigned LATENCY = (CFG.seeds_per_quad - 1) + CFG.feature_stages
                                   + CFG.tree_stages + CFG.sorter_stages;
