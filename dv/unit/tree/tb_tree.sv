@@ -1202,8 +1202,9 @@ module tb_tree;
   logic cover_cancel_done;
   logic cover_invalid_bank;
 
-  assign cover_accept_write = (u_store.accept || (u_swap.state_q == u_swap.WINDOW_DECIDE)) &&
-      bus_req.write;
+  // The swap unit's decide state is compared by its encoding (the third member of the state
+  // type), because Verilator stops on an enum member named through the instance.
+  assign cover_accept_write = (u_store.accept || (u_swap.state_q == 2'd2)) && bus_req.write;
   assign cover_status_passed = bus_req.valid && !bus_req.write && bus_addr == REG_STATUS &&
       bus_rsp.ready && bus_rsp.rdata[ST_PASSED];
   assign cover_cancel_done = bus_req.valid && bus_req.write && bus_addr == REG_CANCEL &&
