@@ -270,7 +270,7 @@ SYNTH_PATHS_TOP ?= u_energy_sums.u_cordic.partial_q[85]$$_DFF_P_/D u_energy_sums
 SYNTH_PATHS_mzg_energy_sums ?= u_cordic.partial_q[85]$$_DFF_P_/D u_cordic.rot_q[11][70]$$_DFF_P_/D
 SYNTH_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D
 PNR_PATHS_mzg_energy_sums ?= partial_q[85] rot_q[11][70]
-PNR_PATHS_mzg_feature ?= u_recip5.part3_q[76]
+PNR_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]
 
 synth-paths: synth-paths-$(TOP)
 

@@ -428,7 +428,7 @@ in the unit's layout. The synthesis figures below are slacks by ideal clocks and
 cells, with the estimate's wires and with the pin loads alone (``make synth-paths`` and
 ``make synth-paths-<unit>``), taken on the RTL before the jet finder was merged. The layout
 figures are the slow-corner slacks of the same paths after routing (``make
-pnr-paths-mzg_energy_sums``).
+pnr-paths-mzg_energy_sums``, ``make pnr-paths-mzg_feature``).
 
 .. list-table::
    :header-rows: 1
@@ -465,7 +465,7 @@ pnr-paths-mzg_energy_sums``).
      - +529.5
      - -332.8
      - +561.1
-     - not taken
+     - +706.6
    * - calibration product (``s2_product_q[2283]``)
      - 35 / not taken
      - 12 / not taken
