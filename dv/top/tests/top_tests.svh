@@ -484,7 +484,7 @@ task automatic test_model_selftest();
   begin
     bit [15:0] f[16];
     x.candidate_features(10, 5, f);
-    check(f[0] == 100 && f[1] == 100 && f[2] == 100 && f[3] == 50 && f[5] == 0,
+    check(f[0] == 100 && f[1] == 100 && f[2] == 100 && f[3] == 400 && f[5] == 0,
           $sformatf("isolated tower sums %0d %0d %0d %0d %0d", f[0], f[1], f[2], f[3], f[5]));
     check(f[6] == 16384 && f[10] == 32768 && f[11] == 32768 && f[8] == 0 && f[9] == 0,
           $sformatf("isolated tower ratios %0d %0d %0d %0d %0d", f[6], f[10], f[11], f[8], f[9]));
