@@ -7,6 +7,7 @@ module mzg_jet_energy
     parameter type rsp_t = jet_entry_t
 ) (
     input  logic clk,
+    input  logic rst_n,  // for the assertions, the datapath has no reset
     input  req_t cand_i,
     input  logic pu_en_i,  // JET_PU_EN of the candidate's crossing
     output rsp_t jet_o
@@ -180,12 +181,12 @@ module mzg_jet_energy
   // ASSERTIONS
   // verilog_format: off
   a_raw_bound :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       side_q[2].valid |-> raw_q3 <= JET_RAW_W'(WINDOW_COLS * WINDOW_COLS * TOWER_MAX))
   else $error("raw sum above 81 saturated towers");
 
   a_pileup_bound :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       side_q[2].valid |-> pileup_q3 <= TOTAL_W'(3 * STRIP_COLS * WINDOW_COLS * TOWER_MAX))
   else $error("pileup estimate above three saturated strips");
 

@@ -91,6 +91,7 @@ module mzg_jet_finder
         .rsp_t(jet_entry_t)
     ) u_energy (
         .clk    (clk),
+        .rst_n  (rst_n),
         .cand_i (batch.cands[b]),
         .pu_en_i(batch.crossing.pu_en),
         .jet_o  (lane_jet[b])
