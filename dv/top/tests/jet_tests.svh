@@ -1,5 +1,9 @@
 localparam int JET_ORBIT = 40;
 localparam int JET_ORBIT_CYCLES = 9 * JET_ORBIT;
+// Loops over the planned crossings run to this variable, not to the constant, so Verilator does
+// not unroll them. Each pass copies a whole grid, and forty unrolled copies made one test's C++
+// too large to compile in reasonable time.
+int jet_crossings = JET_ORBIT;
 
 // COVER POINTS OF THE JET FINDER
 // Sticky flags set by the scoreboard and the APB watcher below, so make coverage counts them
@@ -326,7 +330,7 @@ function automatic int flat_below_x(int tag);
 endfunction
 
 task automatic test_jet_flat_below();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(FLAT_K);
     if (tag < REF_ETA) begin
       grid_put(tag, 7 * tag + 3, flat_below_x(tag) + FLAT_K);
@@ -338,7 +342,7 @@ task automatic test_jet_flat_below();
   end
   jet_start(4, 16, 1, 0);
   jet_collect();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     case_clear();
     if (tag < REF_ETA) begin
       case_add(tag, 7 * tag + 3, flat_jet(tag, flat_below_x(tag) + FLAT_K, FLAT_K, 1));
@@ -362,7 +366,7 @@ endtask
 task automatic test_jet_flat_above();
   int k[JET_ORBIT];
   bit with_jet[JET_ORBIT];
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     k[tag] = (tag < 10) ? 4 : (tag < 20) ? 6 : (tag < 30) ? 3 : 4 + tag % 5;
     with_jet[tag] = tag >= 10 && tag < 30;
     grid_fill(k[tag]);
@@ -375,7 +379,7 @@ task automatic test_jet_flat_above();
     pu_en = pass == 0;
     if (pass == 1) apb_write(A_JET_PU_EN, 32'h0);
     jet_collect();
-    for (int tag = 0; tag < JET_ORBIT; tag++) begin
+    for (int tag = 0; tag < jet_crossings; tag++) begin
       case_clear();
       if (k[tag] >= 4) case_add(0, 0, flat_jet(0, k[tag], k[tag], pu_en));
       if (with_jet[tag]) case_add(12, 16, flat_jet(12, 300 + k[tag], k[tag], pu_en));
@@ -392,7 +396,7 @@ endtask
 
 // SEEDS AT THE ETA EDGES, ACROSS THE PHI WRAP, AND EQUAL TOWERS FOUR AND FIVE APART
 task automatic test_jet_edges();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill((tag < 2 || tag == 10 || tag == 11) ? 2 : 0);
     case (tag)
       0: grid_put(0, 9, 150);
@@ -437,7 +441,7 @@ task automatic test_jet_edges();
   end
   jet_start(8, 10, 1, 0);
   jet_collect();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     case_clear();
     case (tag)
       0: case_add(0, 9, flat_jet(0, 150, 2, 1));
@@ -497,7 +501,7 @@ endtask
 // With subtraction off every crossing counts 30 jets. With it on every strip inside the grid
 // holds one neighbour, so every jet is zero.
 task automatic test_jet_lattice();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     grid_lattice(40 + tag);
     sources.planned[tag] = jet_grid;
@@ -512,7 +516,7 @@ task automatic test_jet_lattice();
       apb_write(A_JET_PU_EN, 32'h1);
     end
     jet_collect();
-    for (int tag = 0; tag < JET_ORBIT; tag++) begin
+    for (int tag = 0; tag < jet_crossings; tag++) begin
       case_clear();
       for (int eta = 0; eta < REF_ETA; eta += 5)
         for (int phi = 0; phi < 30; phi += 5) case_add(eta, phi, pu_en ? 0 : 40 + tag);
@@ -537,7 +541,7 @@ endtask
 // T(N)+49 and a read returns the value of its setup cycle, so a read completing in T(N)+49
 // sees bit 15 clear and one completing in T(N)+50 sees it set.
 task automatic test_jet_status_cycle();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     grid_lattice(40 + tag);
     sources.planned[tag] = jet_grid;
@@ -552,7 +556,7 @@ endtask
 // The middle one takes a column of each neighbour into its window and holds one in each of
 // its left and right strips.
 task automatic test_jet_compact();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     case (tag % 4)
       0: for (int i = 0; i < 3; i++) grid_compact(12, 5 + 5 * i, 100, 20);
@@ -570,7 +574,7 @@ task automatic test_jet_compact();
     if (pass == 1) apb_write(A_JET_PU_EN, 32'h0);
     middle = pu_en ? 180 : 380;
     jet_collect();
-    for (int tag = 0; tag < JET_ORBIT; tag++) begin
+    for (int tag = 0; tag < jet_crossings; tag++) begin
       case_clear();
       case (tag % 4)
         0: begin
@@ -604,7 +608,7 @@ endtask
 // R of a window of towers near 1023 needs 19 bits and sends 65535, and so does a jet HT
 // of four such jets.
 task automatic test_jet_saturate();
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     case (tag % 4)
       0: grid_window(12, 16, 1023, 1022);
@@ -630,7 +634,7 @@ task automatic test_jet_saturate();
       apb_write(A_JET_HT_THR, 32'(ht_thr));
     end
     jet_collect();
-    for (int tag = 0; tag < JET_ORBIT; tag++) begin
+    for (int tag = 0; tag < jet_crossings; tag++) begin
       case_clear();
       case (tag % 4)
         0: case_add(12, 16, 65535);
@@ -759,7 +763,7 @@ endtask
 // lanes 28 to 32 and 40 to 44.
 task automatic test_jet_masked();
   longint k;
-  for (int tag = 0; tag < JET_ORBIT; tag++) begin
+  for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(2);
     for (int de = -2; de <= 2; de++)
       for (int dp = -2; dp <= 2; dp++) begin
