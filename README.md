@@ -118,12 +118,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
 | Synthesis, whole block with both ensembles and the jet finder, ASAP7 slow corner | 360 MHz | 3,998,837 cells, 431,011 registers, area 477,235 um^2, clock missed by 415 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`; the same logic meets the clock in the unit's own estimate and layout, see the known issues), worst endpoint -805 ps before buffering (the feature builder's second moments), 671 s CPU and 4.4 GB with the tree engines and model stores kept as modules | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models and all three lanes compared: 1,716 frames compared, 14,682 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 64 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, less 9 whose lines changed): 6 proved equivalent, 2 waived (m63, a lint sink, and m95, see the known issues). Rows m65 to m72 and m90 to m102 were each run alone and killed, except m96 (proved), m95 (waived) and m67, m69 and m71 (killed before their lines went); the moved rows m04, m09, m24, m28, m34, m60, m61, m66, m70 and m72 were run alone and killed after their move. The whole table runs in `make ci` and had no complete run in this release's work | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | release 1.1: 99.79% of lines, 98.79% of branches, 111 of 111 cover points; release 1.2 was not merged from a complete run (see the CI row); the jet finder's own bench covers all 451 lines and 90 branches of the jet files and hits its 14 cover points and 14 covergroup bins (`make vl-unit-jet`, its data alone) | `make coverage` |
+| Mutation table | 30 faults, at most two waived | 64 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, less 9 whose lines changed): 56 killed, 6 proved equivalent, 2 waived (m63, a lint sink, and m95, see the known issues), in the CI run below | `make mutants` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.77% of lines (4,356 of 4,366), 98.82% of branches (672 of 680), 161 of 161 cover points hit, in the CI run below | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership and the jet finder's top-seven merge proved by k-induction (depths 8, 4, 4, 4, 3, 4), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 20 cycles (2,592 s); the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | release 1.1: 41.2 minutes (2,473 s); release 1.2: estimated 39 minutes from per-target CPU times, and no complete run (see the known issues) | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 36.6 minutes (2,198 s): 154 of 154 test targets, 8 proofs and 64 mutation rows passed; the top-level Verilator build took 700 s of it | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -245,21 +245,20 @@ Timing closure and layout:
 
 Verification:
 
-- CI misses its half hour. `.ci/run` took 41.2 minutes in release 1.1 (2,473 s). The schedule
-  now starts the top-level Verilator build beside lint and elaboration and runs the tests one a
-  core, up to six at a time, below the build's priority, with the proofs and mutants below the
-  tests'. From per-target CPU times it was estimated at 32 minutes on 8 cores and 2 hours on 2
-  cores before the jet tests, and at 39 minutes and 2 h 25 min with them (an estimate, not a
-  run; `dv/top/README.rst` gives the figures), so a machine of two cores would pass the 2-hour
-  limit. The largest costs are the top-level Verilator build, the Verilator ensemble tests
-  (`make vl-top-ens_swap`, 435 s CPU), the regmap bench's Verilator build and the simulator's
-  top-level tests. No complete `.ci/run` of release 1.2 was made in this release's work. The
-  first was stopped after two bench failures (the energy sums bench's configuration literal,
-  and a Verilator fault on the tree bench's reference to an enum member through an
-  instance), and the second after the top-level Verilator build spent more than 30 minutes
-  compiling one jet test, whose loops over forty crossings Verilator had unrolled into forty
-  grid copies. Both are mended, and the top-level build after the mend took 432 s
-  (`make vl-top-build`, NPROC 8).
+- CI misses its half hour: `.ci/run` took 36.6 minutes (2,198 s) on the 8-core machine with
+  the jet tests in, against 41.2 minutes for release 1.1. The schedule now starts the top-level
+  Verilator build beside lint and elaboration and runs the tests one a core, up to six at a
+  time, below the build's priority, with the proofs and mutants below the tests'. The largest
+  costs are the regmap bench's Verilator build (872 s), the top-level Verilator build (700 s),
+  the tree bench's Verilator build (532 s), the Verilator ensemble test `vl-top-ens_swap`
+  (455 s) and the simulator's top-level tests. From per-target CPU times a machine of two
+  cores was estimated at 2 h 25 min with the jet tests (an estimate, not a run;
+  `dv/top/README.rst` gives the figures), past the 2-hour limit. Two earlier runs of this
+  release's work were stopped: the first after two bench failures (the energy sums bench's
+  configuration literal, and a Verilator fault on the tree bench's reference to an enum
+  member through an instance), the second after the top-level Verilator build spent more than
+  30 minutes on one jet test whose loops over forty crossings Verilator had unrolled into
+  forty grid copies. Both are mended.
 - A monitor test read the model at a rising edge before the predictor's step, so the two
   simulators compared a different number of frames in `top-mon_play` and `top-mon_out`. The
   monitor waits and the closing counts now wait for the predictor's step, and both simulators
