@@ -15,6 +15,7 @@ rtl/mzg_feature_window.sv
 rtl/mzg_feature_lane.sv
 rtl/mzg_feature.sv
 rtl/mzg_cordic.sv
+rtl/mzg_delay_line.sv
 rtl/mzg_energy_sums.sv
 rtl/mzg_jet_pkg.sv
 rtl/mzg_jet_stream.sv

@@ -67,6 +67,14 @@ package mzg_pkg;
   localparam int unsigned JET_STRIP_NEAR  = 5;   // donut strips at 5 to 7 towers
   localparam int unsigned JET_STRIP_FAR   = 7;
 
+  // PILEUP ESTIMATE
+  localparam int unsigned PU_COUNT_W      = 10;  // towers over threshold, 0 to 768
+  localparam int unsigned PU_LANE_COUNT_W = 5;   // one lane's towers, 0 to 16
+  localparam int unsigned PU_EDGES        = 7;
+  localparam int unsigned PU_BINS         = PU_EDGES + 1;
+  localparam int unsigned PU_BIN_W        = 3;
+  localparam int unsigned PU_OFFSET_W     = 8;   // calibrated counts
+
   // OUTPUT LANES
   localparam int unsigned OUT_LANES   = 3;   // lanes 0 and 1 objects and sums, lane 2 jets
   localparam int unsigned JET_LANE    = 2;
@@ -112,6 +120,8 @@ package mzg_pkg;
     int unsigned sums_stages;     // cluster event to sums ready, before balancing
     int unsigned framer_stages;   // sorted list in to word 0 on the lanes
     int unsigned jet_stages;      // cluster event to jet list, before balancing
+    int unsigned pileup_stages;   // released word 8 to the crossing's ring offsets
+    int unsigned subtract_stages; // gated snapshot to corrected snapshot
   } mzg_cfg_t;
 
   localparam mzg_cfg_t MZG_CFG_DEFAULT = '{
@@ -128,7 +138,9 @@ package mzg_pkg;
     sorter_stages:  3,
     sums_stages:    26,
     framer_stages:  2,
-    jet_stages:     24
+    jet_stages:     24,
+    pileup_stages:  2,
+    subtract_stages: 1
   };
 
   // LATENCY ARITHMETIC
@@ -137,9 +149,10 @@ package mzg_pkg;
     return cfg.rx_stages + cfg.align_stages;
   endfunction
 
-  // Cycles from the last input word of a crossing to the cluster event.
+  // Cycles from the last input word of a crossing to the cluster event. The pileup
+  // subtraction sits between the gate and the seed search.
   function automatic int unsigned cluster_event_delay(mzg_cfg_t cfg);
-    return release_offset(cfg) + cfg.calib_stages + cfg.cluster_stages;
+    return release_offset(cfg) + cfg.calib_stages + cfg.subtract_stages + cfg.cluster_stages;
   endfunction
 
   // Cycles from the cluster event to the sorted list.
@@ -165,6 +178,12 @@ package mzg_pkg;
   // Balancing delay for the jet list so it meets the sorted list.
   function automatic int unsigned jet_balance(mzg_cfg_t cfg);
     return sort_ready_delay(cfg) - cfg.jet_stages;
+  endfunction
+
+  // Balancing delay for the pileup estimate, from its ring offsets to the sorted list.
+  function automatic int unsigned pileup_balance(mzg_cfg_t cfg);
+    return cfg.calib_stages + cfg.subtract_stages + cfg.cluster_stages + sort_ready_delay(cfg)
+        - cfg.pileup_stages;
   endfunction
 
   // Cycles after a swap fires until no crossing in the engines uses the old bank.
@@ -345,6 +364,23 @@ package mzg_pkg;
     logic [SUM_W-1:0]              ht;        // counted jets at or above JET_HT_THR
     logic                          pu_en;     // JET_PU_EN in force
   } mzg_jets_t;
+
+  // Pileup estimate of one crossing and the ring offsets it selects, for the subtraction
+  typedef struct packed {
+    logic                                   valid;
+    logic [TAG_W-1:0]                       tag;
+    logic [PU_COUNT_W-1:0]                  count;    // estimate N
+    logic [PU_BIN_W-1:0]                    bin;
+    logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0]   offsets;  // by eta ring
+  } mzg_pileup_t;
+
+  // Estimate and bin as the framer sends them on lane 1
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_W-1:0]      tag;
+    logic [PU_COUNT_W-1:0] count;
+    logic [PU_BIN_W-1:0]   bin;
+  } mzg_pu_est_t;
 
   // Played frames into the aligner, one entry per lane, in the cycle the aligner reads the
   // release slot of each word (align_stages before release_o shows it)
