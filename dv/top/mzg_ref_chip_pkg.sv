@@ -8,6 +8,7 @@ package mzg_ref_chip_pkg;
                              + int'(mzg_pkg::MZG_CFG_DEFAULT.feature_stages);
   localparam int REF_DRAIN   = int'(mzg_pkg::drain_cycles(mzg_pkg::MZG_CFG_DEFAULT));
   localparam int CHECK_CYCLES = REF_IMAGE_WORDS + 6;
+  localparam int REF_PU_SELECT = REF_R + 1;   // bin and offsets of crossing C selected in T(C)+R+1
 
   // REGISTER ADDRESSES
   localparam int unsigned A_ID            = 32'h000;
@@ -41,9 +42,15 @@ package mzg_ref_chip_pkg;
   localparam int unsigned A_JET_SEED_THR  = 32'h0C8;
   localparam int unsigned A_JET_PU_EN     = 32'h0CC;
   localparam int unsigned A_JET_HT_THR    = 32'h0D0;
+  localparam int unsigned A_PU_TOWER_THR  = 32'h0D4;
+  localparam int unsigned A_PU_RING_MASK  = 32'h0D8;
   localparam int unsigned A_CALIB_FACTOR  = 32'h1000;
   localparam int unsigned A_BIN_EDGE      = 32'h1800;
   localparam int unsigned A_LANE_ERR      = 32'h2000;
+  localparam int unsigned A_PU_EDGE       = 32'h3000;
+  localparam int unsigned A_PU_LAST       = 32'h3020;
+  localparam int unsigned A_PU_OFFSET     = 32'h3400;
+  localparam int unsigned A_PU_END        = 32'h4000;
   localparam int unsigned A_MODEL_NODE    = 32'h4000;
   localparam int unsigned A_MODEL_WP      = 32'h4F80;
   localparam int unsigned A_MODEL_LEAF    = 32'h5000;
@@ -67,7 +74,7 @@ package mzg_ref_chip_pkg;
   localparam bit [31:0] SWAP_CANCEL = 32'h8000_0000;
 
   localparam bit [31:0] ID_VALUE      = 32'h4D5A_4742;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0003;
   localparam int        STATUS_BITS   = 16;
 
   // STATUS BITS
@@ -84,7 +91,7 @@ package mzg_ref_chip_pkg;
   localparam int ST_SWAP1     = 13;
   localparam int ST_LIST1_OVF = 14;
   localparam int ST_JET_OVF   = 15;
-  localparam int JET_STATUS_DELAY = 48;   // STATUS bit 15 is set in cycle T(N)+48
+  localparam int JET_STATUS_DELAY = 49;   // STATUS bit 15 is set in cycle T(N)+49
 
   // Receiver class codes, -1 for a good frame
   localparam int CLS_GOOD      = -1;
@@ -244,6 +251,29 @@ package mzg_ref_chip_pkg;
     longint    apply;          // cycle at whose end it is applied
   endclass
 
+  // Pileup write in the holding register, or one applied to the edges and offsets
+  class mzg_ref_pu_entry;
+    bit        is_edge;        // edge index, else offset 8r+b
+    int        index;
+    bit [9:0]  value;
+    bit [9:0]  old_value;      // applied value it replaced, once applied
+    longint    done;           // cycle the write took effect in
+    longint    apply;          // cycle at whose end it is applied
+  endclass
+
+  // Estimate and bin of one crossing, as PU_LAST holds them from cycle held_from
+  class mzg_ref_pu_binned;
+    longint    abs_crossing;
+    int        tag;
+    int        count;
+    int        bin;
+    longint    held_from;
+
+    function bit [31:0] last_word();
+      return {4'h0, 12'(tag), 1'b0, 3'(bin), 2'b0, 10'(count)};
+    endfunction
+  endclass
+
   // MODEL STORE OF ONE ENSEMBLE
   class mzg_ref_store;
     mzg_ref_bank banks[2];
@@ -381,6 +411,14 @@ package mzg_ref_chip_pkg;
     int          calib_applies;
     int          calib_overruns; // writes the device took while the holding register was full
     int          calib_first_marker; // entries that took effect in the marker cycle establishing timing
+    mzg_ref_regs pu_table;       // edges and offsets as applied
+    mzg_ref_pu_entry pu_holding; // null when the pileup holding register is empty
+    mzg_ref_pu_entry pu_applied[$];  // recent applies, oldest first
+    int          pu_applies;
+    int          pu_overruns;    // pileup writes the device took while its holding register was full
+    int          pu_first_marker;
+    mzg_ref_pu_binned pu_binned[$];  // crossings binned, oldest first, some still ahead of PU_LAST
+    mzg_ref_pu_binned pu_latest[int]; // latest crossing computed with each tag
     bit [STATUS_BITS-1:0] status;
     bit [STATUS_BITS-1:0] irq_enable;
     int          tag_err_count;
@@ -404,6 +442,7 @@ package mzg_ref_chip_pkg;
       regs  = new();
       regs_in_use = new();
       calib_table = new();
+      pu_table = new();
       stores[0] = new();
       stores[1] = new();
       for (int l = 0; l < REF_LANES; l++) lanes[l] = new(l);
@@ -449,6 +488,14 @@ package mzg_ref_chip_pkg;
       calib_applies = 0;
       calib_overruns = 0;
       calib_first_marker = 0;
+      pu_table.reset();
+      pu_holding = null;
+      pu_applied.delete();
+      pu_applies = 0;
+      pu_overruns = 0;
+      pu_first_marker = 0;
+      pu_binned.delete();
+      pu_latest.delete();
       status = '0;
       irq_enable = '0;
       jet_overflow_due.delete();
@@ -536,6 +583,7 @@ package mzg_ref_chip_pkg;
       // fast commands and counters
       fast_command(fc_valid, fc_code);
       calib_apply();
+      pu_apply();
       drive_outputs();
       latch_registers();
       if (mon != null) mon.cycle(link_valid_in, link_sof_in, link_data_in, fc_valid, fc_code);
@@ -624,6 +672,13 @@ package mzg_ref_chip_pkg;
         flush_time = cycle + 1;
         // a held entry is applied at the end of the flush cycle, one cycle after this marker
         if (holding != null && holding.apply > cycle + 1) holding.apply = cycle + 1;
+        if (pu_holding != null && pu_holding.apply > cycle + 1) pu_holding.apply = cycle + 1;
+        // a crossing whose bin would be selected in the flush cycle or later is never binned
+        while (pu_binned.size() > 0 && pu_binned[$].held_from > cycle + 1) begin
+          mzg_ref_pu_binned dropped;
+          dropped = pu_binned.pop_back();
+          if (pu_latest.exists(dropped.tag) && pu_latest[dropped.tag] == dropped) pu_latest.delete(dropped.tag);
+        end
         slots.delete();
         for (int l = 0; l < REF_LANES; l++) begin
           lanes[l].locked = 0;
@@ -811,6 +866,7 @@ package mzg_ref_chip_pkg;
       for (int e = 0; e < REF_ENSEMBLES; e++) bank_index[e] = select_bank(e, slot.tag, cycle + REF_ENTRY, fired[e]);
       if (fired[0] && fired[1]) joint_fires++;
       classify_with(x, slot.regs, bank_index);
+      pu_bin_crossing(slot, x);
 
       // flags and rates
       for (int q = 0; q < 4; q++) if (x.overflow[q]) status[ST_CLUSTER_OVF] = 1;
@@ -950,7 +1006,11 @@ package mzg_ref_chip_pkg;
         err = access_calib(write, addr, wdata, rdata);
         if (write && !err && access_lag > 0) latch_registers();
       end
-      else if (addr < 32'h3000) err = access_counters(write, addr, rdata);
+      else if (addr < A_PU_EDGE) err = access_counters(write, addr, rdata);
+      else if (addr < A_PU_END) begin
+        err = access_pileup(write, addr, wdata, rdata);
+        if (write && !err && access_lag > 0) latch_registers();
+      end
       else if (addr >= 32'h4000 && addr < 32'h8000) err = access_model(write, addr, wdata, rdata);
       else if (addr >= 32'hA000 && addr < 32'hC000) err = access_model(write, addr, wdata, rdata);
       else if (addr >= 32'h8000 && mon != null) err = mon.access(write, addr, wdata, rdata);
@@ -1100,6 +1160,21 @@ package mzg_ref_chip_pkg;
           end
           rdata = {16'h0, regs.jet_ht_thr};
         end
+        A_PU_TOWER_THR: begin
+          if (write) begin
+            if (!snoop && wdata[9:0] == 0) return 1;
+            regs.pu_tower_thr = wdata[9:0];
+            regs_written = 1;
+          end
+          rdata = {22'h0, regs.pu_tower_thr};
+        end
+        A_PU_RING_MASK: begin
+          if (write) begin
+            regs.pu_ring_mask = wdata[23:0];
+            regs_written = 1;
+          end
+          rdata = {8'h0, regs.pu_ring_mask};
+        end
         A_COUNTER_CLEAR: begin
           if (write) begin
             if (wdata[0]) begin
@@ -1233,6 +1308,138 @@ package mzg_ref_chip_pkg;
       applied.push_back(holding);
       calib_applies++;
       holding = null;
+    endfunction
+
+    // PILEUP WINDOW
+    // Edges and offsets follow the calibration window: crossings take a write through regs at
+    // once, and reads see the applied values, which change only when the holding register
+    // applies its entry. The entry waits for the end of T(C)+R+1, the cycle crossing C selects
+    // its bin and offsets in.
+    function bit access_pileup(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+      int index;
+      bit is_edge;
+      bit last;
+      rdata = '0;
+      if (!pileup_decode(addr, is_edge, index, last)) return 1;
+      if (!write) begin
+        rdata = pileup_read(is_edge, index, last, cycle - access_lag + 1);
+        return 0;
+      end
+      if (last) return 1;
+      if (is_edge) regs.pu_edge[index] = wdata[9:0];
+      else regs.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS] = wdata[7:0];
+      regs_written = 1;
+      pu_hold(is_edge, index, is_edge ? wdata[9:0] : {2'b0, wdata[7:0]});
+      return 0;
+    endfunction
+
+    // Window word 0 to 6 an is_edge, 8 PU_LAST, 0x100 + 8r + b an offset
+    function bit pileup_decode(int unsigned addr, output bit is_edge, output int index, output bit last);
+      int word;
+      word = int'(addr - A_PU_EDGE) / 4;
+      is_edge = word < REF_PU_EDGES;
+      last = addr == A_PU_LAST;
+      index = is_edge ? word : word - int'(A_PU_OFFSET - A_PU_EDGE) / 4;
+      if (is_edge || last) return 1;
+      return addr >= A_PU_OFFSET && index < REF_ETA * REF_PU_BINS;
+    endfunction
+
+    function bit [9:0] pu_table_value(bit is_edge, int index);
+      if (is_edge) return pu_table.pu_edge[index];
+      return {2'b0, pu_table.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS]};
+    endfunction
+
+    // A read completing in cycle t returns the values as they stood in cycle t-2
+    function bit [31:0] pileup_read(bit is_edge, int index, bit last, longint t);
+      bit [9:0] value;
+      if (last) return pu_last_at(t - 2);
+      value = pu_table_value(is_edge, index);
+      for (int i = pu_applied.size() - 1; i >= 0; i--)
+        if (pu_applied[i].apply >= t - 2 && pu_applied[i].is_edge == is_edge && pu_applied[i].index == index)
+          value = pu_applied[i].old_value;
+      return 32'(value);
+    endfunction
+
+    // PU_LAST as the register holds it in cycle t
+    function bit [31:0] pu_last_at(longint t);
+      for (int i = pu_binned.size() - 1; i >= 0; i--)
+        if (pu_binned[i].held_from <= t) return pu_binned[i].last_word();
+      return '0;
+    endfunction
+
+    // The stage that selects the bin of crossing C loads PU_LAST at the end of T(C)+R+1. The
+    // model computes C at T(C), so the record waits in pu_binned until it is due, and a flush
+    // before then removes it.
+    function void pu_bin_crossing(mzg_ref_slot slot, mzg_ref_crossing x);
+      mzg_ref_pu_binned record;
+      record = new();
+      record.abs_crossing = slot.abs_crossing;
+      record.tag = slot.tag;
+      record.count = x.pu_count;
+      record.bin = x.pu_bin;
+      record.held_from = cycle + REF_PU_SELECT + 1;
+      pu_binned.push_back(record);
+      pu_latest[slot.tag] = record;
+      while (pu_binned.size() > 1 && pu_binned[1].held_from < cycle - 16) void'(pu_binned.pop_front());
+    endfunction
+
+    // Estimate and bin the model computed last for crossing tag, 0 when it computed none
+    function bit pileup_of(int tag, output int count, output int bin);
+      count = 0;
+      bin = 0;
+      if (!pu_latest.exists(tag)) return 0;
+      count = pu_latest[tag].count;
+      bin = pu_latest[tag].bin;
+      return 1;
+    endfunction
+
+    // The holding register of the pileup window, with the rule of the calibration one, applied
+    // one cycle later in the crossing
+    function void pu_hold(bit is_edge, int index, bit [9:0] value);
+      mzg_ref_pu_entry entry;
+      longint          t;
+      t = cycle - access_lag;
+      if (pu_holding != null || (pu_applied.size() > 0 && pu_applied[$].apply >= t)) begin
+        pu_overruns++;
+        if (pu_holding != null) begin
+          pu_holding.apply = t - 1;
+          pu_apply_entry();
+        end
+      end
+
+      entry = new();
+      entry.is_edge = is_edge;
+      entry.index = index;
+      entry.value = value;
+      entry.done = t;
+      if (!running) entry.apply = t;
+      else if (t >= p0_time) entry.apply = t - (t - p0_time) % 9 + align_in_force + 8 + REF_PU_SELECT;
+      else if (p0_time == flush_time) entry.apply = flush_time;
+      else begin
+        entry.apply = t;
+        pu_first_marker++;
+      end
+      pu_holding = entry;
+
+      if (entry.apply < cycle) pu_apply_entry();
+    endfunction
+
+    function bit pu_holding_full();
+      return pu_holding != null;
+    endfunction
+
+    function void pu_apply();
+      while (pu_applied.size() > 0 && pu_applied[0].apply < cycle - 8) void'(pu_applied.pop_front());
+      if (pu_holding != null && pu_holding.apply == cycle) pu_apply_entry();
+    endfunction
+
+    function void pu_apply_entry();
+      pu_holding.old_value = pu_table_value(pu_holding.is_edge, pu_holding.index);
+      if (pu_holding.is_edge) pu_table.pu_edge[pu_holding.index] = pu_holding.value;
+      else pu_table.pu_offset[pu_holding.index / REF_PU_BINS][pu_holding.index % REF_PU_BINS] = pu_holding.value[7:0];
+      pu_applied.push_back(pu_holding);
+      pu_applies++;
+      pu_holding = null;
     endfunction
 
     function bit access_counters(bit write, int unsigned addr, output bit [31:0] rdata);

@@ -8,7 +8,7 @@ package mzg_ref_monitor_pkg;
   localparam int MON_FRAMES    = 128;
   localparam int MON_WORDS     = 9 * MON_FRAMES;
   localparam int MON_R         = 4;    // release offset of the aligner schedule
-  localparam int MON_D_OFFSET  = 58;   // anchor D = ALIGN_DEPTH + 58
+  localparam int MON_D_OFFSET  = 59;   // anchor D = ALIGN_DEPTH + 59
 
   // REGISTER ADDRESSES
   localparam int unsigned A_MON_MODE     = 32'h8000;

@@ -21,6 +21,9 @@ package mzg_ref_pkg;
   localparam int REF_JET_HALF    = 4;    // 9 by 9 window
   localparam int REF_STRIP_NEAR  = 5;    // donut strips 5 to 7 towers out
   localparam int REF_STRIP_FAR   = 7;
+  localparam int REF_PU_EDGES    = 7;
+  localparam int REF_PU_BINS     = REF_PU_EDGES + 1;
+  localparam int REF_SATURATED   = 4095;  // calibrated ET of a saturated tower
 
   // RANDOM NUMBERS
   // A private generator keeps stimulus identical in every simulator for one seed.
@@ -216,6 +219,10 @@ package mzg_ref_pkg;
     bit [11:0] jet_seed_thr;
     bit        jet_pu_en;
     bit [15:0] jet_ht_thr;
+    bit [9:0]  pu_tower_thr;
+    bit [23:0] pu_ring_mask;
+    bit [9:0]  pu_edge[REF_PU_EDGES];
+    bit [7:0]  pu_offset[REF_ETA][REF_PU_BINS];
 
     function new();
       reset();
@@ -234,6 +241,11 @@ package mzg_ref_pkg;
       jet_seed_thr = 12'd1;
       jet_pu_en    = 1'b0;
       jet_ht_thr   = 16'd0;
+      pu_tower_thr = 10'd1;
+      pu_ring_mask = 24'hFF_FFFF;
+      for (int i = 0; i < REF_PU_EDGES; i++) pu_edge[i] = 10'(96 * (i + 1));
+      for (int r = 0; r < REF_ETA; r++)
+        for (int b = 0; b < REF_PU_BINS; b++) pu_offset[r][b] = 8'd0;
     endfunction
 
     function void copy_from(mzg_ref_regs other);
@@ -248,6 +260,10 @@ package mzg_ref_pkg;
       jet_seed_thr = other.jet_seed_thr;
       jet_pu_en    = other.jet_pu_en;
       jet_ht_thr   = other.jet_ht_thr;
+      pu_tower_thr = other.pu_tower_thr;
+      pu_ring_mask = other.pu_ring_mask;
+      pu_edge      = other.pu_edge;
+      pu_offset    = other.pu_offset;
     endfunction
   endclass
 
@@ -260,6 +276,40 @@ package mzg_ref_pkg;
     for (int i = 0; i < 15; i++) if (regs.bin_edge[i] <= et) bin++;
     value = rne_shift(longint'(et) * longint'(regs.factor[r][bin]), 9);
     return (value > 4095) ? 4095 : int'(value);
+  endfunction
+
+  // PILEUP ESTIMATE
+  // Towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, over the lanes
+  // the gate keeps
+  function automatic int pileup_count(mzg_ref_regs regs, bit [31:0] lane_words[REF_LANES][8],
+                                      bit lane_good[REF_LANES]);
+    int count;
+    count = 0;
+    for (int l = 0; l < REF_LANES; l++) begin
+      if (!lane_good[l]) continue;
+      for (int j = 0; j < 8; j++) begin
+        for (int half = 0; half < 2; half++) begin
+          bit [15:0] raw;
+          raw = lane_words[l][j][16*half+:16];
+          if (regs.pu_ring_mask[2 * (l % 12) + half] && raw[9:0] >= regs.pu_tower_thr) count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Edges at or below the estimate, in any order
+  function automatic int pileup_bin(mzg_ref_regs regs, int count);
+    int bin;
+    bin = 0;
+    for (int i = 0; i < REF_PU_EDGES; i++) if (int'(regs.pu_edge[i]) <= count) bin++;
+    return bin;
+  endfunction
+
+  // Corrected ET of one calibrated, gated tower: a saturated tower stays saturated
+  function automatic int pileup_correct(int e, int offset);
+    if (e == REF_SATURATED) return REF_SATURATED;
+    return (e > offset) ? e - offset : 0;
   endfunction
 
   // CROSSING INPUT AND RESULT
@@ -276,7 +326,12 @@ package mzg_ref_pkg;
     int        bank_index[REF_ENSEMBLES];
     bit        bank_valid[REF_ENSEMBLES];
 
-    // gated grid
+    // pileup estimate and bin
+    int        pu_count;
+    int        pu_bin;
+
+    // gated grid before the pileup correction, then the corrected grid every later step reads
+    int        et_gated[REF_ETA][REF_PHI];
     int        et[REF_ETA][REF_PHI];
     int        had[REF_ETA][REF_PHI];
     bit        fine[REF_ETA][REF_PHI];
@@ -371,7 +426,7 @@ package mzg_ref_pkg;
       return qual[eta][(phi + REF_PHI) % REF_PHI];
     endfunction
 
-    // CALIBRATION AND GATE
+    // CALIBRATION, GATE AND PILEUP CORRECTION
     function void build_grid(mzg_ref_regs regs);
       int lane;
       bit [15:0] raw;
@@ -400,6 +455,16 @@ package mzg_ref_pkg;
           end
         end
       end
+      correct_pileup(regs);
+    endfunction
+
+    function void correct_pileup(mzg_ref_regs regs);
+      pu_count = pileup_count(regs, lane_words, lane_good);
+      pu_bin   = pileup_bin(regs, pu_count);
+      et_gated = et;
+      for (int eta = 0; eta < REF_ETA; eta++)
+        for (int phi = 0; phi < REF_PHI; phi++)
+          et[eta][phi] = pileup_correct(et_gated[eta][phi], int'(regs.pu_offset[eta][pu_bin]));
     endfunction
 
     // SEEDS
@@ -810,7 +875,7 @@ package mzg_ref_pkg;
       end
       out[0][6] = {16'(ht), 16'(total_et)};
       out[0][7] = {4'h0, 4'(split), 8'(met_phi), 16'(met)};
-      out[1][6] = {10'h0, 6'(list_count[0]), 6'h0, tag_error, !bank_valid[0], 1'(bank_index[0]),
+      out[1][6] = {10'(pu_count), 6'(list_count[0]), 3'h0, 3'(pu_bin), tag_error, !bank_valid[0], 1'(bank_index[0]),
                    list_overflow[0], overflow[3], overflow[2], overflow[1], overflow[0],
                    bad_frame, unlocked};
       // with no split the word stays zero, as in release 1.0

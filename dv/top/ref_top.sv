@@ -51,6 +51,8 @@ module mzg_top_ref
     bit        err;
     bit        holding;
     bit        bin_edge;
+    bit        pu_edge;
+    bit        pu_last;
     int        index;
     if (!rst_n) begin
       chip.hard_reset();
@@ -84,6 +86,10 @@ module mzg_top_ref
         end else if (pwrite_i && pstrb_i == 4'hF && paddr_i >= 16'h1000 && paddr_i < 16'h2000 &&
                      chip.calib_holding() && chip.calib_decode(32'(paddr_i), bin_edge, index)) begin
           // wait until the model applies the held entry
+        end else if (pwrite_i && pstrb_i == 4'hF && paddr_i[1:0] == 2'b00 && paddr_i >= 16'(A_PU_EDGE) &&
+                     paddr_i < 16'(A_PU_END) && chip.pu_holding_full() &&
+                     chip.pileup_decode(32'(paddr_i), pu_edge, index, pu_last) && !pu_last) begin
+          // the same for the pileup holding entry
         end else begin
           err = chip.access(pwrite_i, 32'(paddr_i), pwdata_i, pstrb_i, rdata);
           wait_count <= 0;

@@ -6,8 +6,8 @@ module tb_top;
   import mzg_tb_pkg::*;
   import mzg_apb_pkg::*;
 
-  localparam int SPEC_L        = 50;   // latency the specification states
-  localparam int SPEC_D_OFFSET = 58;   // anchor D = ALIGN_DEPTH + 58
+  localparam int SPEC_L        = 51;   // latency the specification states
+  localparam int SPEC_D_OFFSET = 59;   // anchor D = ALIGN_DEPTH + 59
   localparam int PRINT_LIMIT   = 12;
 
   // CLOCK AND RESET
@@ -134,6 +134,8 @@ module tb_top;
 
   // calibration window reads, each against the model in the cycle it completes
   int        calib_reads;
+  // the same for the pileup window
+  int        pileup_reads;
 
   // lane 1 frames corrupted on the way into the global-trigger receiver
   int        corrupt_lane1;      // frames still to corrupt
@@ -224,6 +226,7 @@ module tb_top;
     bit [31:0] model_data[REF_OUT_LANES];
     longint    c;
     int        overruns;
+    int        pu_overruns;
     c = predictor.cycle;
     for (int i = 0; i < REF_OUT_LANES; i++) begin
       in_valid[i] = out_valid[i] === 1'b1;
@@ -245,10 +248,15 @@ module tb_top;
     // window write took effect one cycle earlier
     if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite) begin
       overruns = predictor.calib_overruns;
+      pu_overruns = predictor.pu_overruns;
       void'(predictor.access(1'b1, 32'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, rdata, apb_bus.pslverr, 1'b1));
       if (!apb_bus.pslverr) note_write(c, int'(apb_bus.paddr), apb_bus.pwdata);
       if (predictor.calib_overruns != overruns) begin
         fail($sformatf("calibration write %04h took effect in cycle %0d while the holding register was full",
+                       apb_bus.paddr, c - 1), 1);
+      end
+      if (predictor.pu_overruns != pu_overruns) begin
+        fail($sformatf("pileup write %04h took effect in cycle %0d while the holding register was full",
                        apb_bus.paddr, c - 1), 1);
       end
     end
@@ -256,6 +264,9 @@ module tb_top;
     if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pwrite &&
         apb_bus.paddr >= 16'(A_CALIB_FACTOR) && apb_bus.paddr < 16'(A_LANE_ERR))
       check_calib_read(c, int'(apb_bus.paddr), apb_bus.prdata, apb_bus.pslverr === 1'b1);
+    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pwrite &&
+        apb_bus.paddr >= 16'(A_PU_EDGE) && apb_bus.paddr < 16'(A_MODEL_NODE))
+      check_pileup_read(c, int'(apb_bus.paddr), apb_bus.prdata, apb_bus.pslverr === 1'b1);
 
     // A tag error is the one STATUS bit the model never sets. The check starts two cycles
     // after the enable, to allow for the interrupt register.
@@ -342,6 +353,26 @@ module tb_top;
       fail($sformatf("calibration read %04h in cycle %0d returned %08h, model %08h", addr, c, data, expected), 1);
     end else begin
       pass("calibration read");
+    end
+  endfunction
+
+  // A pileup window read returns the edges, offsets and PU_LAST as they stood two cycles
+  // before it completes
+  function automatic void check_pileup_read(longint c, int addr, bit [31:0] data, bit err);
+    bit [31:0] expected;
+    bit        expected_err;
+    bit        is_edge;
+    bit        last;
+    int        index;
+    expected_err = addr[1:0] != 2'b00 || !predictor.pileup_decode(32'(addr), is_edge, index, last);
+    expected = expected_err ? 32'h0 : predictor.pileup_read(is_edge, index, last, c);
+    pileup_reads++;
+    if (err != expected_err) begin
+      fail($sformatf("pileup read %04h in cycle %0d: PSLVERR %0b, expected %0b", addr, c, err, expected_err), 1);
+    end else if (!err && data !== expected) begin
+      fail($sformatf("pileup read %04h in cycle %0d returned %08h, model %08h", addr, c, data, expected), 1);
+    end else begin
+      pass("pileup read");
     end
   endfunction
 
@@ -691,7 +722,59 @@ module tb_top;
         fail($sformatf("crossing %0d matches the registers of the next crossing, so it took a write one crossing early", e.tag));
     end
     if (!lane_matches(REF_JET_LANE, e)) explain_jets(e);
+    explain_pileup(e);
     if (mismatch_frames <= PRINT_LIMIT) describe_mismatch(e);
+  endfunction
+
+  // Output of crossing e with the bin and offsets forced, the estimate kept
+  function automatic mzg_ref_crossing with_bin(mzg_ref_out e, int bin, bit no_offsets);
+    mzg_ref_regs     regs;
+    mzg_ref_crossing x;
+    regs = new();
+    regs.copy_from(e.regs);
+    for (int i = 0; i < REF_PU_EDGES; i++) regs.pu_edge[i] = (i < bin) ? 10'd0 : 10'h3FF;
+    for (int r = 0; r < REF_ETA; r++) begin
+      regs.pu_offset[r][bin] = no_offsets ? 8'd0 : e.regs.pu_offset[r][bin];
+    end
+    x = recompute(e, regs);
+    return x;
+  endfunction
+
+  // Estimate and bin in lane 1 word 6 against those of the neighbouring crossings, and the
+  // towers against a grid corrected with another bin or left uncorrected
+  function automatic void explain_pileup(mzg_ref_out e);
+    int seen_count;
+    int seen_bin;
+    bit offsets_used;
+    seen_count = int'(seen_words[1][6][31:22]);
+    seen_bin = int'(seen_words[1][6][12:10]);
+    if (seen_count != e.detail.pu_count || seen_bin != e.detail.pu_bin) begin
+      fail($sformatf("crossing %0d: lane 1 word 6 carries estimate %0d bin %0d, model %0d bin %0d", e.tag,
+                     seen_count, seen_bin, e.detail.pu_count, e.detail.pu_bin));
+      if (previous_frame != null && seen_count == previous_frame.detail.pu_count && seen_bin == previous_frame.detail.pu_bin &&
+          (seen_count != e.detail.pu_count))
+        fail($sformatf("crossing %0d: lane 1 word 6 carries the estimate of the crossing before", e.tag));
+      if (expected_frames.size() > 0 && seen_count == expected_frames[0].detail.pu_count &&
+          seen_bin == expected_frames[0].detail.pu_bin && seen_count != e.detail.pu_count)
+        fail($sformatf("crossing %0d: lane 1 word 6 carries the estimate of the crossing after", e.tag));
+    end
+    offsets_used = 0;
+    for (int r = 0; r < REF_ETA; r++)
+      for (int b = 0; b < REF_PU_BINS; b++) if (e.regs.pu_offset[r][b] != 0) offsets_used = 1;
+    if (!offsets_used || !objects_differ_seen(e)) return;
+    for (int b = 0; b < REF_PU_BINS; b++) begin
+      if (b != e.detail.pu_bin && same_words(with_bin(e, b, 0), 5))
+        fail($sformatf("crossing %0d: objects and jets match the offsets of bin %0d, model bin %0d", e.tag, b,
+                       e.detail.pu_bin));
+    end
+    if (same_words(with_bin(e, e.detail.pu_bin, 1), 5))
+      fail($sformatf("crossing %0d: objects and jets match the grid without the pileup correction", e.tag));
+  endfunction
+
+  function automatic bit objects_differ_seen(mzg_ref_out e);
+    for (int i = 0; i < REF_OUT_LANES; i++)
+      for (int j = 0; j < 6; j++) if (seen_words[i][j] != e.words[i][j]) return 1;
+    return 0;
   endfunction
 
   function automatic bit lane_matches(int lane, mzg_ref_out e);
@@ -732,7 +815,7 @@ module tb_top;
     names[REF_JET_LANE][8] = "CRC | ID | status";
     names[0][6] = "total ET | HT";
     names[0][7] = "MET | MET phi";
-    names[1][6] = "flags | pass count";
+    names[1][6] = "estimate | pass count | bin | flags";
     names[1][7] = "list 1 | split";
     names[0][8] = "CRC | ID | status";
     names[1][8] = "CRC | ID | status";
@@ -743,6 +826,8 @@ module tb_top;
     $display("  crossing %0d: jet seeds %0d, counted %0d, jet HT %0d, JET_SEED_THR %0d, JET_PU_EN %0b, JET_HT_THR %0d",
              e.tag, e.detail.jet_seeds, e.detail.jet_count, e.detail.jet_ht, e.regs.jet_seed_thr, e.regs.jet_pu_en,
              e.regs.jet_ht_thr);
+    $display("  crossing %0d: pileup estimate %0d, bin %0d, PU_TOWER_THR %0d, PU_RING_MASK %06h", e.tag,
+             e.detail.pu_count, e.detail.pu_bin, e.regs.pu_tower_thr, e.regs.pu_ring_mask);
     for (int i = 0; i < REF_OUT_LANES; i++)
       for (int j = 0; j < 9; j++)
         if (seen_words[i][j] != e.words[i][j])
@@ -988,6 +1073,7 @@ module tb_top;
     last_write_cycle = -1;
     last_write_phase = 0;
     calib_reads = 0;
+    pileup_reads = 0;
     track_transfers = 0;
     for (int i = 0; i < REF_OUT_LANES; i++) begin
       model_start[i] = -1;

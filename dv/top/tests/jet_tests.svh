@@ -538,8 +538,8 @@ endtask
 
 // STATUS BIT 15 TO THE CYCLE
 // The lattice with subtraction on, cleared in traffic twice. The register holds the bit from
-// T(N)+49 and a read returns the value of its setup cycle, so a read completing in T(N)+49
-// sees bit 15 clear and one completing in T(N)+50 sees it set.
+// T(N)+50 and a read returns the value of its setup cycle, so a read completing in T(N)+50
+// sees bit 15 clear and one completing in T(N)+51 sees it set.
 task automatic test_jet_status_cycle();
   for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
@@ -547,8 +547,8 @@ task automatic test_jet_status_cycle();
     sources.planned[tag] = jet_grid;
   end
   jet_start(4, 1, 1, 0);
-  jet_status_cycle(49, 0);
-  jet_status_cycle(50, 1);
+  jet_status_cycle(JET_STATUS_DELAY + 1, 0);
+  jet_status_cycle(JET_STATUS_DELAY + 2, 1);
   jet_end_checks();
 endtask
 
@@ -680,7 +680,7 @@ task automatic test_jet_regs();
   bit [31:0] value;
   longint t;
   bit on_time;
-  apb_expect(A_VERSION, 32'h0001_0002, 32'hFFFF_FFFF, "VERSION of release 1.2");
+  apb_expect(A_VERSION, 32'h0001_0003, 32'hFFFF_FFFF, "VERSION of release 1.3");
   apb_expect(A_JET_SEED_THR, 32'h1, 32'hFFFF_FFFF, "JET_SEED_THR reset value");
   apb_expect(A_JET_PU_EN, 32'h0, 32'hFFFF_FFFF, "JET_PU_EN reset value");
   apb_expect(A_JET_HT_THR, 32'h0, 32'hFFFF_FFFF, "JET_HT_THR reset value");

@@ -518,6 +518,66 @@ task automatic test_model_selftest();
     if (met_exact(x) > 20.0 && (met_error(x) >= 0.01 || phi_steps(x) > 1)) worst++;
   end
   check(worst == 0, $sformatf("%0d of 300 random vectors above 20 GeV off by 1%% or one phi step", worst));
+  model_selftest_pileup(bank);
+endtask
+
+// PILEUP ARITHMETIC
+// Six lanes of towers at raw ET 20 put the estimate on the first edge (96), one saturated
+// tower among them, and a bad lane of high towers that must not count.
+task automatic model_selftest_pileup(mzg_ref_bank bank);
+  mzg_ref_regs regs;
+  mzg_ref_crossing x;
+  bit unsorted_ok;
+  check(pileup_correct(4095, 255) == 4095 && pileup_correct(4094, 255) == 3839,
+        "a saturated tower stays at 4095 under an offset, one below it does not");
+  check(pileup_correct(30, 45) == 0 && pileup_correct(45, 45) == 0 && pileup_correct(46, 45) == 1 &&
+        pileup_correct(0, 7) == 0, "a tower at or below its offset is clamped to 0");
+  regs = new();
+  check(pileup_bin(regs, 0) == 0 && pileup_bin(regs, 95) == 0 && pileup_bin(regs, 96) == 1 &&
+        pileup_bin(regs, 671) == 6 && pileup_bin(regs, 672) == 7 && pileup_bin(regs, 768) == 7,
+        "estimate below, on and above the reset edges");
+  regs.pu_edge = '{10'd500, 10'd10, 10'd10, 10'd1023, 10'd0, 10'd300, 10'd768};
+  unsorted_ok = pileup_bin(regs, 9) == 1 && pileup_bin(regs, 10) == 3 && pileup_bin(regs, 768) == 6;
+  check(unsorted_ok, "edges out of order are counted, equal edges both count");
+
+  regs = new();
+  regs.pu_tower_thr = 10'd20;
+  for (int r = 0; r < REF_ETA; r++) regs.pu_offset[r][1] = 8'd30;
+  regs.pu_offset[3][1] = 8'd5;
+  x = new();
+  x.clear_input();
+  x.tag = 7;
+  for (int l = 0; l < 6; l++) begin
+    x.lane_good[l] = 1;
+    for (int j = 0; j < 8; j++) x.lane_words[l][j] = {16'(20), 16'(20)};
+  end
+  x.lane_words[2][4][15:0] = 16'(1023);
+  x.lane_good[7] = 0;
+  x.lane_bad[7] = 1;
+  for (int j = 0; j < 8; j++) x.lane_words[7][j] = {16'(500), 16'(500)};
+  x.compute(regs, bank, bank);
+  check(x.pu_count == 96 && x.pu_bin == 1, $sformatf("estimate %0d bin %0d on the first edge", x.pu_count, x.pu_bin));
+  check(x.et[4][4] == 4095 && x.et[5][4] == 0 && x.et[0][0] == 0 && x.et[3][2] == 15 && x.et[6][0] == 0,
+        $sformatf("corrected towers: saturated %0d, clamped %0d %0d, ring 3 offset 5 gives %0d",
+                  x.et[4][4], x.et[5][4], x.et[0][0], x.et[3][2]));
+  check(x.out[1][6][31:22] == 10'd96 && x.out[1][6][12:10] == 3'd1 && x.out[1][6][15:13] == 3'd0,
+        $sformatf("lane 1 word 6 %08h carries the estimate and the bin", x.out[1][6]));
+  check(frame_crc(x.tag, x.out[1]) == x.out[1][8][31:16], "lane 1 CRC covers the estimate and the bin");
+  check(x.total_et == 4095 + 8 * 15, $sformatf("total ET %0d from the corrected grid", x.total_et));
+
+  // one tower under the threshold takes the estimate below the edge, and bin 0 has no offset
+  x.lane_words[5][7][31:16] = 16'(19);
+  x.compute(regs, bank, bank);
+  check(x.pu_count == 95 && x.pu_bin == 0 && x.et[0][0] == 20 && x.et[4][4] == 4095,
+        $sformatf("estimate %0d bin %0d below the first edge, tower %0d uncorrected", x.pu_count, x.pu_bin, x.et[0][0]));
+
+  // ring 0 out of the mask, and a threshold that a tower reaches exactly
+  regs.pu_ring_mask[0] = 1'b0;
+  x.compute(regs, bank, bank);
+  check(x.pu_count == 87, $sformatf("estimate %0d without ring 0", x.pu_count));
+  regs.pu_tower_thr = 10'd19;
+  x.compute(regs, bank, bank);
+  check(x.pu_count == 88 && x.pu_bin == 0, $sformatf("estimate %0d with the threshold at 19", x.pu_count));
 endtask
 
 function automatic real met_exact(mzg_ref_crossing x);
@@ -735,7 +795,9 @@ task automatic test_registers();
   apb_expect(A_SEED_THR, 32'd77, 32'h0000_0FFF, "SEED_THR written");
   apb_write(32'h00C, 32'h0, 1);
   apb_read(32'h00C, data, 1);
-  apb_read(32'h3000, data, 1);
+  // the pileup window holds edges at 0x3000 to 0x3018 and PU_LAST at 0x3020
+  apb_read(32'h301C, data, 1);
+  apb_read(32'h3024, data, 1);
   apb_read(32'h8010, data, 1);
   apb_read(32'hF000, data, 1);
   apb_write(A_LANE_LOCK0, 32'h0, 1);
