@@ -8,6 +8,7 @@ module tb_top;
 
   localparam int SPEC_L        = 51;   // latency the specification states
   localparam int SPEC_D_OFFSET = 59;   // anchor D = ALIGN_DEPTH + 59
+  localparam int SPEC_ENTRY    = 30;   // first candidate of crossing N into the engines in T(N)+30
   localparam int PRINT_LIMIT   = 12;
 
   // CLOCK AND RESET
@@ -1106,6 +1107,8 @@ module tb_top;
     fc_code = '0;
 
     check(REF_L == SPEC_L, $sformatf("configured latency %0d against the specified %0d", REF_L, SPEC_L));
+    check(REF_ENTRY == SPEC_ENTRY, $sformatf("configured engine entry T(N)+%0d against the specified T(N)+%0d",
+                                             REF_ENTRY, SPEC_ENTRY));
     $display("test %s, seed %0d", test_name, seed);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
