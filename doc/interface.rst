@@ -2,12 +2,13 @@ Merzig-BDT interface specification
 ==================================
 
 Merzig-BDT is the decision stage of a level-one calorimeter trigger. Every 40 MHz bunch
-crossing it takes 48 link frames carrying 768 towers, finds up to 36 cluster candidates,
-classifies each with two 32-tree depth-5 boosted decision tree ensembles held in run-time
-registers, and sends the 12 highest passing objects and the energy sums on two output lanes.
-Ensemble 0 is the release 1.0 classifier. Ensemble 1 runs beside it on the same candidates
-and is meant for taus and photons. Every output frame leaves at one fixed latency after its
-crossing's last input word.
+crossing it takes 48 link frames carrying 768 towers, calibrates them, takes a pileup offset
+chosen by the crossing's own tower occupancy off every tower, finds up to 36 cluster
+candidates, classifies each with two 32-tree depth-5 boosted decision tree ensembles held in
+run-time registers, and sends the 12 highest passing objects and the energy sums on two
+output lanes and up to seven jets on a third. Ensemble 0 is the release 1.0 classifier.
+Ensemble 1 runs beside it on the same candidates and is meant for taus and photons. Every
+output frame leaves at one fixed latency after its crossing's last input word.
 
 This document specifies what is seen at the ports and registers. It is written so that a
 testbench and a reference model can be built from it alone. Numbers given here bind the RTL.
@@ -53,12 +54,13 @@ Register writes and the crossings that use them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The datapath registers are LANE_MASK0, LANE_MASK1, SEED_THR, NOISE_THR, HT_THR, WP_SEL,
-WP_MASK1, OBJ_SPLIT, JET_SEED_THR, JET_PU_EN, JET_HT_THR, every CALIB_FACTOR entry and every
-BIN_EDGE entry. A write takes effect in cycle t. For a register
-of the register file, t is the access-phase cycle in which the write completes, with
-``pready_o`` high and ``pslverr_o`` low. CALIB_FACTOR and BIN_EDGE sit behind the calibration
-window, whose unit answers one cycle before the write completes, so for them t is the cycle
-before ``pready_o`` is high. One rule holds for all of them:
+WP_MASK1, OBJ_SPLIT, JET_SEED_THR, JET_PU_EN, JET_HT_THR, PU_TOWER_THR, PU_RING_MASK, every
+CALIB_FACTOR and BIN_EDGE entry, and every PU_EDGE and PU_OFFSET entry. A write takes effect
+in cycle t. For a register of the register file, t is the access-phase cycle in which the
+write completes, with ``pready_o`` high and ``pslverr_o`` low. CALIB_FACTOR and BIN_EDGE sit
+behind the calibration window, and PU_EDGE and PU_OFFSET behind the pileup window. Each of
+these units answers one cycle before the write completes, so for them t is the cycle before
+``pready_o`` is high. One rule holds for all of them:
 
 - every crossing N with P(N) > t uses the written value,
 - every crossing N with P(N) <= t uses the value from before the write.
@@ -72,11 +74,16 @@ timing. Crossings dropped by a flush produce no output, so the value they would 
 never seen.
 
 The registers of the register file complete in the access phase without wait states. A
-CALIB_FACTOR or BIN_EDGE write goes through the calibration window. When its holding entry
-is free, the window takes the write in the first access cycle and answers in the second, in
-which the write takes effect. The write completes one cycle later, in the third access cycle
-(two wait states), because the register file registers every window answer before it drives
+CALIB_FACTOR or BIN_EDGE write goes through the calibration window, and a PU_EDGE or
+PU_OFFSET write through the pileup window. When the window's holding entry is free, the
+window takes the write in the first access cycle and answers in the second, in which the
+write takes effect. The write completes one cycle later, in the third access cycle (two wait
+states), because the register file registers every window answer before it drives
 ``pready_o``.
+
+PU_TOWER_THR and PU_RING_MASK are taken by the pileup unit in cycle P(C) and carried with
+crossing C until its towers are counted, A+R cycles later, so a crossing's estimate uses the
+values the registers held in cycle P(C) even when up to three crossings are in flight.
 
 Calibration writes and the holding entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,6 +112,37 @@ cycle T(C)+R+2. Its own crossing follows from the cycle it takes effect in. A re
 Reads of CALIB_FACTOR and BIN_EDGE return the applied table as it stood two cycles before the
 read completes. A read of an entry whose write still waits in the holding register returns
 the value from before that write.
+
+Pileup writes and the holding entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The edges and offsets of crossing C are read once, in cycle T(C)+R+1, when its bin is
+counted and the 24 offsets of the bin are selected, one cycle after word 8 of C leaves the
+aligner. A PU_EDGE or PU_OFFSET write taking effect in cycle t is placed in a one-entry
+holding register of the pileup unit, with the rule of the calibration table:
+
+- While timing runs, let C be the crossing current in cycle t. The entry is applied at the
+  end of cycle T(C)+R+1, after the last read by C. Crossing C and earlier ones use the old
+  values, and crossing C+1 and later ones the new.
+- While timing is not running, the entry is applied at the end of cycle t.
+- At a re-timing flush in cycle F, an entry that took effect before F is applied at the end
+  of cycle F. A write taking effect in cycle F itself belongs to re-timed crossing 0 and is
+  applied at the end of cycle T'(0)+R+1.
+- Reset empties the holding register and the entry is lost.
+
+A PU_EDGE or PU_OFFSET write that finds the holding register full waits with ``pready_o``
+low. It is taken in the cycle the waiting entry is applied and takes effect in the following
+cycle, so while timing runs it takes effect in cycle T(C)+R+2 and completes in cycle
+T(C)+R+3, which is at most 22 cycles after it started at A = 8. A host that writes the
+table before the first orbit marker waits one extra cycle at most per write. A refused
+access and a read never wait for the holding register. The calibration and pileup windows
+have one holding register each, so a calibration write never waits for a pileup write.
+
+Reads of PU_EDGE and PU_OFFSET return the applied values as they stood two cycles before the
+read completes, and a read of an entry whose write still waits returns the value from before
+that write. PU_LAST holds the values of crossing C from cycle T(C)+R+2 on, and a read returns
+the value it held two cycles before the read completes. A crossing dropped by a flush is
+never binned.
 
 Output lanes around reset and re-timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -386,13 +424,45 @@ Gate
 The grid is 24 eta rows by 32 phi columns of calibrated towers. A lane's towers are zeroed
 (ET, h and fine grain to 0, quality to 3) when its frame is bad, when the lane is not locked
 for that frame, or when it is masked. This is the only place where towers are zeroed, and
-every later step reads the gated grid. No tower of a bad frame reaches a seed, a feature or
-an energy sum.
+every later step reads the gated grid, after the pileup correction below. No tower of a bad
+frame reaches a seed, a feature or an energy sum.
+
+Pileup estimate and correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every crossing gets a pileup estimate N from its own towers. N is the number of towers whose
+raw ET (the 10-bit ET of the link word, before calibration) is at least PU_TOWER_THR, on the
+eta rings whose bit is set in PU_RING_MASK, counted only on lanes whose towers the gate
+keeps. A lane is kept for a crossing when it is unmasked and either its live frame is good
+and the lane is locked for that frame, or the lane is played and its played frame is good.
+The gate and the estimate use this one keep bit, and the towers are counted after the
+playback substitution, so a good played frame counts, while a bad played frame and the live
+frame of a played lane do not. N is 0 to 768. Raw ET is counted so that N does not move
+when the calibration table is rewritten.
+
+The pileup bin is the number of the seven 10-bit edges PU_EDGE_0 to PU_EDGE_6 that are at or
+below N, so 0 to 7. Edges need not be ascending, and an edge above 768 is never reached.
+
+PU_OFFSET holds an 8-bit offset in calibrated counts for each of the 24 eta rings and eight
+bins. Every tower E of the gated grid of the crossing is replaced by
+
+- E when E is 4095 (saturated towers stay saturated),
+- max(E - PU_OFFSET[ring][bin], 0) otherwise,
+
+where the ring is the tower's eta row. The h code, fine grain and quality pass unchanged,
+so a zeroed tower stays zero with quality 3, and the hadronic sums follow the corrected E.
+The seeds, features, energy sums and jets all read the corrected grid. With every offset at
+0, the reset state, the outputs are those of release 1.2 apart from the latency and the N
+and bin fields of lane 1 word 6.
+
+Crossing C uses exactly one value of PU_TOWER_THR, PU_RING_MASK, each edge and each offset
+for all of its towers, by the rule for datapath registers. PU_LAST shows N, the bin and the
+crossing number of the latest crossing binned.
 
 Seeds
 ~~~~~
 
-Let E be the calibrated ET of the gated grid. Phi wraps modulo 32, and a tower outside eta
+Let E be the calibrated ET of the corrected grid. Phi wraps modulo 32, and a tower outside eta
 0 to 23 reads as all zero. A tower at (eta, phi) is a seed when all of these hold:
 
 - E >= max(SEED_THR, 1),
@@ -522,7 +592,7 @@ score named by the select is at or above the working point. A bank whose class b
 selects are all 0 has score 1 at 0 and classifies exactly as in release 1.0.
 
 A crossing is classified in each ensemble by one bank of that ensemble, chosen when its
-first candidate enters the tree engines, which is in cycle T(N)+29 = P(N)+A+37 for crossing
+first candidate enters the tree engines, which is in cycle T(N)+30 = P(N)+A+38 for crossing
 N in the default configuration. Both ensembles take the candidate in the same cycle.
 If the chosen bank is invalid, none of the crossing's candidates passes any working point of
 that ensemble.
@@ -549,7 +619,7 @@ An object's quality bit is set when feature 15 of its candidate is not zero.
 Energy sums
 ~~~~~~~~~~~
 
-Over the gated grid, towers with E >= NOISE_THR are summed into the total ET and into 32
+Over the corrected grid, towers with E >= NOISE_THR are summed into the total ET and into 32
 phi-column sums C_c. Towers with E >= HT_THR are summed into HT. Total ET and HT are
 sat16 of the sums, at 0.5 GeV per count.
 
@@ -573,7 +643,7 @@ phi 0 is the +x axis and column c is centred on phi 8c+4.
 Jets
 ~~~~
 
-The jet finder reads the same gated grid E as the seeds and the energy sums, as one 24 by
+The jet finder reads the same corrected grid E as the seeds and the energy sums, as one 24 by
 32 grid without quadrants. Phi wraps modulo 32 and a tower outside eta 0 to 23 reads as
 zero. The position index of a tower is eta*32+phi, and its key orders towers by E first and
 then prefers the lower index. Every crossing uses one value of JET_SEED_THR, JET_PU_EN and
@@ -626,11 +696,11 @@ index, and the seven highest are sent. The overflow flag is set when the count i
 Jet HT is sat16 of the sum of J over every counted jet with J >= JET_HT_THR, including those
 ranked below seventh.
 
-A crossing N whose jet overflow flag is set sets STATUS bit 15 in cycle T(N)+48, in which
+A crossing N whose jet overflow flag is set sets STATUS bit 15 in cycle T(N)+49, in which
 its jet list reaches the framer together with the sorted lists, the same cycle in which a
 list overflow of that crossing sets bit 5 or 14. The register holds the bit from cycle
-T(N)+49, so the first STATUS read that returns it has its setup phase in T(N)+49 and
-completes in T(N)+50.
+T(N)+50, so the first STATUS read that returns it has its setup phase in T(N)+50 and
+completes in T(N)+51.
 
 Edges and neighbouring jets. These effects follow from the rules and are not corrected:
 
@@ -664,9 +734,9 @@ Output frames
 
 The three output lanes send a nine-word frame for every crossing once the pipeline has
 filled. Lanes 0 and 1 carry the objects and the energy sums, and lane 2 the jets. The three
-lanes are valid and start their frames in the same cycles. Word 0 of every lane leaves exactly L = 50 cycles after the crossing's last input word,
-that is in cycle T(N)+50. Measured from phase 0 of the crossing, word 0 leaves at the anchor
-D = A + 8 + L = A + 58, which is readable in the LATENCY register. L is derived from the
+lanes are valid and start their frames in the same cycles. Word 0 of every lane leaves exactly L = 51 cycles after the crossing's last input word,
+that is in cycle T(N)+51. Measured from phase 0 of the crossing, word 0 leaves at the anchor
+D = A + 8 + L = A + 59, which is readable in the LATENCY register. L is derived from the
 configuration struct and the elaboration fails if it exceeds 54.
 
 .. list-table::
@@ -715,8 +785,12 @@ Lane 1 word 6:
      - that bank was invalid
    * - 9
      - tag error of this frame
+   * - 12:10
+     - pileup bin of the crossing
    * - 21:16
      - list 0 pass count
+   * - 31:22
+     - pileup estimate N of the crossing
    * - others
      - zero
 
@@ -744,7 +818,9 @@ Lane 1 word 7:
 The split in force is sent on both lanes, so the objects of either lane can be decoded from
 that lane alone when the other lane's frame fails its CRC. While the split in force is 0,
 lane 1 word 7 and bits 27:24 of lane 0 word 7 are zero whatever ensemble 1 holds, and the
-frame is exactly the release 1.0 frame.
+frame is the release 1.0 frame in every bit except the pileup fields of lane 1 word 6 (bits
+12:10 and 31:22, zero before release 1.3) and the CRC that covers them. Lanes 0 and 1 are
+likewise unchanged by the jet finder in every bit except those fields and that CRC.
 
 Lane 2:
 
@@ -878,6 +954,19 @@ Outcomes where requests meet
      - the swap is cancelled and does not fire
    * - check or shadow write of a store whose swap is pending
      - refused with PSLVERR, as for each store alone
+   * - PU_EDGE or PU_OFFSET write while the pileup holding register is full
+     - waits with ``pready_o`` low until the entry is applied, then takes effect in the
+       next cycle
+   * - PU_EDGE or PU_OFFSET write and a re-timing flush in the same cycle
+     - the write belongs to re-timed crossing 0, as under pileup writes
+   * - CALIB_FACTOR and PU_OFFSET writes in traffic at the same time
+     - independent, each through its own holding register
+   * - PU_TOWER_THR or PU_RING_MASK write completing in cycle P(C)
+     - crossing C uses the old value, crossing C+1 the new one
+   * - PU_TOWER_THR write with bits 9:0 zero
+     - refused with PSLVERR, the threshold is unchanged
+   * - read of PU_EDGE or PU_OFFSET whose write waits in the holding register
+     - returns the value from before the write, and the read does not wait
    * - counter increment in the cycle of its clear
      - the increment counts after the clear, so the counter reads 1
    * - STATUS bit written 1 in the cycle its event occurs
@@ -953,7 +1042,7 @@ the register's fields, and bits outside the fields are ignored on write and read
 return zero. Registers of the register file itself answer without wait states, and a read
 of one returns the value it holds in the transfer's setup cycle, the cycle before
 ``pready_o`` is high. Accesses to
-the calibration, counter, model and monitor windows insert wait states until the unit answers,
+the calibration, pileup, counter, model and monitor windows insert wait states until the unit answers,
 and one more, because the register file registers the unit's answer before it drives
 ``pready_o``, ``pslverr_o`` and ``prdata_o``. A window access takes effect in the cycle its unit
 answers, one cycle before ``pready_o`` is high. The model window covers 0x4000 to 0x7FFF and
@@ -981,12 +1070,12 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010002
-     - 31:16 major and 15:0 minor release number, 0x00010002 is release 1.2
+     - 0x00010003
+     - 31:16 major and 15:0 minor release number, 0x00010003 is release 1.3
    * - 0x008
      - LATENCY
      - RO
-     - 50, 66
+     - 51, 67
      - 7:0 L, 15:8 D for the ALIGN_DEPTH in force
    * - 0x010
      - ORBIT_LEN
@@ -1136,6 +1225,16 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RW
      - 0
      - 15:0 jet ET threshold for jet HT
+   * - 0x0D4
+     - PU_TOWER_THR
+     - RW
+     - 1
+     - 9:0 raw-ET threshold of a tower counted in the pileup estimate, 0 refused
+   * - 0x0D8
+     - PU_RING_MASK
+     - RW
+     - 0x00FFFFFF
+     - 23:0 eta rings counted in the pileup estimate (bit r for ring r)
    * - 0x1000 + 4*(16r+b)
      - CALIB_FACTOR
      - RW
@@ -1152,6 +1251,21 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - 0
      - 15:0 frames of lane l in class c (0 lost, 1 slipped, 2 stale, 3 repeated, 4
        corrupted), saturating
+   * - 0x3000 + 4*i
+     - PU_EDGE
+     - RW
+     - 96*(i+1)
+     - 9:0 pileup bin edge i (0 to 6)
+   * - 0x3020
+     - PU_LAST
+     - RO
+     - 0
+     - 9:0 estimate N, 14:12 bin, 27:16 crossing number of the latest crossing binned
+   * - 0x3400 + 4*(8r+b)
+     - PU_OFFSET
+     - RW
+     - 0
+     - 7:0 offset of eta ring r (0 to 23) for pileup bin b (0 to 7), in calibrated counts
    * - 0x4000 + 4*(31t+n)
      - MODEL_NODE
      - RW
