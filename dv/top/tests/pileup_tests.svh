@@ -28,8 +28,8 @@ localparam int PU_KIND_OFFSET   = 3;
 localparam int PU_KIND_LAST     = 4;
 localparam int PU_KIND_UNMAPPED = 5;
 
-// Loops over crossings, rings, lanes and towers run to these variables, not to constants, so
-// Verilator does not unroll them into the test processes.
+// Loops over crossings, rings, lanes and towers run to these variables, not to constants, so that
+// the Verilator build does not unroll them into the test processes.
 int pu_crossings = PU_ORBIT;
 int pu_rings     = REF_ETA;
 int pu_columns   = REF_PHI;
