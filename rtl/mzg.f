@@ -7,6 +7,7 @@ rtl/mzg_link_rx_lane.sv
 rtl/mzg_link_rx.sv
 rtl/mzg_aligner.sv
 rtl/mzg_calib.sv
+rtl/mzg_pileup.sv
 rtl/mzg_cluster.sv
 rtl/mzg_recip_table.sv
 rtl/mzg_recip.sv
