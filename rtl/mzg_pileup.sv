@@ -30,7 +30,6 @@ module mzg_pileup
   localparam int unsigned HALF_W = LANE_W / 2;
   localparam int unsigned HITS_W = 2;  // towers over threshold in one word
   localparam int unsigned MAX_COUNT = NUM_LANES * TOWER_WORDS * 2;
-  localparam int unsigned QUAD_SUM_W = $clog2(LANES_PER_QUAD * TOWER_WORDS * 2 + 1);
   localparam int unsigned EDGE_IDX_W = $clog2(PU_EDGES);
   localparam int unsigned EDGE_STEP = 96;
   localparam int unsigned LAST_BIN_LSB = 12;
@@ -136,8 +135,14 @@ module mzg_pileup
   end
 
   // STAGE 1: KEPT LANES SUMMED
-  // The lane counts are complete when word 8 brings the keep bits.
-  logic [ NUM_QUADS-1:0][QUAD_SUM_W-1:0] quad_count;
+  // The keep bits arrive with word 8, after the lane counts are complete. Each pair of lanes
+  // adds its two counts ahead of them, so the keep bits only select one of four pair sums
+  // before the tree and skip its first adder level.
+  localparam int unsigned PAIRS = NUM_LANES / 2;
+  localparam int unsigned PAIR_SUM_W = PU_LANE_COUNT_W + 1;
+
+  logic [     PAIRS-1:0][PAIR_SUM_W-1:0] pair_both;
+  logic [     PAIRS-1:0][PAIR_SUM_W-1:0] pair_kept;
   logic [PU_COUNT_W-1:0]                 kept_count;
   logic                                  s1_valid_q;
   logic [     TAG_W-1:0]                 s1_tag_q;
@@ -145,14 +150,15 @@ module mzg_pileup
 
   always_comb begin
     kept_count = '0;
-    for (int unsigned q = 0; q < NUM_QUADS; q++) begin
-      quad_count[q] = '0;
-      for (int unsigned p = 0; p < LANES_PER_QUAD; p++) begin
-        if (release_i.lane_good[LANES_PER_QUAD*q+p]) begin
-          quad_count[q] = quad_count[q] + QUAD_SUM_W'(lane_count_q[LANES_PER_QUAD*q+p]);
-        end
-      end
-      kept_count = kept_count + PU_COUNT_W'(quad_count[q]);
+    for (int unsigned k = 0; k < PAIRS; k++) begin
+      pair_both[k] = PAIR_SUM_W'(lane_count_q[2*k]) + PAIR_SUM_W'(lane_count_q[2*k+1]);
+      case (release_i.lane_good[2*k+:2])
+        2'b01:   pair_kept[k] = PAIR_SUM_W'(lane_count_q[2*k]);
+        2'b10:   pair_kept[k] = PAIR_SUM_W'(lane_count_q[2*k+1]);
+        2'b11:   pair_kept[k] = pair_both[k];
+        default: pair_kept[k] = '0;
+      endcase
+      kept_count = kept_count + PU_COUNT_W'(pair_kept[k]);
     end
   end
 
@@ -260,6 +266,7 @@ module mzg_pileup
   logic                  bus_err_q;
   logic [BUS_DATA_W-1:0] bus_rdata_q;
   logic                  bus_access;
+  logic                  bus_read;
   logic                  bus_edge_hit;
   logic                  bus_last_hit;
   logic                  bus_offset_hit;
@@ -300,6 +307,7 @@ module mzg_pileup
   assign hold_room = !hold_valid_q || hold_apply;
   assign hold_take = rbus_req_i.valid && !bus_ready_q && rbus_req_i.write && bus_table_hit;
   assign bus_access = rbus_req_i.valid && !bus_ready_q && (!hold_take || hold_room);
+  assign bus_read = rbus_req_i.valid && !bus_ready_q && !rbus_req_i.write;
 
   always_comb begin
     bus_rdata = '0;
@@ -328,7 +336,7 @@ module mzg_pileup
     end else begin
       bus_ready_q <= bus_access;
       bus_err_q   <= bus_access && bus_refused;
-      bus_rdata_q <= (bus_access && !rbus_req_i.write && !bus_refused) ? bus_rdata : '0;
+      bus_rdata_q <= bus_read ? bus_rdata : '0;
     end
   end
 
@@ -466,7 +474,8 @@ module mzg_pileup
   a_settings_held :
   assert property (@(posedge clk)
       release_i.valid && release_i.word != '0 && !timing_i.flush
-      |-> held_crossing_q == release_i.tag && $stable(settings_held_q))
+      |-> held_crossing_q == release_i.tag
+      && settings_held_q == ((release_i.word == 1) ? $past(settings_sampled) : $past(settings_held_q)))
   else $error("pileup settings changed within a crossing");
 
   // Counts
