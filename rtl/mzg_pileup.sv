@@ -30,6 +30,8 @@ module mzg_pileup
   localparam int unsigned HALF_W = LANE_W / 2;
   localparam int unsigned HITS_W = 2;  // towers over threshold in one word
   localparam int unsigned MAX_COUNT = NUM_LANES * TOWER_WORDS * 2;
+  localparam int unsigned PAIRS = NUM_LANES / 2;
+  localparam int unsigned PAIR_SUM_W = PU_LANE_COUNT_W + 1;
   localparam int unsigned EDGE_IDX_W = $clog2(PU_EDGES);
   localparam int unsigned EDGE_STEP = 96;
   localparam int unsigned LAST_BIN_LSB = 12;
@@ -138,9 +140,6 @@ module mzg_pileup
   // The keep bits arrive with word 8, after the lane counts are complete. Each pair of lanes
   // adds its two counts ahead of them, so the keep bits only select one of four pair sums
   // before the tree and skip its first adder level.
-  localparam int unsigned PAIRS = NUM_LANES / 2;
-  localparam int unsigned PAIR_SUM_W = PU_LANE_COUNT_W + 1;
-
   logic [     PAIRS-1:0][PAIR_SUM_W-1:0] pair_both;
   logic [     PAIRS-1:0][PAIR_SUM_W-1:0] pair_kept;
   logic [PU_COUNT_W-1:0]                 kept_count;
@@ -294,8 +293,9 @@ module mzg_pileup
   logic [   APPLY_W-1:0] apply_wait;
 
   // A table write waits while the entry is full and is taken in the cycle the entry is applied.
-  // PU_LAST writes and unmapped offsets are refused at once. Valid stays high in the cycle that
-  // carries ready, so nothing is taken in that cycle.
+  // PU_LAST writes and unmapped offsets are refused at once, and PU_LAST reads the stage 2
+  // registers. Valid stays high in the cycle that carries ready, so nothing is taken in that
+  // cycle.
   assign bus_edge_hit = rbus_req_i.addr < EDGE_END;
   assign bus_last_hit = rbus_req_i.addr == LAST_ADDR;
   assign bus_offset_hit = (rbus_req_i.addr >= OFFSET_BASE) && (rbus_req_i.addr < OFFSET_END);
