@@ -371,42 +371,25 @@ module mzg_energy_sums
   if (BALANCE_STAGES == 0) begin : g_no_balance
     assign sums_o = ready_sums.valid ? ready_sums : '0;
   end else begin : g_balance
-    logic [BALANCE_STAGES-1:0] balance_valid_q;
-    rsp_t                      balance_q       [BALANCE_STAGES];
+    logic balance_valid;
+    rsp_t balance_sums;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        balance_valid_q <= '0;
-      end else if (timing_i.flush) begin
-        balance_valid_q <= '0;
-      end else begin
-        balance_valid_q[0] <= ready_sums.valid;
-        for (int unsigned s = 1; s < BALANCE_STAGES; s++) begin
-          balance_valid_q[s] <= balance_valid_q[s-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int unsigned s = 0; s < BALANCE_STAGES; s++) begin
-          balance_q[s] <= '0;
-        end
-      end else begin
-        if (ready_sums.valid) begin
-          balance_q[0] <= ready_sums;
-        end
-        for (int unsigned s = 1; s < BALANCE_STAGES; s++) begin
-          if (balance_valid_q[s-1]) begin
-            balance_q[s] <= balance_q[s-1];
-          end
-        end
-      end
-    end
+    mzg_delay_line #(
+        .data_t(rsp_t),
+        .DEPTH (BALANCE_STAGES)
+    ) u_balance (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .flush_i(timing_i.flush),
+        .valid_i(ready_sums.valid),
+        .data_i (ready_sums),
+        .valid_o(balance_valid),
+        .data_o (balance_sums)
+    );
 
     always_comb begin
-      sums_o       = balance_q[BALANCE_STAGES-1];
-      sums_o.valid = balance_valid_q[BALANCE_STAGES-1];
+      sums_o       = balance_sums;
+      sums_o.valid = balance_valid;
     end
   end
 

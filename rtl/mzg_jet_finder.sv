@@ -258,42 +258,25 @@ module mzg_jet_finder
       jets_o.valid = out_valid_q;
     end
   end else begin : g_balance
-    logic [BALANCE_STAGES-1:0] balance_valid_q;
-    rsp_t                      balance_q       [BALANCE_STAGES];
+    logic balance_valid;
+    rsp_t balance_jets;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        balance_valid_q <= '0;
-      end else if (timing_i.flush) begin
-        balance_valid_q <= '0;
-      end else begin
-        balance_valid_q[0] <= out_valid_q;
-        for (int unsigned s = 1; s < BALANCE_STAGES; s++) begin
-          balance_valid_q[s] <= balance_valid_q[s-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int unsigned s = 0; s < BALANCE_STAGES; s++) begin
-          balance_q[s] <= '0;
-        end
-      end else begin
-        if (out_valid_q) begin
-          balance_q[0] <= out_q;
-        end
-        for (int unsigned s = 1; s < BALANCE_STAGES; s++) begin
-          if (balance_valid_q[s-1]) begin
-            balance_q[s] <= balance_q[s-1];
-          end
-        end
-      end
-    end
+    mzg_delay_line #(
+        .data_t(rsp_t),
+        .DEPTH (BALANCE_STAGES)
+    ) u_balance (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .flush_i(timing_i.flush),
+        .valid_i(out_valid_q),
+        .data_i (out_q),
+        .valid_o(balance_valid),
+        .data_o (balance_jets)
+    );
 
     always_comb begin
-      jets_o       = balance_q[BALANCE_STAGES-1];
-      jets_o.valid = balance_valid_q[BALANCE_STAGES-1];
+      jets_o       = balance_jets;
+      jets_o.valid = balance_valid;
     end
   end
 

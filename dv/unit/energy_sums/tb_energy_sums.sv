@@ -22,7 +22,9 @@ module tb_energy_sums
       sorter_stages: MZG_CFG_DEFAULT.sorter_stages,
       sums_stages: SUMS_STAGES,
       framer_stages: MZG_CFG_DEFAULT.framer_stages,
-      jet_stages: MZG_CFG_DEFAULT.jet_stages
+      jet_stages: MZG_CFG_DEFAULT.jet_stages,
+      pileup_stages: MZG_CFG_DEFAULT.pileup_stages,
+      subtract_stages: MZG_CFG_DEFAULT.subtract_stages
   };
   localparam int unsigned LATENCY = (CFG.seeds_per_quad - 1) + CFG.feature_stages
                                   + CFG.tree_stages + CFG.sorter_stages;
