@@ -1,22 +1,26 @@
-// Grid assembly, lane gate and ranked seeds per quadrant.
+// Grid assembly, lane gate, pileup subtraction and ranked seeds per quadrant.
 module mzg_cluster
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type req_t = mzg_cal_word_t,
-    parameter type rsp_t = mzg_cluster_t
+    parameter type rsp_t = mzg_cluster_t,
+    parameter type pu_t = mzg_pileup_t
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  mzg_timing_t                timing_i,
     input  req_t                       cal_i,
+    input  pu_t                        pileup_i,    // ring offsets of the crossing
     input  logic        [CAL_ET_W-1:0] seed_thr_i,
     output rsp_t                       cluster_o
 );
 
   // PARAMETERS
-  localparam int unsigned LOGIC_STAGES = 5;
-  localparam int unsigned STAGES = CFG.cluster_stages;
+  localparam int unsigned SUBTRACT = CFG.subtract_stages;
+  localparam int unsigned CORRECTED = SUBTRACT + 1;  // corrected snapshot
+  localparam int unsigned SELECT = CORRECTED + 4;  // one-hot select
+  localparam int unsigned STAGES = SUBTRACT + CFG.cluster_stages;  // cluster event
   localparam int unsigned KEEP = CFG.seeds_per_quad;
   localparam int unsigned ETA_PAIRS = ETA_ROWS / 2;
   localparam int unsigned PHI_PAIRS = QUAD_COLS / 2;
@@ -31,14 +35,33 @@ module mzg_cluster
   localparam logic [CAL_ET_W-1:0] MIN_THR = CAL_ET_W'(1);
   localparam int unsigned EVENT_OFFSET = release_offset(CFG) + CFG.calib_stages + FRAME_WORDS - 1;
 
-  // The gated snapshot is read in the cycle of the event, so the event may not come later
-  // than the next crossing's snapshot load nine cycles after this one.
-  if (STAGES < LOGIC_STAGES || STAGES > FRAME_WORDS) begin : g_stage_check
+  // The corrected snapshot is read in the cycle of the event, so the event may come at most
+  // nine cycles after the snapshot loads, before the next crossing's replaces it.
+  if (STAGES < SELECT || STAGES > SUBTRACT + FRAME_WORDS) begin : g_stage_check
     $error(
-        "mzg_cluster needs %0d to %0d stages, cluster_stages is %0d",
-        LOGIC_STAGES,
+        "mzg_cluster needs %0d to %0d cluster stages, cluster_stages is %0d",
+        SELECT - SUBTRACT,
         FRAME_WORDS,
-        STAGES
+        CFG.cluster_stages
+    );
+  end
+  // The gated snapshot and the seed threshold hold for one crossing period and are still read
+  // in the cycle after the subtraction, by the seed search and the assertions.
+  if (SUBTRACT < 1 || SUBTRACT > FRAME_WORDS - 1) begin : g_subtract_check
+    $error(
+        "mzg_cluster needs 1 to %0d subtraction stages, subtract_stages is %0d",
+        FRAME_WORDS - 1,
+        SUBTRACT
+    );
+  end
+  // The offsets of a crossing are held from pileup_stages after its released word 8 until the
+  // next crossing's replace them, and the subtraction reads them calib_stages + SUBTRACT after.
+  if (CFG.pileup_stages > CFG.calib_stages + SUBTRACT
+      || CFG.calib_stages + SUBTRACT >= CFG.pileup_stages + FRAME_WORDS) begin : g_pileup_check
+    $error(
+        "offsets of pileup_stages %0d are not held when the subtraction reads them at %0d",
+        CFG.pileup_stages,
+        CFG.calib_stages + SUBTRACT
     );
   end
   if (KEEP < 1 || KEEP > MAX_SEEDS) begin : g_keep_check
@@ -62,15 +85,15 @@ module mzg_cluster
   endfunction
 
   // Stage registers, numbered by the cycle after the status word
-  logic      [           STAGES:1]                stage_valid_q;
-  side_t     [           STAGES:1]                stage_side_q;
-  seed_set_t [STAGES:LOGIC_STAGES]                stage_seed_q;
-  logic      [STAGES:LOGIC_STAGES][NUM_QUADS-1:0] stage_overflow_q;
+  logic      [       STAGES:1]                stage_valid_q;
+  side_t     [       STAGES:1]                stage_side_q;
+  seed_set_t [  STAGES:SELECT]                stage_seed_q;
+  logic      [  STAGES:SELECT][NUM_QUADS-1:0] stage_overflow_q;
 
   // STAGE 0: ASSEMBLY BUFFER
-  logic      [    TOWER_WORDS-1:0]                words_seen_q;
-  column_t   [       PHI_COLS-1:0]                assembly_q;
-  logic                                           take_event;
+  logic      [TOWER_WORDS-1:0]                words_seen_q;
+  column_t   [   PHI_COLS-1:0]                assembly_q;
+  logic                                       take_event;
 
   assign take_event = cal_i.valid && (cal_i.word == STATUS_WORD) && !timing_i.flush
       && (&words_seen_q);
@@ -130,7 +153,7 @@ module mzg_cluster
   );
 
   // STAGE 1: GATED SNAPSHOT
-  // The snapshot is held until the next crossing's status word and drives the event's grid.
+  // The snapshot is held until the next crossing's status word.
   grid_t grid_q;
   logic [CAL_ET_W-1:0] seed_thr_q;
 
@@ -157,7 +180,37 @@ module mzg_cluster
     end
   end
 
-  // STAGE 2: LOCAL MAXIMA AND BLOCK WINNERS
+  // STAGE SUBTRACT + 1: PILEUP SUBTRACTION
+  // The gated snapshot holds for a crossing period, so extra subtraction stages only delay
+  // the load and need no copy of the towers. A saturated tower is kept at full scale.
+  logic  subtract_load;
+  grid_t corrected;
+  grid_t corrected_q;
+
+  assign subtract_load = stage_valid_q[SUBTRACT] && !timing_i.flush;
+
+  always_comb begin
+    for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+        corrected[eta][phi] = grid_q[eta][phi];
+        if (grid_q[eta][phi].et != '1) begin
+          if (grid_q[eta][phi].et > CAL_ET_W'(pileup_i.offsets[eta])) begin
+            corrected[eta][phi].et = grid_q[eta][phi].et - CAL_ET_W'(pileup_i.offsets[eta]);
+          end else begin
+            corrected[eta][phi].et = '0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (subtract_load) begin
+      corrected_q <= corrected;
+    end
+  end
+
+  // STAGE SUBTRACT + 2: LOCAL MAXIMA AND BLOCK WINNERS
   // Each neighbour pair is compared once. A tower needs strictly more than its forward
   // neighbours, and at least as much as the towers that have it as a forward neighbour.
   logic [ETA_ROWS-1:0][PHI_COLS-1:0][FORWARD-1:0] above;
@@ -169,21 +222,21 @@ module mzg_cluster
       localparam int unsigned PHI_UP = (unsigned'(phi) + 1) % PHI_COLS;
 
       if (eta == ETA_ROWS - 1) begin : g_top
-        assign above[eta][phi][0] = grid_q[eta][phi].et != '0;
-        assign above[eta][phi][1] = grid_q[eta][phi].et != '0;
-        assign above[eta][phi][2] = grid_q[eta][phi].et != '0;
+        assign above[eta][phi][0] = corrected_q[eta][phi].et != '0;
+        assign above[eta][phi][1] = corrected_q[eta][phi].et != '0;
+        assign above[eta][phi][2] = corrected_q[eta][phi].et != '0;
       end else begin : g_inner
-        assign above[eta][phi][0] = grid_q[eta][phi].et > grid_q[eta+1][PHI_DOWN].et;
-        assign above[eta][phi][1] = grid_q[eta][phi].et > grid_q[eta+1][phi].et;
-        assign above[eta][phi][2] = grid_q[eta][phi].et > grid_q[eta+1][PHI_UP].et;
+        assign above[eta][phi][0] = corrected_q[eta][phi].et > corrected_q[eta+1][PHI_DOWN].et;
+        assign above[eta][phi][1] = corrected_q[eta][phi].et > corrected_q[eta+1][phi].et;
+        assign above[eta][phi][2] = corrected_q[eta][phi].et > corrected_q[eta+1][PHI_UP].et;
       end
-      assign above[eta][phi][3] = grid_q[eta][phi].et > grid_q[eta][PHI_UP].et;
+      assign above[eta][phi][3] = corrected_q[eta][phi].et > corrected_q[eta][PHI_UP].et;
 
       if (eta == 0) begin : g_bottom
-        assign seed[eta][phi] = (grid_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
+        assign seed[eta][phi] = (corrected_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
             && !above[eta][PHI_DOWN][3];
       end else begin : g_middle
-        assign seed[eta][phi] = (grid_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
+        assign seed[eta][phi] = (corrected_q[eta][phi].et >= seed_thr_q) && (&above[eta][phi])
             && !above[eta][PHI_DOWN][3] && !above[eta-1][PHI_UP][0]
             && !above[eta-1][phi][1] && !above[eta-1][PHI_DOWN][2];
       end
@@ -207,7 +260,7 @@ module mzg_cluster
             block_winner[q][b].phi = block_winner[q][b].phi
                 | PHI_W'(QUAD_COLS * q + 2 * (b % PHI_PAIRS) + k % 2);
             block_winner[q][b].et = block_winner[q][b].et
-                | grid_q[2*(b/PHI_PAIRS)+k/2][QUAD_COLS*q+2*(b%PHI_PAIRS)+k%2].et;
+                | corrected_q[2*(b/PHI_PAIRS)+k/2][QUAD_COLS*q+2*(b%PHI_PAIRS)+k%2].et;
           end
         end
       end
@@ -215,12 +268,12 @@ module mzg_cluster
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_q[1]) begin
+    if (stage_valid_q[CORRECTED]) begin
       block_q <= block_winner;
     end
   end
 
-  // STAGE 3: ALL-PAIRS ORDER
+  // STAGE SUBTRACT + 3: ALL-PAIRS ORDER
   // order_q bit (i, j) says block i ranks ahead of block j, ties to the lower position.
   logic [NUM_QUADS-1:0][PAIRS-1:0] order_q;
 
@@ -236,7 +289,7 @@ module mzg_cluster
     end
   end
 
-  // STAGE 4: RANK BY POPCOUNT
+  // STAGE SUBTRACT + 4: RANK BY POPCOUNT
   function automatic logic [RANK_W-1:0] popcount(logic [BLOCKS-1:0] bits);
     logic [GROUPS-1:0][GROUP_CNT_W-1:0] group_count;
     logic [RANK_W-1:0] total;
@@ -282,7 +335,7 @@ module mzg_cluster
     end
   end
 
-  // STAGE 5: ONE-HOT SELECT
+  // STAGE SUBTRACT + 5: ONE-HOT SELECT
   // A seed ranked at KEEP or beyond exists exactly when the quadrant has more than KEEP.
   seed_set_t select_seed;
   logic [NUM_QUADS-1:0] select_overflow;
@@ -305,7 +358,7 @@ module mzg_cluster
   end
 
   // STAGE PIPELINE
-  // Seeds and overflow enter the chain at the select stage, side data at the snapshot.
+  // Seeds and overflow enter the chain at the select stage, side data at the gated snapshot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
@@ -324,9 +377,9 @@ module mzg_cluster
     for (int unsigned s = 2; s <= STAGES; s++) begin
       stage_side_q[s] <= stage_side_q[s-1];
     end
-    stage_seed_q[LOGIC_STAGES]     <= select_seed;
-    stage_overflow_q[LOGIC_STAGES] <= select_overflow;
-    for (int unsigned s = LOGIC_STAGES + 1; s <= STAGES; s++) begin
+    stage_seed_q[SELECT]     <= select_seed;
+    stage_overflow_q[SELECT] <= select_overflow;
+    for (int unsigned s = SELECT + 1; s <= STAGES; s++) begin
       stage_seed_q[s]     <= stage_seed_q[s-1];
       stage_overflow_q[s] <= stage_overflow_q[s-1];
     end
@@ -338,7 +391,7 @@ module mzg_cluster
   always_comb begin
     cluster_o.valid     = stage_valid_q[STAGES];
     cluster_o.tag       = stage_side_q[STAGES].tag;
-    cluster_o.grid      = grid_q;
+    cluster_o.grid      = corrected_q;
     cluster_o.seeds     = stage_seed_q[STAGES];
     cluster_o.overflow  = stage_overflow_q[STAGES];
     cluster_o.unlocked  = stage_side_q[STAGES].unlocked;
@@ -348,6 +401,9 @@ module mzg_cluster
   logic unused_timing;
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
                            timing_i.crossing_start, timing_i.orbit_len, timing_i.resync};
+
+  logic unused_pileup;
+  assign unused_pileup = ^{pileup_i.valid, pileup_i.count, pileup_i.bin};
 
   // ASSERTIONS
   // verilog_format: off
@@ -369,6 +425,10 @@ module mzg_cluster
   assert property (@(posedge clk) take_event |-> thr_crossing == cal_i.tag)
   else $error("seed threshold taken for another crossing than the status word's");
 
+  a_offsets_crossing :
+  assert property (@(posedge clk) subtract_load |-> pileup_i.tag == stage_side_q[SUBTRACT].tag)
+  else $error("pileup offsets of another crossing at the subtraction");
+
   a_event_spacing :
   assert property (@(posedge clk) stage_valid_q[1] |=> !stage_valid_q[1] [* FRAME_WORDS - 1])
   else $error("two crossings closer than one crossing period");
@@ -377,6 +437,29 @@ module mzg_cluster
   a_flush_clears_stages :
   assert property (@(posedge clk) timing_i.flush |=> stage_valid_q == '0)
   else $error("crossing left in the stages after the flush");
+
+  // The gated snapshot still holds the crossing in the cycle after the subtraction.
+  for (genvar eta = 0; eta < ETA_ROWS; eta++) begin : g_assert_eta
+    for (genvar phi = 0; phi < PHI_COLS; phi++) begin : g_assert_phi
+      a_saturation_kept :
+      assert property (@(posedge clk)
+          stage_valid_q[CORRECTED] && grid_q[eta][phi].et == '1 |-> corrected_q[eta][phi].et == '1)
+      else $error("saturated tower changed by the pileup subtraction");
+
+      a_corrected_not_above :
+      assert property (@(posedge clk)
+          stage_valid_q[CORRECTED] |-> corrected_q[eta][phi].et <= grid_q[eta][phi].et)
+      else $error("corrected tower above its gated value");
+
+      a_flags_kept :
+      assert property (@(posedge clk)
+          stage_valid_q[CORRECTED] |->
+          {corrected_q[eta][phi].quality, corrected_q[eta][phi].fine_grain,
+           corrected_q[eta][phi].had}
+          == {grid_q[eta][phi].quality, grid_q[eta][phi].fine_grain, grid_q[eta][phi].had})
+      else $error("pileup subtraction changed a tower's quality, fine-grain or hadronic code");
+    end
+  end
 
   for (genvar q = 0; q < NUM_QUADS; q++) begin : g_assert_quad
     for (genvar n = 0; n < MAX_SEEDS; n++) begin : g_assert_slot

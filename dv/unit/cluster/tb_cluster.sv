@@ -3,13 +3,17 @@ module tb_cluster;
   import mzg_pkg::*;
 
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
-  localparam int STAGES = int'(CFG.cluster_stages);
+  localparam int STAGES = int'(CFG.subtract_stages + CFG.cluster_stages);  // status word to event
   localparam int KEEP = int'(CFG.seeds_per_quad);
   localparam int WATCHDOG_CYCLES = 100000;
   localparam int RANDOM_CROSSINGS = 300;
   localparam int WORD0_OFFSET = int'(release_offset(CFG) + CFG.calib_stages);
+  // The offsets of a crossing arrive pileup_stages after its released word 8, which is
+  // calib_stages before its calibrated word 8.
+  localparam int PILEUP_OFFSET = TOWER_WORDS + int'(CFG.pileup_stages) - int'(CFG.calib_stages);
 
   typedef mzg_ctower_t [ETA_ROWS-1:0][PHI_COLS-1:0] grid_t;
+  typedef logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0] offsets_t;
 
   typedef struct {
     grid_t                grid;
@@ -21,6 +25,7 @@ module tb_cluster;
     int                   tag;
     int                   flush_at;   // cycle of a flush counted from word 0, or -1
     int                   reset_at;   // cycle of a reset counted from word 0, or -1
+    offsets_t             offsets;    // pileup offset of each eta ring
   } crossing_t;
 
   typedef struct packed {
@@ -33,6 +38,7 @@ module tb_cluster;
   logic                         rst_n;
   mzg_timing_t                  timing;
   mzg_cal_word_t                cal;
+  mzg_pileup_t                  pileup;
   logic          [CAL_ET_W-1:0] seed_thr;
   mzg_cluster_t                 event_out;
 
@@ -43,6 +49,7 @@ module tb_cluster;
       .rst_n     (rst_n),
       .timing_i  (timing),
       .cal_i     (cal),
+      .pileup_i  (pileup),
       .seed_thr_i(seed_thr),
       .cluster_o (event_out)
   );
@@ -58,8 +65,36 @@ module tb_cluster;
   end
 
   // REFERENCE MODEL
-  // Energies of the gated grid, read by the seed rule; phi wraps, eta outside the grid is zero.
+  // Energies of the corrected grid, read by the seed rule; phi wraps, eta outside the grid is
+  // zero.
   int gated_et[ETA_ROWS][PHI_COLS];
+
+  // Pileup cases met by the reference, checked after the random crossings
+  int pileup_zero_crossings = 0;
+  int pileup_clamped = 0;
+  int pileup_saturated = 0;
+  int pileup_lowered = 0;
+
+  // A gated tower loses its ring's offset down to zero, and a saturated one stays saturated.
+  function automatic grid_t ref_subtract(grid_t gated, offsets_t offsets);
+    grid_t corrected = gated;
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int phi = 0; phi < PHI_COLS; phi++) begin
+        int e = int'(gated[eta][phi].et);
+        int offset = int'(offsets[eta]);
+        if (e == 4095) begin
+          pileup_saturated += int'(offset != 0);
+        end else if (e <= offset) begin
+          corrected[eta][phi].et = '0;
+          pileup_clamped += int'(e != 0 && offset != 0);
+        end else begin
+          corrected[eta][phi].et = CAL_ET_W'(e - offset);
+          pileup_lowered += int'(offset != 0);
+        end
+      end
+    end
+    return corrected;
+  endfunction
 
   function automatic int energy(int eta, int phi);
     if (eta < 0 || eta >= ETA_ROWS) return 0;
@@ -100,6 +135,8 @@ module tb_cluster;
   endfunction
 
   // Lane 12q+p carries eta 2p and 2p+1 of phi columns 8q to 8q+7.
+  grid_t ref_gated;
+
   function automatic mzg_cluster_t ref_cluster(crossing_t x);
     mzg_cluster_t out;
     mzg_seed_t found[$];
@@ -120,6 +157,9 @@ module tb_cluster;
         end
       end
     end
+    ref_gated = out.grid;
+    pileup_zero_crossings += int'(x.offsets == '0);
+    out.grid = ref_subtract(out.grid, x.offsets);
     for (int eta = 0; eta < ETA_ROWS; eta++) begin
       for (int phi = 0; phi < PHI_COLS; phi++) gated_et[eta][phi] = int'(out.grid[eta][phi].et);
     end
@@ -241,6 +281,7 @@ module tb_cluster;
   crossing_t pending[$];
   result_t result_log[$];
   grid_t last_gated;
+  grid_t last_corrected;
   int queued = 0;
   int next_tag = 0;
 
@@ -296,8 +337,10 @@ module tb_cluster;
   // DRIVER
   // At phase 0 of each crossing the next queued stimulus is taken. SEED_THR is set in the
   // cycle it names, and word j reaches the unit in cycle P(N) + ALIGN_DEPTH + WORD0_OFFSET + j
-  // as it does behind the aligner and calibration.
+  // as it does behind the aligner and calibration. The offsets come as the pileup unit sends
+  // them, a valid pulse PILEUP_OFFSET cycles after word 0 and held until the next crossing's.
   mzg_cal_word_t word_at[int];
+  mzg_pileup_t pileup_at[int];
   int thr_at[int];
   bit marker_at[int];
   bit reset_at[int];
@@ -308,7 +351,9 @@ module tb_cluster;
     mzg_cluster_t exp;
     expect_t item;
     int word0;
+    mzg_pileup_t offsets_word;
     cal = '0;
+    pileup = '0;
     forever begin
       @(negedge clk);
       if (reset_release == cycle) begin
@@ -319,6 +364,7 @@ module tb_cluster;
       if (thr_at.exists(cycle)) seed_thr = CAL_ET_W'(thr_at[cycle]);
       if (timing.flush) begin
         foreach (word_at[c]) if (c >= cycle) word_at.delete(c);
+        foreach (pileup_at[c]) if (c >= cycle) pileup_at.delete(c);
         for (int i = expected.size() - 1; i >= 0; i--) begin
           if (expected[i].cycle > cycle) expected.delete(i);
         end
@@ -331,9 +377,17 @@ module tb_cluster;
         else thr_at[cycle+x.thr_at] = x.thr;
         x.thr = int'(seed_thr);
         exp = ref_cluster(x);
-        last_gated = exp.grid;
+        last_gated = ref_gated;
+        last_corrected = exp.grid;
         result_log.push_back('{seeds: exp.seeds, overflow: exp.overflow});
         for (int t = 0; t < FRAME_WORDS; t++) word_at[word0+t] = crossing_word(x, t);
+        offsets_word = '0;
+        offsets_word.valid = 1'b1;
+        offsets_word.tag = TAG_W'(x.tag);
+        offsets_word.count = PU_COUNT_W'($urandom());
+        offsets_word.bin = PU_BIN_W'($urandom());
+        offsets_word.offsets = x.offsets;
+        pileup_at[word0+PILEUP_OFFSET] = offsets_word;
         // A flush in the output cycle leaves the event at the port for the consumers to drop.
         if (x.flush_at == FRAME_WORDS - 1 + STAGES) begin
           marker_at[word0+x.flush_at-1] = 1'b1;
@@ -359,10 +413,17 @@ module tb_cluster;
         rst_n = 1'b0;
         expected.delete();
         word_at.delete();
+        pileup_at.delete();
+        pileup = '0;
         reset_release = cycle + 2;
       end
       cal = word_at.exists(cycle) ? word_at[cycle] : '0;
       if (word_at.exists(cycle)) word_at.delete(cycle);
+      pileup.valid = 1'b0;
+      if (pileup_at.exists(cycle)) begin
+        pileup = pileup_at[cycle];
+        pileup_at.delete(cycle);
+      end
     end
   end
 
@@ -396,6 +457,7 @@ module tb_cluster;
     stim.tag = 0;
     stim.flush_at = -1;
     stim.reset_at = -1;
+    stim.offsets = '0;
   endfunction
 
   function automatic void put(int eta, int phi, int et);
@@ -644,6 +706,12 @@ module tb_cluster;
     drain();
   endtask
 
+  function automatic void random_offsets(int largest);
+    for (int eta = 0; eta < ETA_ROWS; eta++) begin
+      stim.offsets[eta] = PU_OFFSET_W'($urandom_range(0, largest));
+    end
+  endfunction
+
   // Styles: sparse clusters, dense 0 to 3, full range, dense 0 and 1.
   function automatic void random_stim(int style);
     clear_stim();
@@ -689,11 +757,29 @@ module tb_cluster;
       2: stim.thr = $urandom_range(0, 3);
       default: stim.thr = $urandom_range(0, 300);
     endcase
+    if (style == 2) begin
+      repeat ($urandom_range(0, 4)) begin
+        put($urandom_range(0, ETA_ROWS - 1), $urandom_range(0, PHI_COLS - 1), 4095);
+      end
+    end
+    // zero offsets, offsets of the dense styles' size, of cluster tails, and the full range
+    case ($urandom_range(
+        0, 3
+    ))
+      0: stim.offsets = '0;
+      1: random_offsets(3);
+      2: random_offsets(40);
+      default: random_offsets(255);
+    endcase
   endfunction
 
   task automatic test_random();
     int first = queued;
     int overflows = 0;
+    int zero_crossings = pileup_zero_crossings;
+    int clamped = pileup_clamped;
+    int saturated = pileup_saturated;
+    int lowered = pileup_lowered;
     for (int k = 0; k < RANDOM_CROSSINGS; k++) begin
       random_stim(k % 4);
       queue_crossing();
@@ -702,6 +788,81 @@ module tb_cluster;
     for (int k = first; k < queued; k++) overflows += (result_log[k].overflow != '0);
     $display("random: %0d crossings back to back, %0d with an overflowing quadrant",
              RANDOM_CROSSINGS, overflows);
+    zero_crossings = pileup_zero_crossings - zero_crossings;
+    clamped = pileup_clamped - clamped;
+    saturated = pileup_saturated - saturated;
+    lowered = pileup_lowered - lowered;
+    $display("random: %0d crossings with zero offsets, towers lowered %0d, clamped to zero %0d,",
+             zero_crossings, lowered, clamped, " saturated under an offset %0d", saturated);
+    if (zero_crossings == 0 || zero_crossings == RANDOM_CROSSINGS) begin
+      fail("random crossings do not mix zero and other offsets");
+    end else if (lowered == 0 || clamped == 0 || saturated == 0) begin
+      fail("random crossings miss a case of the pileup subtraction");
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // Worked cases of the subtraction on ring 9 with offset 40, and offsets that move a seed.
+  task automatic test_pileup();
+    int energies[7] = '{0, 39, 40, 41, 200, 4094, 4095};
+    int corrected[7] = '{0, 0, 0, 1, 160, 4054, 4095};
+    bit ok;
+    result_t r;
+    clear_stim();
+    for (int eta = 0; eta < ETA_ROWS; eta++) stim.offsets[eta] = PU_OFFSET_W'(eta);
+    stim.offsets[9] = 8'd40;
+    stim.offsets[4] = 8'd255;
+    for (int k = 0; k < 7; k++) begin
+      stim.grid[9][2*k] = 18'($urandom());
+      put(9, 2 * k, energies[k]);
+    end
+    put(4, 20, 255);
+    put(4, 22, 256);
+    put(4, 24, 4095);
+    stim.grid[4][24].had = 3'd5;
+    stim.grid[4][24].fine_grain = 1'b1;
+    stim.grid[2][12] = 18'($urandom());
+    stim.lane_good[13] = 1'b0;
+    send(r);
+    ok = 1'b1;
+    for (int k = 0; k < 7; k++) begin
+      ok &= int'(last_corrected[9][2*k].et) == corrected[k];
+      ok &= last_corrected[9][2*k][CAL_ET_W+:6] == last_gated[9][2*k][CAL_ET_W+:6];
+    end
+    ok &= last_corrected[4][20].et == 12'd0 && last_corrected[4][22].et == 12'd1;
+    ok &= last_corrected[4][24] == last_gated[4][24] && last_corrected[4][24].et == 12'd4095;
+    ok &= last_corrected[2][12] == 18'h30000 && last_corrected[3][15] == 18'h30000;
+    if (!ok) fail("reference subtraction differs from the worked towers");
+    else passed++;
+    expect_seeds("ring 9 under offset 40", r, 0, {9, 6});
+    expect_seeds("ring 9 under offset 40", r, 1, {9, 12, 9, 10, 9, 8});
+    expect_seeds("ring 4 under offset 255", r, 2, {4, 22});
+    expect_seeds("saturated tower under offset 255", r, 3, {4, 24});
+    // An offset on the lower ring hands the seed to its forward neighbour, and one that
+    // takes a tower below the threshold removes its seed.
+    clear_stim();
+    put(10, 12, 100);
+    put(11, 12, 90);
+    put(6, 3, 5);
+    send(r);
+    expect_seeds("equal offsets", r, 1, {10, 12});
+    expect_seeds("equal offsets", r, 0, {6, 3});
+    stim.offsets[10] = 8'd20;
+    stim.offsets[6]  = 8'd5;
+    send(r);
+    expect_seeds("offset on the lower ring", r, 1, {11, 12});
+    expect_no_seeds("tower brought to zero", r, 0);
+    stim.offsets[6] = 8'd4;
+    stim.thr = 2;
+    send(r);
+    expect_no_seeds("tower brought below the threshold", r, 0);
+    // back to back with the offsets changing every crossing
+    for (int k = 0; k < 40; k++) begin
+      random_stim(k % 4);
+      queue_crossing();
+    end
+    drain();
   endtask
 
   // A re-timing flush drops the crossing in the assembly buffer or in the stages, with any
@@ -793,6 +954,7 @@ module tb_cluster;
     test_gate();
     test_threshold();
     test_threshold_carry();
+    test_pileup();
     test_random();
     test_flush();
     test_reset();
