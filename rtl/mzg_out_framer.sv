@@ -5,7 +5,8 @@ module mzg_out_framer
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
     parameter type req_t = mzg_sorted_t,
     parameter type sums_t = mzg_sums_t,
-    parameter type jets_t = mzg_jets_t
+    parameter type jets_t = mzg_jets_t,
+    parameter type pileup_t = mzg_pu_est_t
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -13,6 +14,7 @@ module mzg_out_framer
     input  req_t                                    sorted_i     [NUM_ENSEMBLES],
     input  sums_t                                   sums_i,
     input  jets_t                                   jets_i,
+    input  pileup_t                                 pileup_i,
     input  logic                                    tag_err_i,
     input  logic                                    jet_tag_err_i,
     output logic        [OUT_LANES-1:0]             out_valid_o,
@@ -33,6 +35,8 @@ module mzg_out_framer
   localparam int unsigned TRAILER_WORD = FRAME_WORDS - 1;
   localparam int unsigned FLAGS_LANE = 1;
   localparam int unsigned TAG_ERR_BIT = 9;
+  localparam int unsigned PU_BIN_LSB = 10;  // lane 1 word 6
+  localparam int unsigned PU_COUNT_LSB = 22;  // lane 1 word 6
   localparam int unsigned STATUS_W = 8;
   localparam int unsigned TRAILER_LOW_W = LANE_W - CRC16_W;
   localparam int unsigned OBJECT_W = $bits(mzg_object_t);
@@ -60,15 +64,17 @@ module mzg_out_framer
   end
 
   // INPUT PADDING
-  logic  in_valid_q [PAD_STAGES+1];
-  req_t  in_sorted_q[PAD_STAGES+1] [NUM_ENSEMBLES];
-  sums_t in_sums_q  [PAD_STAGES+1];
-  jets_t in_jets_q  [PAD_STAGES+1];
+  logic    in_valid_q [PAD_STAGES+1];
+  req_t    in_sorted_q[PAD_STAGES+1] [NUM_ENSEMBLES];
+  sums_t   in_sums_q  [PAD_STAGES+1];
+  jets_t   in_jets_q  [PAD_STAGES+1];
+  pileup_t in_pileup_q[PAD_STAGES+1];
 
   assign in_valid_q[0]  = sorted_i[0].valid;
   assign in_sorted_q[0] = sorted_i;
   assign in_sums_q[0]   = sums_i;
   assign in_jets_q[0]   = jets_i;
+  assign in_pileup_q[0] = pileup_i;
 
   for (genvar s = 0; s < PAD_STAGES; s++) begin : g_pad
     always_ff @(posedge clk or negedge rst_n) begin
@@ -83,19 +89,22 @@ module mzg_out_framer
       in_sorted_q[s+1] <= in_sorted_q[s];
       in_sums_q[s+1]   <= in_sums_q[s];
       in_jets_q[s+1]   <= in_jets_q[s];
+      in_pileup_q[s+1] <= in_pileup_q[s];
     end
   end
 
-  req_t  sorted;
-  req_t  second_list;
-  sums_t sums;
-  jets_t jet_list;
-  logic  frame_in;
+  req_t    sorted;
+  req_t    second_list;
+  sums_t   sums;
+  jets_t   jet_list;
+  pileup_t pileup;
+  logic    frame_in;
 
   assign sorted      = in_sorted_q[PAD_STAGES][0];
   assign second_list = in_sorted_q[PAD_STAGES][1];
   assign sums        = in_sums_q[PAD_STAGES];
   assign jet_list    = in_jets_q[PAD_STAGES];
+  assign pileup      = in_pileup_q[PAD_STAGES];
   assign frame_in    = in_valid_q[PAD_STAGES];
 
   // OBJECT SPLIT
@@ -147,6 +156,8 @@ module mzg_out_framer
       sums.bad_frame,
       sums.unlocked
     };
+    payload[FLAGS_LANE][SUMS_WORD][PU_BIN_LSB+:PU_BIN_W] = pileup.bin;
+    payload[FLAGS_LANE][SUMS_WORD][PU_COUNT_LSB+:PU_COUNT_W] = pileup.count;
 
     // Second list flags, all zero without a split
     if (split != '0) begin
@@ -316,6 +327,10 @@ module mzg_out_framer
   logic unused_jet_valid;
   assign unused_jet_valid = jet_list.valid;
 
+  // The estimate's valid and tag are checked against list 0 by an assertion
+  logic unused_pileup;
+  assign unused_pileup = ^{pileup.valid, pileup.tag};
+
   logic unused_timing;
   assign unused_timing = ^{timing_i.running, timing_i.phase, timing_i.crossing,
                            timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
@@ -337,6 +352,12 @@ module mzg_out_framer
 
   a_jets_beside_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) jets_i.valid == sorted_i[0].valid);
+
+  a_pileup_beside_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pileup_i.valid == sorted_i[0].valid
+      && (!sorted_i[0].valid || pileup_i.tag == sorted_i[0].tag))
+  else $error("pileup estimate out of step with the sorted list");
 
   a_sums_same_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)

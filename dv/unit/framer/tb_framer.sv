@@ -38,6 +38,7 @@ module tb_framer
   mzg_sorted_t lists[NUM_ENSEMBLES];
   mzg_sums_t sums;
   mzg_jets_t jets;
+  mzg_pu_est_t pileup;
   logic tag_err;
   logic jet_tag_err;
   logic [OUT_LANES-1:0] out_valid;
@@ -55,6 +56,7 @@ module tb_framer
       .sorted_i(lists),
       .sums_i(sums),
       .jets_i(jets),
+      .pileup_i(pileup),
       .tag_err_i(tag_err),
       .jet_tag_err_i(jet_tag_err),
       .out_valid_o(out_valid),
@@ -113,8 +115,9 @@ module tb_framer
     return crc16_bytes(message);
   endfunction
 
-  // Release 1.0 layout, one list and no split
-  function automatic frame_t reference_single(mzg_sorted_t s, mzg_sums_t m, bit tag_error);
+  // Release 1.0 layout, one list and no split, with the pileup estimate in lane 1 word 6
+  function automatic frame_t reference_single(mzg_sorted_t s, mzg_sums_t m, mzg_pu_est_t p,
+                                              bit tag_error);
     frame_t f;
     bit [31:0] words[FRAME_WORDS];
     bit [7:0] status;
@@ -144,6 +147,8 @@ module tb_framer
     f[1][6][8] = s.bank_invalid;
     f[1][6][9] = tag_error;
     f[1][6][21:16] = s.pass_count;
+    f[1][6][12:10] = p.bin;
+    f[1][6][31:22] = p.count;
     for (int lane = 0; lane < OBJECT_LANES; lane++) begin
       f[lane][8][15:10] = 6'(lane);
       f[lane][8][9] = s.tag == 0;
@@ -160,7 +165,8 @@ module tb_framer
 
   // Release 1.1 layout: list 0 in objects 0 to 11-S, list 1 in objects 12-S to 11
   function automatic frame_t reference(mzg_sorted_t s, mzg_sorted_t t, mzg_sums_t m,
-                                       mzg_jets_t j, bit tag_error, bit jet_tag_error);
+                                       mzg_jets_t j, mzg_pu_est_t p, bit tag_error,
+                                       bit jet_tag_error);
     frame_t f;
     bit [31:0] words[FRAME_WORDS];
     bit [7:0] status;
@@ -189,6 +195,8 @@ module tb_framer
     f[1][6][8] = s.bank_invalid;
     f[1][6][9] = tag_error;
     f[1][6][21:16] = s.pass_count;
+    f[1][6][12:10] = p.bin;
+    f[1][6][31:22] = p.count;
     if (split != 0) begin
       f[1][7][5:0] = t.pass_count;
       f[1][7][6] = t.overflow;
@@ -223,11 +231,12 @@ module tb_framer
   // STIMULUS
   // Both lists carry twelve random entries, so the entries past each list's slots must be
   // dropped
-  task automatic random_inputs(int tag, int split, int jet_tag);
+  task automatic random_inputs(int tag, int split, int jet_tag, int count, int bin);
     sorted = '0;
     second = '0;
     sums = '0;
     jets = '0;
+    pileup = '0;
     sorted.valid = 1'b1;
     sorted.tag = TAG_W'(tag);
     for (int i = 0; i < NUM_OBJECTS; i++) begin
@@ -264,31 +273,42 @@ module tb_framer
     jets.overflow = 1'($urandom);
     jets.ht = SUM_W'($urandom);
     jets.pu_en = 1'($urandom);
+    // A count or bin below zero is drawn at random, and one estimate in eight stays zero
+    pileup.valid = 1'b1;
+    pileup.tag = TAG_W'(tag);
+    if ($urandom_range(7) != 0) begin
+      pileup.count = PU_COUNT_W'($urandom_range(768));
+      pileup.bin = PU_BIN_W'($urandom);
+    end
+    if (count >= 0) pileup.count = PU_COUNT_W'(count);
+    if (bin >= 0) pileup.bin = PU_BIN_W'(bin);
   endtask
 
   // Presents one crossing for a cycle and records the frame it must produce. Without a split
   // the frame must be the release 1.0 frame of list 0, whatever list 1 holds.
   int single_checked = 0;
+  int pileup_frames = 0;
 
   // A jet tag error comes with a jet tag that differs from the frame's, as a mistagged jet list
   // would bring it. Lanes 0 and 1 must not change with it.
   task automatic send(string name, int tag, bit tag_error, int split = 0,
-                      bit jet_tag_error = 1'b0);
+                      bit jet_tag_error = 1'b0, int count = -1, int bin = -1);
     expect_t item;
     frame_t single;
     frame_t without_jet_error;
+    frame_t without_pileup;
     @(negedge clk);
     rst_n = 1'b1;
     item.jet_tag = jet_tag_error ? (tag + 1 + $urandom_range(4094)) % 4096 : tag;
-    random_inputs(tag, split, item.jet_tag);
+    random_inputs(tag, split, item.jet_tag, count, bin);
     item.start = cycle + LATENCY;
     item.cut = item.start + FRAME_WORDS;
     item.tag = tag;
     item.tag_err = tag_error;
     item.jet_tag_err = jet_tag_error;
-    item.words = reference(sorted, second, sums, jets, tag_error, jet_tag_error);
+    item.words = reference(sorted, second, sums, jets, pileup, tag_error, jet_tag_error);
     item.name = name;
-    without_jet_error = reference(sorted, second, sums, jets, tag_error, 1'b0);
+    without_jet_error = reference(sorted, second, sums, jets, pileup, tag_error, 1'b0);
     for (int lane = 0; lane < OBJECT_LANES; lane++) begin
       if (item.words[lane] != without_jet_error[lane]) begin
         failed++;
@@ -297,7 +317,7 @@ module tb_framer
     end
     if (split == 0) begin
       single_checked++;
-      single = reference_single(sorted, sums, tag_error);
+      single = reference_single(sorted, sums, pileup, tag_error);
       for (int lane = 0; lane < OBJECT_LANES; lane++) begin
         if (item.words[lane] != single[lane]) begin
           failed++;
@@ -305,13 +325,38 @@ module tb_framer
         end
       end
     end
+    // The estimate reaches lane 1 word 6 bits 12:10 and 31:22 and the CRC over them only
+    without_pileup = reference(sorted, second, sums, jets, '0, tag_error, jet_tag_error);
+    if (!pileup_fields_only(item.words, without_pileup)) begin
+      failed++;
+      $error("%s: the pileup estimate changes the reference outside its fields", name);
+    end
+    pileup_frames += int'(pileup.count != '0 || pileup.bin != '0);
     expected.push_back(item);
     @(negedge clk);
     sorted = '0;
     second = '0;
     sums   = '0;
     jets   = '0;
+    pileup = '0;
   endtask
+
+  function automatic bit pileup_fields_only(frame_t with_estimate, frame_t without_estimate);
+    bit [31:0] field_mask;
+    field_mask = 32'hFFC0_1C00;
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      for (int w = 0; w < FRAME_WORDS; w++) begin
+        if (lane == 1 && w == 6) begin
+          if ((with_estimate[lane][w] & ~field_mask) != without_estimate[lane][w]) return 1'b0;
+        end else if (lane == 1 && w == FRAME_WORDS - 1) begin
+          if (with_estimate[lane][w][15:0] != without_estimate[lane][w][15:0]) return 1'b0;
+        end else if (with_estimate[lane][w] != without_estimate[lane][w]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
 
   task automatic wait_cycles(int cycles);
     repeat (cycles) @(negedge clk);
@@ -393,6 +438,9 @@ module tb_framer
   cp_jet_invalid_entry :
   cover property (@(posedge clk) jets.valid && !jets.jets[NUM_JETS-1].valid && jets.jets[0].valid);
 
+  cp_pileup_high_bin :
+  cover property (@(posedge clk) pileup.valid && pileup.bin == 3'd7 && pileup.count[9]);
+
   cp_sof_at_flush :
   cover property (@(posedge clk) disable iff (!rst_n)
       timing.flush && out_sof[0] ##1 (out_valid[0] && !out_sof[0]) [* FRAME_WORDS - 1]);
@@ -411,6 +459,7 @@ module tb_framer
     sorted.slots = SPLIT_W'(NUM_OBJECTS);
     sums = '0;
     jets = '0;
+    pileup = '0;
     tag_err = 1'b0;
     jet_tag_err = 1'b0;
 
@@ -460,6 +509,19 @@ module tb_framer
     send("tag 0", 0, 1'b0);
     wait_cycles(FRAME_WORDS - 2);
     send("tag 4095", 4095, 1'b1);
+    wait_cycles(FRAME_WORDS + 4);
+
+    // Pileup fields empty, full and one bit each, beside a split and a tag error
+    send("estimate zero", 40, 1'b0, 0, 1'b0, 0, 0);
+    wait_cycles(FRAME_WORDS - 2);
+    send("estimate 768 in bin 7", 41, 1'b1, 0, 1'b0, 768, 7);
+    wait_cycles(FRAME_WORDS - 2);
+    send("estimate all ones", 42, 1'b0, 6, 1'b1, 1023, 7);
+    wait_cycles(FRAME_WORDS - 2);
+    for (int b = 0; b < PU_COUNT_W; b++) begin
+      send($sformatf("estimate bit %0d", b), 43 + b, 1'b0, 0, 1'b0, 1 << b, b % PU_BINS);
+      wait_cycles(FRAME_WORDS - 2);
+    end
     wait_cycles(FRAME_WORDS + 4);
 
     // Flush while a frame is on the lanes and while one waits in the frame register
@@ -540,7 +602,13 @@ module tb_framer
       failed++;
       $error("%0d frames never completed", expected.size());
     end
-    $display("%0d frames without a split matched the release 1.0 layout", single_checked);
+    $display("%0d frames without a split matched the release 1.0 layout with the estimate",
+             single_checked);
+    $display("%0d frames carried a nonzero pileup estimate", pileup_frames);
+    if (pileup_frames == 0) begin
+      failed++;
+      $error("no frame carried a pileup estimate");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "framer test failed");
     $finish;
