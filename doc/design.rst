@@ -29,9 +29,13 @@ Units
    * - ``mzg_calib``
      - ET bin, factor table in flops, rounded and saturated product, table window and the
        holding entry for writes
+   * - ``mzg_pileup``
+     - per-lane counts of towers over PU_TOWER_THR, the estimate N over the kept lanes, the
+       pileup bin, the ring offsets of the bin, the edge and offset window with its holding
+       entry, and the estimate's balancing delay to the framer
    * - ``mzg_cluster``
-     - grid assembly, gate, local maxima, block winners, all-pairs rank, top nine per
-       quadrant
+     - grid assembly, gate, pileup subtraction, local maxima, block winners, all-pairs rank,
+       top nine per quadrant
    * - ``mzg_feature``
      - four lanes, 5x5 window select, sums, reciprocal with one Newton-Raphson step, 16
        features
@@ -49,6 +53,9 @@ Units
        object slots
    * - ``mzg_crossing_sample``
      - a register value taken at phase 0 and presented where a unit uses it
+   * - ``mzg_delay_line``
+     - balancing delay of a per-crossing result to the sorted lists, used by the energy
+       sums, the jet finder and the pileup estimate
    * - ``mzg_energy_sums``, ``mzg_cordic``
      - total ET, HT, phi-column vector sum and the vectoring CORDIC
    * - ``mzg_jet_finder``, ``mzg_jet_stream``, ``mzg_jet_energy``, ``mzg_jet_merge``
@@ -63,7 +70,8 @@ Units
    * - ``mzg_ram_sp``
      - one-port RAM wrapper, flops up to 4,096 bits and ASAP7 2048x39 macros above
    * - ``mzg_regfile``, ``mzg_counters``
-     - APB4 register file, windows to the calibration, counter, model and monitor units,
+     - APB4 register file, windows to the calibration, pileup, counter, model and monitor
+       units,
        rate counters of both ensembles, per-lane error counters
 
 Latency
@@ -87,27 +95,31 @@ drain time. An elaboration-time check in ``mzg_top`` stops the build when L exce
    * - calibration
      - 3
      - 7
+   * - pileup subtraction on the gated snapshot
+     - 1
+     - 8
    * - gate, local maxima, rank and select
      - 6
-     - 13
+     - 14
    * - nine slots of a quadrant
      - 8
-     - 21
+     - 22
    * - feature builder
      - 16
-     - 37
+     - 38
    * - tree engines
      - 8
-     - 45
+     - 46
    * - sorter merge and output
      - 3
-     - 48
+     - 49
    * - output framer
      - 2
-     - 50
+     - 51
 
 The energy sums and the jet finder start at the cluster event and are delayed to meet the
-sorted list, so they add nothing to L.
+sorted list, so they add nothing to L. The pileup estimate runs beside calibration and is
+ready before the subtraction needs it, so of its stages only the subtraction adds to L.
 
 Playback adds nothing to L either. The monitor presents word j of a played crossing N in
 cycle P(N)+A+j+2, in which the aligner's read slot holds that word, and the aligner selects
@@ -707,6 +719,42 @@ which takes each one at phase 0 of a crossing like the other datapath registers.
 keeps the register above zero. STATUS bit 15 is set by the valid jet list with its overflow
 flag at the framer's input, the cycle in which the list overflow bits are set for the same
 crossing.
+
+Pileup estimate
+---------------
+
+``mzg_pileup`` sits on the aligner's release stream, beside calibration, so it sees the
+played words and the keep bits exactly as the gate does. Each lane counts its two towers of
+every word against PU_TOWER_THR and PU_RING_MASK into a 5-bit count. In the cycle that word
+8 leaves the aligner, the counts of the lanes whose ``lane_good`` bit is set are added into
+N and registered. The next stage compares N with the seven edges, counts the bin and selects
+the 24 offsets of the bin, 192 eight-to-one selects of eight bits, into the offset register
+that the cluster finder reads. Both stages are counted in ``pileup_stages``.
+
+PU_TOWER_THR and PU_RING_MASK reach the unit as the register file holds them. A
+``mzg_crossing_sample`` takes them at phase 0 and hands them over at word 0's release, and
+the unit keeps them for the crossing's eight tower words, because the count runs up to 12
+cycles after phase 0 and up to three crossings are in flight at A = 8.
+
+The edges and the offset table live in the unit with their own window and one holding entry.
+The entry follows the calibration entry's counter, armed at phase 8 of the crossing current
+when the write took effect, and is applied one cycle later than calibration's, after the
+bin stage has read the table for that crossing.
+
+The cluster finder's gate is where it was. One stage after the gated snapshot, the
+subtraction takes each tower's ring offset off its ET, keeps a tower at 4095, clamps at
+zero and loads a second snapshot, which drives the seed search and the cluster event's grid.
+The offsets are registered two cycles after word 8 leaves the aligner, and the subtraction
+reads them four cycles after it, so the estimate is never the longer path. An elaboration
+check in the cluster finder keeps ``pileup_stages`` within ``calib_stages +
+subtract_stages``, and any extra subtraction stage is a delay on the gated towers. The
+energy sums, the jet finder and the feature builder read the cluster event's grid as before
+and need no change.
+
+N and the bin travel to the framer through ``mzg_delay_line`` with the crossing's tag, sized
+by ``pileup_balance``, and an assertion in ``mzg_top`` keeps the tag equal to the sorted
+list's. The same module replaces the balancing delay lines of the energy sums and the jet
+finder.
 
 Monitoring block
 ----------------

@@ -9,7 +9,9 @@ register sections. The second ensemble of release 1.1 had a review of its own, f
 reading of the requirements, the plan and the specification of the built block. Each row gives the failing case in the project's terms, its severity, the
 fix that is now in the specification, and the test or run that covers it. A cover entry
 names a make target only where that target exists and runs the case. The jet finder of
-release 1.2 has a table of its own, in which the fixes of J1 and J3 are in the RTL.
+release 1.2 has a table of its own, in which the fixes of J1 and J3 are in the RTL, and so
+has the pileup estimate of release 1.3, reviewed from the requirements, the plan and the
+specification of the built block before its RTL was written.
 
 First review
 ------------
@@ -363,3 +365,65 @@ Review of the jet finder
      - ``make top-jet_lattice`` (subtraction off, then on with every jet zero),
        ``top-jet_flat_below``, ``top-jet_flat_above`` (the jet at eta 0, phi 0 expected)
        and ``top-jet_compact`` (three compact jets five apart)
+
+Pileup estimate feeding calibration
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - P1
+     - Played lanes gave three different estimates. A good frame played on a lane whose live
+       link is unlocked was kept by the gate but dropped by a count gated on the live lock,
+       and a bad played frame on a good live lane was zeroed by the gate but counted, so a
+       bad frame moved the bin and every corrected tower.
+     - high
+     - One per-lane keep bit, formed after the playback substitution, is shared by the gate
+       and the estimate, and the towers are counted after the substitution.
+     - ``make top-pu_keep`` (a good played frame counted, a bad played frame and the live
+       frame of a played lane left out, masked and unlocked lanes and bad frames left out,
+       N checked in PU_LAST and lane 1 word 6), ``make unit-pileup`` (every keep pattern)
+   * - P2
+     - Summing 48 counts, seven edge compares, the bin count and 192 eight-to-one selects
+       were planned for the one cycle in which word 8 leaves the aligner.
+     - medium
+     - Two registered stages (sum, then bin and select), the subtraction one stage after the
+       gate on the gated snapshot, both counted in the configuration struct (pileup_stages,
+       subtract_stages), so L is 51 for every setting and the elaboration check against 54
+       stays.
+     - ``make top-pu_latency`` (word 0 at T(N)+51 at several depths, masks, bins and
+       offsets), ``make top-latency``, and the new stages' paths in ``make synth``
+   * - P3
+     - A holding entry applied only between two crossings' selects never applies while
+       timing is not running, so a second write before the first orbit marker hangs the
+       bus, and at A = 8 a write applied in the next gap reaches crossings that must use the
+       old value.
+     - medium
+     - The calibration table's rule in full: applied after the last read by the crossing
+       current when the write takes effect, at once while timing is not running, at a
+       re-timing flush, lost at reset. A second write waits for the entry.
+     - ``make top-pu_writes`` (writes on both sides of each first crossing, a second write
+       waiting, writes before the first orbit marker), ``make unit-pileup``, the holding
+       entry proof in ``make formal-pileup``
+   * - P4
+     - PU_TOWER_THR and PU_RING_MASK are first read A+R cycles after P(C), so a value read
+       when the stream starts lets a write in the A+R cycles after P(C) reach crossing C.
+     - medium
+     - Both are taken at P(C) and carried with the crossing to its count.
+     - ``make top-pu_writes`` and ``make unit-pileup`` (each written in the cycles around
+       P(C) at ALIGN_DEPTH 8)
+   * - P5
+     - The new count field of lane 1 word 6 is not zero in the reset state, which broke the
+       promises that lane 1 is the release 1.0 frame while the split is 0 and that lanes 0
+       and 1 are unchanged by the jet finder.
+     - low
+     - Both promises exclude the new fields and the CRC over them from release 1.3 on, and
+       the reference model predicts the fields in every frame.
+     - every top-level test, which compares lane 1 word 6 with the model's N and bin, and
+       ``make top-pu_bins``
