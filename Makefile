@@ -9,7 +9,7 @@ include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync \
-              regmap monitor jet
+              regmap monitor jet pileup
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \

@@ -1,0 +1,6 @@
+rtl/mzg_pkg.sv
+rtl/mzg_crossing_sample.sv
+rtl/mzg_delay_line.sv
+rtl/mzg_pileup.sv
+dv/unit/pileup/pileup_ref_pkg.sv
+dv/unit/pileup/tb_pileup.sv
