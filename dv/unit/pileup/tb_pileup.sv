@@ -970,6 +970,7 @@ module tb_pileup;
       end
     end
     run_plan();
+    read_reg(LAST_ADDR);
   endtask
 
   task automatic test_keep_patterns();
