@@ -348,7 +348,7 @@ module mzg_pileup
   end
 
   // APPLY POINT
-  // The entry belongs to the crossing current when it completes. That crossing's phase 8 arms
+  // The entry belongs to the crossing current when it takes effect. That crossing's phase 8 arms
   // a count of ALIGN_DEPTH + R cycles, which ends in the cycle after its word 8 is released,
   // when stage 2 selects its bin and offsets with the old table.
   logic [WORD_IDX_W-1:0] depth;
@@ -361,7 +361,7 @@ module mzg_pileup
   assign hold_apply_boundary = hold_armed_q && (hold_wait_q == '0);
 
   // Without running timing no crossing is in flight. A flush drops every crossing of the old
-  // timing, except that an entry completing in the flush cycle belongs to re-timed crossing 0.
+  // timing, except that an entry taking effect in the flush cycle belongs to re-timed crossing 0.
   always_comb begin
     hold_apply = 1'b0;
     if (hold_valid_q) begin
@@ -431,9 +431,6 @@ module mzg_pileup
   logic unused_inputs;
 
   assign unused_inputs = ^{
-      timing_i.crossing_start,
-      timing_i.orbit_len,
-      timing_i.resync,
       release_i.unlocked,
       release_i.bad_frame,
       rbus_req_i.wdata[BUS_DATA_W-1:RAW_ET_W]
@@ -475,7 +472,8 @@ module mzg_pileup
   assert property (@(posedge clk)
       release_i.valid && release_i.word != '0 && !timing_i.flush
       |-> held_crossing_q == release_i.tag
-      && settings_held_q == ((release_i.word == 1) ? $past(settings_sampled) : $past(settings_held_q)))
+      && settings_held_q == ((release_i.word == 1) ? $past(settings_sampled)
+                                                    : $past(settings_held_q)))
   else $error("pileup settings changed within a crossing");
 
   // Counts
@@ -534,8 +532,8 @@ module mzg_pileup
     @(posedge clk) disable iff (!rst_n || timing_i.flush)
     (pileup_o.valid && !timing_i.flush, sent_tag = pileup_o.tag, sent_count = pileup_o.count,
      sent_bin = pileup_o.bin)
-    |-> ##BALANCE_STAGES (estimate_o.valid && estimate_o.tag == sent_tag && estimate_o.count == sent_count
-                          && estimate_o.bin == sent_bin);
+    |-> ##BALANCE_STAGES (estimate_o.valid && estimate_o.tag == sent_tag
+                          && estimate_o.count == sent_count && estimate_o.bin == sent_bin);
   endproperty
 
   a_estimate_balance :
