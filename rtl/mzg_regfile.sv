@@ -41,6 +41,8 @@ module mzg_regfile
     output logic [  CAL_ET_W-1:0] jet_seed_thr_o,
     output logic                  jet_pu_en_o,
     output logic [     SUM_W-1:0] jet_ht_thr_o,
+    output logic [  RAW_ET_W-1:0] pu_tower_thr_o,
+    output logic [  ETA_ROWS-1:0] pu_ring_mask_o,
     output logic                  lane_counter_clear_o,
 
     // Timing and lane status
@@ -77,7 +79,9 @@ module mzg_regfile
     output bus_req_t model_req_o,
     input  bus_rsp_t model_rsp_i   [MODEL_RESPONDERS],
     output bus_req_t monitor_req_o,
-    input  bus_rsp_t monitor_rsp_i
+    input  bus_rsp_t monitor_rsp_i,
+    output bus_req_t pileup_req_o,
+    input  bus_rsp_t pileup_rsp_i
 );
 
   localparam int unsigned OWN_ADDR_W = 12;
@@ -94,7 +98,7 @@ module mzg_regfile
   localparam int unsigned NUM_RATES = NUM_ENSEMBLES * NUM_WP;
   localparam int unsigned LATENCY_W = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D5A_4742;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0003;
   localparam logic [LATENCY_W-1:0] LATENCY_VALUE = LATENCY_W'(latency(CFG));
   localparam logic [LATENCY_W-1:0] ANCHOR_BASE = LATENCY_W'(latency(CFG) + FRAME_WORDS - 1);
   localparam logic [TAG_W-1:0] ORBIT_LEN_INIT = TAG_W'(ORBIT_LEN_RESET);
@@ -131,12 +135,15 @@ module mzg_regfile
   localparam logic [OWN_ADDR_W-1:0] ADDR_JET_SEED_THR = 12'h0C8;
   localparam logic [OWN_ADDR_W-1:0] ADDR_JET_PU_EN = 12'h0CC;
   localparam logic [OWN_ADDR_W-1:0] ADDR_JET_HT_THR = 12'h0D0;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_PU_TOWER_THR = 12'h0D4;
+  localparam logic [OWN_ADDR_W-1:0] ADDR_PU_RING_MASK = 12'h0D8;
 
   // Window bases, upper address bits
   localparam int unsigned REGION_W = 4;
   localparam logic [REGION_W-1:0] REGION_OWN = 4'h0;
   localparam logic [REGION_W-1:0] REGION_CALIB = 4'h1;
   localparam logic [REGION_W-1:0] REGION_COUNTERS = 4'h2;
+  localparam logic [REGION_W-1:0] REGION_PILEUP = 4'h3;
   localparam int unsigned MODEL_REGION_W = 2;
   localparam logic [MODEL_REGION_W-1:0] REGION_MODEL = 2'b01;  // 0x4000 to 0x7FFF
   localparam int unsigned MODEL1_REGION_W = 3;
@@ -167,11 +174,12 @@ module mzg_regfile
     ST_ANSWER
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WIN_CALIB,
     WIN_COUNTERS,
     WIN_MODEL,
-    WIN_MONITOR
+    WIN_MONITOR,
+    WIN_PILEUP
   } window_e;
 
   // REGISTERS
@@ -187,6 +195,8 @@ module mzg_regfile
   logic [     CAL_ET_W-1:0]             jet_seed_thr_q;
   logic                                 jet_pu_en_q;
   logic [        SUM_W-1:0]             jet_ht_thr_q;
+  logic [     RAW_ET_W-1:0]             pu_tower_thr_q;
+  logic [     ETA_ROWS-1:0]             pu_ring_mask_q;
   logic [     STATUS_W-1:0]             status_q;
   logic [     STATUS_W-1:0]             irq_enable_q;
   logic [EVENT_COUNT_W-1:0]             tag_err_count_q;
@@ -286,6 +296,15 @@ module mzg_regfile
         read_value[SUM_W-1:0] = jet_ht_thr_q;
         write_hit = 1'b1;
       end
+      ADDR_PU_TOWER_THR: begin
+        read_value[RAW_ET_W-1:0] = pu_tower_thr_q;
+        write_hit = 1'b1;
+        value_ok = pwdata_i[RAW_ET_W-1:0] != '0;
+      end
+      ADDR_PU_RING_MASK: begin
+        read_value[ETA_ROWS-1:0] = pu_ring_mask_q;
+        write_hit = 1'b1;
+      end
       ADDR_STATUS: begin
         read_value[STATUS_W-1:0] = status_q;
         write_hit = 1'b1;
@@ -351,6 +370,8 @@ module mzg_regfile
       window_sel = WIN_CALIB;
     end else if (region == REGION_COUNTERS) begin
       window_sel = WIN_COUNTERS;
+    end else if (region == REGION_PILEUP) begin
+      window_sel = WIN_PILEUP;
     end else begin
       window_hit = 1'b0;
     end
@@ -423,6 +444,11 @@ module mzg_regfile
         rsp_ready = monitor_rsp_i.ready;
         rsp_err   = monitor_rsp_i.err;
         rsp_rdata = monitor_rsp_i.rdata;
+      end
+      WIN_PILEUP: begin
+        rsp_ready = pileup_rsp_i.ready;
+        rsp_err   = pileup_rsp_i.err;
+        rsp_rdata = pileup_rsp_i.rdata;
       end
       default:   ;
     endcase
@@ -505,6 +531,8 @@ module mzg_regfile
     model_req_o.valid = req_valid_q && (window_q == WIN_MODEL);
     monitor_req_o = calib_req_o;
     monitor_req_o.valid = req_valid_q && (window_q == WIN_MONITOR);
+    pileup_req_o = calib_req_o;
+    pileup_req_o.valid = req_valid_q && (window_q == WIN_PILEUP);
   end
 
   // CONTROL REGISTER WRITES
@@ -522,6 +550,8 @@ module mzg_regfile
       jet_seed_thr_q <= CAL_ET_W'(1);
       jet_pu_en_q <= 1'b0;
       jet_ht_thr_q <= '0;
+      pu_tower_thr_q <= RAW_ET_W'(1);
+      pu_ring_mask_q <= '1;
       irq_enable_q <= '0;
     end else if (own_commit) begin
       case (offset_q)
@@ -538,6 +568,8 @@ module mzg_regfile
         ADDR_JET_SEED_THR: jet_seed_thr_q <= wdata_q[CAL_ET_W-1:0];
         ADDR_JET_PU_EN: jet_pu_en_q <= wdata_q[0];
         ADDR_JET_HT_THR: jet_ht_thr_q <= wdata_q[SUM_W-1:0];
+        ADDR_PU_TOWER_THR: pu_tower_thr_q <= wdata_q[RAW_ET_W-1:0];
+        ADDR_PU_RING_MASK: pu_ring_mask_q <= wdata_q[ETA_ROWS-1:0];
         ADDR_IRQ_ENABLE: irq_enable_q <= wdata_q[STATUS_W-1:0];
         default: ;
       endcase
@@ -664,6 +696,8 @@ module mzg_regfile
   assign jet_seed_thr_o = jet_seed_thr_q;
   assign jet_pu_en_o = jet_pu_en_q;
   assign jet_ht_thr_o = jet_ht_thr_q;
+  assign pu_tower_thr_o = pu_tower_thr_q;
+  assign pu_ring_mask_o = pu_ring_mask_q;
   assign lane_counter_clear_o = clear[CLEAR_LANE];
 
   logic unused_timing;
@@ -710,7 +744,13 @@ module mzg_regfile
 
   a_window_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {calib_req_o.valid, counters_req_o.valid, model_req_o.valid, monitor_req_o.valid}
+      {
+        calib_req_o.valid,
+        counters_req_o.valid,
+        model_req_o.valid,
+        monitor_req_o.valid,
+        pileup_req_o.valid
+      }
   ));
 
   a_window_request_held :
@@ -745,6 +785,9 @@ module mzg_regfile
   a_monitor_no_unsolicited :
   assert property (@(posedge clk) disable iff (!rst_n) monitor_rsp_i.ready |-> monitor_req_o.valid);
 
+  a_pileup_no_unsolicited :
+  assert property (@(posedge clk) disable iff (!rst_n) pileup_rsp_i.ready |-> pileup_req_o.valid);
+
   a_refused_write_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
       pready_o && pslverr_o && (state_q == ST_OWN) |=> $stable(
@@ -772,6 +815,10 @@ module mzg_regfile
   ) && $stable(
       jet_ht_thr_q
   ) && $stable(
+      pu_tower_thr_q
+  ) && $stable(
+      pu_ring_mask_q
+  ) && $stable(
       irq_enable_q
   ));
 
@@ -786,6 +833,7 @@ module mzg_regfile
   a_timing_registers_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       (orbit_len_q != '0) && (align_depth_q <= WORD_IDX_W'(MAX_SKEW))
-      && (obj_split_q <= SPLIT_W'(NUM_OBJECTS)) && (jet_seed_thr_q != '0));
+      && (obj_split_q <= SPLIT_W'(NUM_OBJECTS)) && (jet_seed_thr_q != '0)
+      && (pu_tower_thr_q != '0));
 
 endmodule

@@ -27,7 +27,8 @@ module fv_regfile
     input mzg_rbus_rsp_t                                model_rsp_0,
     input mzg_rbus_rsp_t                                model_rsp_1,
     input mzg_rbus_rsp_t                                model_rsp_2,
-    input mzg_rbus_rsp_t                                monitor_rsp
+    input mzg_rbus_rsp_t                                monitor_rsp,
+    input mzg_rbus_rsp_t                                pileup_rsp
 );
 
   logic          [          31:0] prdata;
@@ -46,6 +47,8 @@ module fv_regfile
   logic          [  CAL_ET_W-1:0] jet_seed_thr;
   logic                           jet_pu_en;
   logic          [     SUM_W-1:0] jet_ht_thr;
+  logic          [  RAW_ET_W-1:0] pu_tower_thr;
+  logic          [  ETA_ROWS-1:0] pu_ring_mask;
   logic                           lane_counter_clear;
   mzg_rbus_req_t                  calib_req;
   mzg_rbus_req_t                  counters_req;
@@ -56,6 +59,7 @@ module fv_regfile
   assign model_rsp[1] = model_rsp_1;
   assign model_rsp[2] = model_rsp_2;
   mzg_rbus_req_t                  monitor_req;
+  mzg_rbus_req_t                  pileup_req;
   mzg_score_t                     score_in           [NUM_ENSEMBLES][NUM_QUADS];
 
   always_comb begin
@@ -91,6 +95,8 @@ module fv_regfile
       .jet_seed_thr_o       (jet_seed_thr),
       .jet_pu_en_o          (jet_pu_en),
       .jet_ht_thr_o         (jet_ht_thr),
+      .pu_tower_thr_o       (pu_tower_thr),
+      .pu_ring_mask_o       (pu_ring_mask),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (armed),
@@ -119,7 +125,9 @@ module fv_regfile
       .model_req_o          (model_req),
       .model_rsp_i          (model_rsp),
       .monitor_req_o        (monitor_req),
-      .monitor_rsp_i        (monitor_rsp)
+      .monitor_rsp_i        (monitor_rsp),
+      .pileup_req_o         (pileup_req),
+      .pileup_rsp_i         (pileup_rsp)
   );
 
   mzg_regfile_sva u_sva (
@@ -201,6 +209,7 @@ module fv_regfile
     assume (!model_rsp_1.ready || model_req.valid);
     assume (!model_rsp_2.ready || model_req.valid);
     assume (!monitor_rsp.ready || monitor_req.valid);
+    assume (!pileup_rsp.ready || pileup_req.valid);
   end
 
   // INDUCTION HELPERS

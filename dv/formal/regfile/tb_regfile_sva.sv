@@ -7,7 +7,7 @@ module tb_regfile_sva
 
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = TRANSFERS * 20 + 1000;
-  localparam int unsigned NUM_WINDOWS = 4;
+  localparam int unsigned NUM_WINDOWS = 5;
   localparam int unsigned NUM_EVENTS = 16;
 
   logic                            clk;
@@ -34,6 +34,8 @@ module tb_regfile_sva
   logic          [   CAL_ET_W-1:0] jet_seed_thr;
   logic                            jet_pu_en;
   logic          [      SUM_W-1:0] jet_ht_thr;
+  logic          [   RAW_ET_W-1:0] pu_tower_thr;
+  logic          [   ETA_ROWS-1:0] pu_ring_mask;
   logic                            lane_counter_clear;
   mzg_timing_t                     timing;
   logic          [ NUM_EVENTS-1:0] events;
@@ -89,6 +91,8 @@ module tb_regfile_sva
       .jet_seed_thr_o       (jet_seed_thr),
       .jet_pu_en_o          (jet_pu_en),
       .jet_ht_thr_o         (jet_ht_thr),
+      .pu_tower_thr_o       (pu_tower_thr),
+      .pu_ring_mask_o       (pu_ring_mask),
       .lane_counter_clear_o (lane_counter_clear),
       .timing_i             (timing),
       .armed_i              (1'b0),
@@ -117,7 +121,9 @@ module tb_regfile_sva
       .model_req_o          (window_req[2]),
       .model_rsp_i          (model_answers),
       .monitor_req_o        (window_req[3]),
-      .monitor_rsp_i        (window_rsp[3])
+      .monitor_rsp_i        (window_rsp[3]),
+      .pileup_req_o         (window_req[4]),
+      .pileup_rsp_i         (window_rsp[4])
   );
 
   mzg_regfile_sva u_sva (

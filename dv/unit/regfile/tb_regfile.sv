@@ -5,7 +5,7 @@ module tb_regfile;
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_TRANSFER_CYCLES = 64;
-  localparam int L = 50;
+  localparam int L = latency(CFG);
 
   // Own register addresses
   localparam int ID = 'h000;
@@ -38,8 +38,11 @@ module tb_regfile;
   localparam int JET_SEED_THR = 'h0C8;
   localparam int JET_PU_EN = 'h0CC;
   localparam int JET_HT_THR = 'h0D0;
+  localparam int PU_TOWER_THR = 'h0D4;
+  localparam int PU_RING_MASK = 'h0D8;
   localparam int CALIB_BASE = 'h1000;
   localparam int COUNTER_BASE = 'h2000;
+  localparam int PILEUP_BASE = 'h3000;
   localparam int MODEL_BASE = 'h4000;
   localparam int MODEL1_BASE = 'hA000;
   localparam int MONITOR_BASE = 'h8000;
@@ -75,6 +78,8 @@ module tb_regfile;
   logic [CAL_ET_W-1:0] jet_seed_thr;
   logic jet_pu_en;
   logic [SUM_W-1:0] jet_ht_thr;
+  logic [RAW_ET_W-1:0] pu_tower_thr;
+  logic [ETA_ROWS-1:0] pu_ring_mask;
   logic lane_counter_clear;
 
   // Status and events
@@ -99,6 +104,8 @@ module tb_regfile;
   logic [31:0] model_noise;
   mzg_rbus_req_t monitor_req;
   mzg_rbus_rsp_t monitor_rsp;
+  mzg_rbus_req_t pileup_req;
+  mzg_rbus_rsp_t pileup_rsp;
 
   mzg_regfile #(
       .CFG(CFG)
@@ -128,6 +135,8 @@ module tb_regfile;
       .jet_seed_thr_o(jet_seed_thr),
       .jet_pu_en_o(jet_pu_en),
       .jet_ht_thr_o(jet_ht_thr),
+      .pu_tower_thr_o(pu_tower_thr),
+      .pu_ring_mask_o(pu_ring_mask),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i(timing),
       .armed_i(armed),
@@ -156,7 +165,9 @@ module tb_regfile;
       .model_req_o(model_req),
       .model_rsp_i(model_answers),
       .monitor_req_o(monitor_req),
-      .monitor_rsp_i(monitor_rsp)
+      .monitor_rsp_i(monitor_rsp),
+      .pileup_req_o(pileup_req),
+      .pileup_rsp_i(pileup_rsp)
   );
 
   mzg_counters #(
@@ -215,6 +226,7 @@ module tb_regfile;
       else if (counters_rsp.ready) {window_rdata, window_err} = {counters_rsp.rdata, counters_rsp.err};
       else if (model_rsp.ready) {window_rdata, window_err} = {model_rsp.rdata, model_rsp.err};
       else if (monitor_rsp.ready) {window_rdata, window_err} = {monitor_rsp.rdata, monitor_rsp.err};
+      else if (pileup_rsp.ready) {window_rdata, window_err} = {pileup_rsp.rdata, pileup_rsp.err};
       else window_answered = 1'b0;
     end
   end
@@ -395,6 +407,66 @@ module tb_regfile;
     end
   end
 
+  // Pileup: edges at words 0 to 6, PU_LAST at word 8 (read-only, shows pileup_last), offsets at
+  // 0x100 + 8r + b (r < 24). Everything else is refused.
+  int pileup_max_wait;
+  int pileup_requests;
+  int pileup_wait;
+  int pileup_last_addr;
+  bit pileup_busy;
+  bit [31:0] pileup_last;
+  bit [31:0] pileup_mem[int];
+
+  function automatic bit pileup_mapped(int addr, bit write);
+    return addr < PU_EDGES || (addr == 8 && !write) ||
+        (addr >= 'h100 && addr < 'h100 + PU_BINS * ETA_ROWS);
+  endfunction
+
+  function automatic bit [31:0] pileup_reset_value(int addr);
+    return (addr < PU_EDGES) ? 32'(96 * (addr + 1)) : 32'h0;
+  endfunction
+
+  function automatic bit [31:0] pileup_mask(int addr);
+    return (addr < PU_EDGES) ? 32'h3FF : 32'hFF;
+  endfunction
+
+  function automatic bit [31:0] pileup_model_value(int addr);
+    if (addr == 8) return pileup_last;
+    return pileup_mem.exists(addr) ? pileup_mem[addr] : pileup_reset_value(addr);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int addr;
+    if (!rst_n) begin
+      pileup_rsp <= '0;
+      pileup_busy = 1'b0;
+      pileup_mem.delete();
+    end else begin
+      pileup_rsp <= '0;
+      if (pileup_busy) begin
+        if (pileup_wait == 0) begin
+          addr = int'(pileup_req.addr);
+          pileup_busy = 1'b0;
+          pileup_last_addr = addr;
+          pileup_rsp.ready <= 1'b1;
+          if (!pileup_mapped(addr, pileup_req.write)) begin
+            pileup_rsp.err <= 1'b1;
+          end else if (pileup_req.write) begin
+            pileup_mem[addr] = pileup_req.wdata & pileup_mask(addr);
+          end else begin
+            pileup_rsp.rdata <= pileup_model_value(addr);
+          end
+        end else begin
+          pileup_wait--;
+        end
+      end else if (pileup_req.valid && !pileup_rsp.ready) begin
+        pileup_busy = 1'b1;
+        pileup_wait = $urandom_range(pileup_max_wait);
+        pileup_requests++;
+      end
+    end
+  end
+
   // APB MASTER
   bit [31:0] last_rdata;
   bit last_err;
@@ -505,7 +577,7 @@ module tb_regfile;
 
   task automatic check_reset_values(string when);
     read_expect(ID, 32'h4D5A4742);
-    read_expect(VERSION, 32'h00010002);
+    read_expect(VERSION, 32'h00010003);
     read_expect(ORBIT_LEN, 3564);
     read_expect(ALIGN_DEPTH, 8);
     read_expect(LANE_MASK0, 0);
@@ -519,6 +591,8 @@ module tb_regfile;
     read_expect(JET_SEED_THR, 1);
     read_expect(JET_PU_EN, 0);
     read_expect(JET_HT_THR, 0);
+    read_expect(PU_TOWER_THR, 1);
+    read_expect(PU_RING_MASK, 32'h00FF_FFFF);
     read_expect(STATUS, 0);
     read_expect(IRQ_ENABLE, 0);
     read_expect(TAG_ERR_COUNT, 0);
@@ -528,7 +602,8 @@ module tb_regfile;
     check(
         orbit_len == 3564 && align_depth == 8 && lane_mask == 0 && seed_thr == 1
           && noise_thr == 0 && ht_thr == 0 && wp_sel == 0 && wp_mask1 == 0 && obj_split == 0
-          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0 && !irq,
+          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0 && pu_tower_thr == 1
+          && pu_ring_mask == 24'hFF_FFFF && !irq,
         {"register outputs not at reset values ", when});
   endtask
 
@@ -571,6 +646,7 @@ module tb_regfile;
     int lane;
     int klass;
     int monitor_before;
+    int pileup_before;
 
     cycle = 0;
     passed = 0;
@@ -578,7 +654,11 @@ module tb_regfile;
     calib_max_wait = 4;
     model_max_wait = 10;
     monitor_max_wait = 6;
+    pileup_max_wait = 3;
+    pileup_last = 32'h0ABC_5155;
     calib_requests = 0;
+    pileup_requests = 0;
+    pileup_last_addr = -1;
     model_requests = 0;
     monitor_requests = 0;
     monitor_last_addr = -1;
@@ -652,6 +732,21 @@ module tb_regfile;
     write_ok(JET_HT_THR, 32'hABCD_1234);
     read_expect(JET_HT_THR, 32'h1234);
     check(jet_seed_thr == 12'h123 && jet_pu_en && jet_ht_thr == 16'h1234, "jet register outputs");
+    write_ok(PU_TOWER_THR, 32'hFFFF_FFFF);
+    read_expect(PU_TOWER_THR, 32'h3FF);
+    check(pu_tower_thr == 10'h3FF, "pu_tower_thr output at the field maximum");
+    write_ok(PU_TOWER_THR, 32'hFFFF_FC01);
+    read_expect(PU_TOWER_THR, 32'h1);
+    write_ok(PU_TOWER_THR, 32'h0000_0155);
+    read_expect(PU_TOWER_THR, 32'h155);
+    write_ok(PU_RING_MASK, 32'hFFFF_FFFF);
+    read_expect(PU_RING_MASK, 32'h00FF_FFFF);
+    write_ok(PU_RING_MASK, 0);
+    read_expect(PU_RING_MASK, 0);
+    check(pu_ring_mask == 0, "pu_ring_mask output clear");
+    write_ok(PU_RING_MASK, 32'h5AA5_5A5A);
+    read_expect(PU_RING_MASK, 32'h00A5_5A5A);
+    check(pu_tower_thr == 10'h155 && pu_ring_mask == 24'hA5_5A5A, "pileup register outputs");
 
     // Status inputs
     for (int k = 0; k < 4; k++) begin
@@ -697,6 +792,14 @@ module tb_regfile;
     read_expect(JET_HT_THR, 32'h1234);
     check(jet_seed_thr == 12'h123 && jet_pu_en && jet_ht_thr == 16'h1234,
           "jet registers changed by a refused write");
+    write_refused(PU_TOWER_THR, 0, 4'hF, "PU_TOWER_THR 0");
+    write_refused(PU_TOWER_THR, 32'hFFFF_FC00, 4'hF, "PU_TOWER_THR field 0");
+    write_refused(PU_TOWER_THR, 32'h0000_0022, 4'h1, "partial strobe");
+    write_refused(PU_RING_MASK, 32'h00FF_FFFF, 4'h7, "partial strobe");
+    read_expect(PU_TOWER_THR, 32'h155);
+    read_expect(PU_RING_MASK, 32'h00A5_5A5A);
+    check(pu_tower_thr == 10'h155 && pu_ring_mask == 24'hA5_5A5A,
+          "pileup registers changed by a refused write");
     write_refused(ID, 0, 4'hF, "read-only ID");
     write_refused(LATENCY, 0, 4'hF, "read-only LATENCY");
     write_refused(TAG_ERR_COUNT, 0, 4'hF, "read-only count");
@@ -706,7 +809,7 @@ module tb_regfile;
     write_refused(LANE_SKEW0 + 20, 0, 4'hF, "read-only skew");
     for (int i = 0; i < 8; i++) begin
       int addresses[8];
-      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0D4, 'hFFC};
+      addresses = '{'h00C, 'h024, 'h02C, 'h048, 'h068, 'h094, 'h0DC, 'hFFC};
       read_refused(addresses[i], "unmapped own address");
       write_refused(addresses[i], 32'h1, 4'hF, "unmapped own address");
     end
@@ -716,16 +819,18 @@ module tb_regfile;
     value = calib_requests;
     expect_value = model_requests;
     monitor_before = monitor_requests;
-    read_refused('h3000, "unmapped region");
-    read_refused('h3FFC, "unmapped region");
+    pileup_before = pileup_requests;
     write_refused(CALIB_BASE + 4, 32'h200, 4'h3, "window write with partial strobe");
+    write_refused(PILEUP_BASE + 4, 32'h60, 4'h3, "window write with partial strobe");
     write_refused(MODEL_BASE + 8, 32'h200, 4'hE, "window write with partial strobe");
     write_refused(MONITOR_BASE + 4, 32'h200, 4'h7, "window write with partial strobe");
     read_refused(CALIB_BASE + 6, "unaligned window address");
+    write_refused(PILEUP_BASE + 1, 32'h60, 4'hF, "unaligned window address");
     read_refused('hC001, "unaligned window address");
     write_refused('hFFFE, 1, 4'hF, "unaligned window address");
     check(calib_requests == int'(value) && model_requests == int'(expect_value) &&
-          monitor_requests == monitor_before, "refused window access reached a window");
+          monitor_requests == monitor_before && pileup_requests == pileup_before,
+          "refused window access reached a window");
     check(orbit_len == 12'h123 && align_depth == 5 && seed_thr == 12'hABC, "outputs changed");
 
     // Window errors become PSLVERR
@@ -757,6 +862,17 @@ module tb_regfile;
     read_refused(COUNTER_BASE + 4 * 5, "counter class 5");
     read_refused(COUNTER_BASE + 4 * (8 * 48), "counter lane 48");
     read_refused(COUNTER_BASE + 4 * 'h3FF, "counter window end");
+    read_refused(PILEUP_BASE + 4 * 7, "pileup hole after the edges");
+    check(pileup_last_addr == 7, $sformatf(
+          "pileup word address %h for 0x301C, expected 7", pileup_last_addr));
+    write_refused(PILEUP_BASE + 4 * 8, 1, 4'hF, "read-only PU_LAST");
+    read_expect(PILEUP_BASE + 4 * 8, pileup_last);
+    read_refused(PILEUP_BASE + 4 * 'hFF, "pileup hole below the offsets");
+    write_refused(PILEUP_BASE + 4 * ('h100 + PU_BINS * ETA_ROWS), 1, 4'hF,
+                  "pileup past the last offset");
+    read_refused('h3FFC, "pileup window end");
+    check(pileup_last_addr == 'h3FF, $sformatf(
+          "pileup word address %h for 0x3FFC, expected 3FF", pileup_last_addr));
 
     // Window wait states and data
     begin
@@ -774,6 +890,24 @@ module tb_regfile;
         if (last_waits > max_waits) max_waits = last_waits;
       end
       check(max_waits >= calib_max_wait, "calibration wait states not exercised");
+      max_waits = 0;
+      for (int k = 0; k < 60; k++) begin
+        int addr;
+        bit [31:0] data;
+        addr = 'h100 + $urandom_range(PU_BINS * ETA_ROWS - 1);
+        if (k % 4 == 0) addr = $urandom_range(PU_EDGES - 1);
+        if (k == 1) addr = 'h100 + PU_BINS * ETA_ROWS - 1;
+        data = $urandom;
+        write_ok(PILEUP_BASE + 4 * addr, data);
+        check(last_waits >= 1, "pileup write without wait state");
+        check(pileup_last_addr == addr, $sformatf(
+              "pileup word address %h, expected %h", pileup_last_addr, addr));
+        read_expect(PILEUP_BASE + 4 * addr, data & pileup_mask(addr));
+        if (last_waits > max_waits) max_waits = last_waits;
+      end
+      read_expect(PILEUP_BASE + 4 * 6, pileup_model_value(6));
+      read_expect(PILEUP_BASE + 'h400, pileup_model_value('h100));
+      check(max_waits >= pileup_max_wait, "pileup wait states not exercised");
       max_waits = 0;
       for (int k = 0; k < 60; k++) begin
         int addr;
@@ -842,6 +976,12 @@ module tb_regfile;
       penable = 1'b1;
       do @(posedge clk); while (!pready);
       check(!pslverr && prdata == calib_model_value('h201), "back-to-back window read");
+      @(negedge clk);
+      apb_start(PILEUP_BASE + 4 * 3, 1'b0, 0, 0);
+      @(negedge clk);
+      penable = 1'b1;
+      do @(posedge clk); while (!pready);
+      check(!pslverr && prdata == pileup_model_value(3), "back-to-back pileup window read");
       @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
@@ -1023,9 +1163,10 @@ module tb_regfile;
       check(!pready, "pready during reset");
     end
     check(!irq && seed_thr == 1 && orbit_len == 3564 && obj_split == 0 && wp_mask1 == 0
-          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0, "outputs during reset");
-    check(!calib_req.valid && !counters_req.valid && !model_req.valid && !monitor_req.valid,
-          "window request in reset");
+          && jet_seed_thr == 1 && !jet_pu_en && jet_ht_thr == 0 && pu_tower_thr == 1
+          && pu_ring_mask == 24'hFF_FFFF, "outputs during reset");
+    check(!calib_req.valid && !counters_req.valid && !model_req.valid && !monitor_req.valid
+          && !pileup_req.valid, "window request in reset");
     @(negedge clk);
     rst_n = 1'b1;
     last_waits = 0;
@@ -1090,6 +1231,7 @@ module tb_regfile;
   logic cover_counters;
   logic cover_model;
   logic cover_monitor;
+  logic cover_pileup;
   logic cover_waiting;
 
   assign cover_refused = psel && penable && pready && pslverr;
@@ -1102,26 +1244,27 @@ module tb_regfile;
   assign cover_model = (paddr >= MODEL_BASE && paddr < 2 * MODEL_BASE) ||
       (paddr >= MODEL1_BASE && paddr < 'hC000);
   assign cover_monitor = paddr >= MONITOR_BASE && !cover_model;
+  assign cover_pileup = paddr >= PILEUP_BASE && paddr < MODEL_BASE;
 
   cp_registers_err_unaligned: cover property (@(posedge clk) cover_refused && !cover_aligned);
   cp_registers_err_own_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_own && !cover_full_strobe);
   cp_registers_err_window_strobe: cover property (@(posedge clk) cover_refused && cover_aligned &&
-      (cover_calib || cover_model) && !cover_full_strobe);
+      (cover_calib || cover_model || cover_pileup) && !cover_full_strobe);
   cp_registers_err_read_only: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_own && pwrite && pstrb == 4'hF && cover_read_only(int'(paddr)));
   cp_registers_err_value: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && (paddr == ORBIT_LEN || paddr == ALIGN_DEPTH));
   cp_registers_err_jet_seed: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && paddr == JET_SEED_THR);
+  cp_registers_err_pu_tower_thr: cover property (@(posedge clk) cover_refused &&
+      cover_aligned && pwrite && pstrb == 4'hF && paddr == PU_TOWER_THR);
   cp_registers_err_split: cover property (@(posedge clk) cover_refused && cover_aligned &&
       pwrite && pstrb == 4'hF && paddr == OBJ_SPLIT);
   cp_registers_ensemble1_model: cover property (@(posedge clk) psel && penable && pready &&
       !pslverr && paddr >= MODEL1_BASE && paddr < 'hC000);
   cp_registers_err_own_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_own && !pwrite);
-  cp_registers_err_region_unmapped: cover property (@(posedge clk) cover_refused && cover_aligned &&
-      !cover_own && !cover_calib && !cover_counters && !cover_model && !cover_monitor);
   cp_registers_err_calib_window: cover property (@(posedge clk) cover_refused && cover_aligned &&
       cover_full_strobe && cover_calib);
   cp_registers_err_counters_window: cover property (@(posedge clk) cover_refused &&
@@ -1134,6 +1277,9 @@ module tb_regfile;
   cp_registers_err_monitor_window: cover property (@(posedge clk) cover_refused &&
       cover_aligned && cover_full_strobe && cover_monitor);
   cp_registers_wait_monitor: cover property (@(posedge clk) cover_waiting && cover_monitor);
+  cp_registers_err_pileup_window: cover property (@(posedge clk) cover_refused && cover_aligned &&
+      cover_full_strobe && cover_pileup);
+  cp_registers_wait_pileup: cover property (@(posedge clk) cover_waiting && cover_pileup);
   cp_registers_clear_lane_increment: cover property (@(posedge clk) lane_counter_clear &&
       class_pulse != '0);
   cp_registers_clear_event_increment: cover property (@(posedge clk) psel && penable && pready &&
