@@ -8,7 +8,7 @@
 #define MZG_ID                      0x0000u
 #define MZG_ID_VALUE                0x4D5A4742u
 #define MZG_VERSION                 0x0004u
-#define MZG_VERSION_VALUE           0x00010002u
+#define MZG_VERSION_VALUE           0x00010003u
 #define MZG_VERSION_MAJOR_SHIFT     16u
 #define MZG_VERSION_MINOR_MASK      0x0000FFFFu
 #define MZG_LATENCY                 0x0008u
@@ -64,6 +64,14 @@
 #define MZG_JET_HT_THR_MASK         0x0000FFFFu
 #define MZG_JET_HT_THR_RESET        0u
 
+/* PILEUP */
+#define MZG_PU_TOWER_THR            0x00D4u
+#define MZG_PU_TOWER_THR_MASK       0x000003FFu
+#define MZG_PU_TOWER_THR_RESET      1u
+#define MZG_PU_RING_MASK            0x00D8u
+#define MZG_PU_RING_MASK_MASK       0x00FFFFFFu
+#define MZG_PU_RING_MASK_RESET      0x00FFFFFFu
+
 /* STATUS AND INTERRUPTS */
 #define MZG_STATUS                  0x0080u
 #define MZG_IRQ_ENABLE              0x0084u
@@ -98,6 +106,24 @@
 #define MZG_CALIB_FACTOR(ring, bin) (0x1000u + 4u * (16u * (uint32_t)(ring) + (uint32_t)(bin)))
 #define MZG_CALIB_FACTOR_ONE        512u
 #define MZG_BIN_EDGE(i)             (0x1800u + 4u * (uint32_t)(i))
+
+/* PILEUP WINDOW */
+#define MZG_PU_EDGES                7u
+#define MZG_PU_EDGE(i)              (0x3000u + 4u * (uint32_t)(i))
+#define MZG_PU_EDGE_MASK            0x000003FFu
+#define MZG_PU_EDGE_RESET(i)        (96u * ((uint32_t)(i) + 1u))
+#define MZG_PU_LAST                 0x3020u
+#define MZG_PU_LAST_N_SHIFT         0u
+#define MZG_PU_LAST_N_MASK          0x000003FFu
+#define MZG_PU_LAST_BIN_SHIFT       12u
+#define MZG_PU_LAST_BIN_MASK        0x00007000u
+#define MZG_PU_LAST_CROSSING_SHIFT  16u
+#define MZG_PU_LAST_CROSSING_MASK   0x0FFF0000u
+#define MZG_PU_RINGS                24u
+#define MZG_PU_BINS                 8u
+#define MZG_PU_OFFSET(ring, bin)    (0x3400u + 4u * (8u * (uint32_t)(ring) + (uint32_t)(bin)))
+#define MZG_PU_OFFSET_MASK          0x000000FFu
+#define MZG_PU_OFFSET_RESET         0u
 
 /* COUNTER WINDOW */
 #define MZG_CLASS_LOST              0u
