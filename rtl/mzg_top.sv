@@ -57,6 +57,8 @@ module mzg_top
   logic [  CAL_ET_W-1:0] reg_jet_seed_thr;
   logic                  reg_jet_pu_en;
   logic [     SUM_W-1:0] reg_jet_ht_thr;
+  logic [  RAW_ET_W-1:0] reg_pu_tower_thr;
+  logic [  ETA_ROWS-1:0] reg_pu_ring_mask;
   logic                  lane_counter_clear;
 
   mzg_rbus_req_t calib_bus_req;
@@ -67,6 +69,8 @@ module mzg_top
   mzg_rbus_rsp_t model_bus_rsp[MODEL_RESPONDERS];
   mzg_rbus_req_t monitor_bus_req;
   mzg_rbus_rsp_t monitor_bus_rsp;
+  mzg_rbus_req_t pileup_bus_req;
+  mzg_rbus_rsp_t pileup_bus_rsp;
 
   // CONTROL
   mzg_fc_t                   fast_command;
@@ -201,6 +205,25 @@ module mzg_top
       .rbus_rsp_o(calib_bus_rsp)
   );
 
+  // PILEUP ESTIMATE
+  mzg_pileup_t pileup_offsets;
+  mzg_pu_est_t pileup_estimate;
+
+  mzg_pileup #(
+      .CFG(CFG)
+  ) u_pileup (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .timing_i   (timing),
+      .release_i  (release_stream),
+      .tower_thr_i(reg_pu_tower_thr),
+      .ring_mask_i(reg_pu_ring_mask),
+      .pileup_o   (pileup_offsets),
+      .estimate_o (pileup_estimate),
+      .rbus_req_i (pileup_bus_req),
+      .rbus_rsp_o (pileup_bus_rsp)
+  );
+
   // CLUSTER FINDER
   mzg_cluster_t cluster_event;
 
@@ -211,6 +234,7 @@ module mzg_top
       .rst_n     (rst_sync_n),
       .timing_i  (timing),
       .cal_i     (cal_stream),
+      .pileup_i  (pileup_offsets),
       .seed_thr_i(reg_seed_thr),
       .cluster_o (cluster_event)
   );
@@ -406,6 +430,7 @@ module mzg_top
       .sorted_i   (sorted_list),
       .sums_i         (energy_sums),
       .jets_i         (jet_list),
+      .pileup_i       (pileup_estimate),
       .tag_err_i      (tag_err),
       .jet_tag_err_i  (jet_tag_err),
       .out_valid_o    (out_valid_o),
@@ -508,6 +533,8 @@ module mzg_top
       .jet_seed_thr_o      (reg_jet_seed_thr),
       .jet_pu_en_o         (reg_jet_pu_en),
       .jet_ht_thr_o        (reg_jet_ht_thr),
+      .pu_tower_thr_o      (reg_pu_tower_thr),
+      .pu_ring_mask_o      (reg_pu_ring_mask),
       .lane_counter_clear_o(lane_counter_clear),
       .timing_i            (timing),
       .armed_i             (timing_armed),
@@ -536,7 +563,9 @@ module mzg_top
       .model_req_o         (model_bus_req),
       .model_rsp_i         (model_bus_rsp),
       .monitor_req_o       (monitor_bus_req),
-      .monitor_rsp_i       (monitor_bus_rsp)
+      .monitor_rsp_i       (monitor_bus_rsp),
+      .pileup_req_o        (pileup_bus_req),
+      .pileup_rsp_i        (pileup_bus_rsp)
   );
 
   // ASSERTIONS
@@ -555,6 +584,11 @@ module mzg_top
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       jet_list.valid == sorted_list[0].valid &&
       (!jet_list.valid || jet_list.tag == sorted_list[0].tag));
+
+  a_estimate_meets_sorter :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      pileup_estimate.valid == sorted_list[0].valid &&
+      (!pileup_estimate.valid || pileup_estimate.tag == sorted_list[0].tag));
 
   a_lists_together :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
