@@ -137,12 +137,32 @@ module tb_regmap;
     // identity and reset values
     timing_reset = {4'b0, 12'(header("ORBIT_LEN_RESET")), 8'b0, 4'(header("ALIGN_DEPTH_MAX")), 4'b0};
     expect_read("ID", header("ID_VALUE"));
-    expect_read("VERSION", 32'h0001_0002);
-    check(header("VERSION_VALUE") == 32'h0001_0002, "header VERSION_VALUE is not release 1.2");
+    expect_read("VERSION", 32'h0001_0003);
+    check(header("VERSION_VALUE") == 32'h0001_0003, "header VERSION_VALUE is not release 1.3");
     check(header("MON_SLOTS") == MON_SLOTS, "header MON_SLOTS is not the slot count");
     check(header("MON_ARM_SLOTS_MASK") == ((32'd1 << MON_SLOTS) - 1) << header("MON_ARM_SLOTS_SHIFT"),
           "header MON_ARM_SLOTS_MASK does not cover every slot");
     check(header("STATUS_JET_OVERFLOW") == 32'h8000, "header STATUS_JET_OVERFLOW is not bit 15");
+    check(header("PU_EDGES") == PU_EDGES, "header PU_EDGES is not the edge count");
+    check(header("PU_BINS") == PU_BINS, "header PU_BINS is not the bin count");
+    check(header("PU_RINGS") == ETA_ROWS, "header PU_RINGS is not the ring count");
+    check(header("PU_TOWER_THR_MASK") == (32'd1 << RAW_ET_W) - 1,
+          "header PU_TOWER_THR_MASK is not the raw ET field");
+    check(header("PU_RING_MASK_MASK") == (32'd1 << ETA_ROWS) - 1,
+          "header PU_RING_MASK_MASK is not one bit a ring");
+    check(header("PU_EDGE_MASK") == (32'd1 << PU_COUNT_W) - 1,
+          "header PU_EDGE_MASK is not the estimate width");
+    check(header("PU_OFFSET_MASK") == (32'd1 << PU_OFFSET_W) - 1,
+          "header PU_OFFSET_MASK is not the offset width");
+    check(header("PU_LAST_N_MASK") == ((32'd1 << PU_COUNT_W) - 1) << header("PU_LAST_N_SHIFT"),
+          "header PU_LAST_N_MASK does not match its shift");
+    check(header("PU_LAST_BIN_MASK") == ((32'd1 << PU_BIN_W) - 1) << header("PU_LAST_BIN_SHIFT"),
+          "header PU_LAST_BIN_MASK does not match its shift");
+    check(header("PU_LAST_CROSSING_MASK") == ((32'd1 << TAG_W) - 1)
+          << header("PU_LAST_CROSSING_SHIFT"), "header PU_LAST_CROSSING_MASK does not match its shift");
+    check(header("PU_OFFSET_0_1") - header("PU_OFFSET_0_0") == 4
+          && header("PU_OFFSET_1_0") - header("PU_OFFSET_0_0") == 4 * PU_BINS,
+          "header PU_OFFSET does not step 4 a bin and 32 a ring");
     expect_read("LATENCY", {16'b0, 8'(anchor(MZG_CFG_DEFAULT, header("ALIGN_DEPTH_MAX"))),
                             8'(latency(MZG_CFG_DEFAULT))});
     expect_read("ORBIT_LEN", header("ORBIT_LEN_RESET"));
@@ -159,6 +179,8 @@ module tb_regmap;
     expect_read("JET_SEED_THR", header("JET_SEED_THR_RESET"));
     expect_read("JET_PU_EN", header("JET_PU_EN_RESET"));
     expect_read("JET_HT_THR", header("JET_HT_THR_RESET"));
+    expect_read("PU_TOWER_THR", header("PU_TOWER_THR_RESET"));
+    expect_read("PU_RING_MASK", header("PU_RING_MASK_RESET"));
     expect_read("STATUS", '0);
     expect_read("IRQ_ENABLE", '0);
     expect_read("TAG_ERR_COUNT", '0);
@@ -177,6 +199,12 @@ module tb_regmap;
     expect_read("CALIB_FACTOR_23_15", header("CALIB_FACTOR_ONE"));
     expect_read("BIN_EDGE0", 32'd64);
     expect_read("BIN_EDGE14", 32'd960);
+    expect_read("PU_EDGE0", header("PU_EDGE_RESET0"));
+    expect_read("PU_EDGE1", header("PU_EDGE_RESET1"));
+    expect_read("PU_EDGE6", header("PU_EDGE_RESET6"));
+    expect_read("PU_LAST", '0);
+    expect_read("PU_OFFSET_0_0", header("PU_OFFSET_RESET"));
+    expect_read("PU_OFFSET_23_7", header("PU_OFFSET_RESET"));
     expect_read("LANE_ERR_COUNT_0_0", '0);
     expect_read("LANE_ERR_COUNT_47_4", '0);
     expect_read("MODEL_STATUS", '0);
@@ -208,6 +236,14 @@ module tb_regmap;
     expect_write("JET_PU_EN", header("JET_PU_EN_ON"), 1'b0);
     expect_write("JET_HT_THR", 32'h5555, 1'b0);
     expect_write("IRQ_ENABLE", 32'h1AB, 1'b0);
+    expect_write("PU_TOWER_THR", 32'h2AA, 1'b0);
+    expect_write("PU_RING_MASK", 32'h00C3_3C5A, 1'b0);
+    expect_write("PU_EDGE0", 32'h011, 1'b0);
+    expect_write("PU_EDGE6", 32'h3E0, 1'b0);
+    expect_write("PU_OFFSET_0_0", 32'h3C, 1'b0);
+    expect_write("PU_OFFSET_0_1", 32'h5D, 1'b0);
+    expect_write("PU_OFFSET_1_0", 32'h6E, 1'b0);
+    expect_write("PU_OFFSET_23_7", 32'hA5, 1'b0);
     expect_write("CALIB_FACTOR_23_15", 32'h777, 1'b0);
     expect_write("BIN_EDGE14", 32'h3F0, 1'b0);
     expect_write("MODEL_NODE_31_30", header("NODE_WORD_5_1234"), 1'b0);
@@ -248,6 +284,15 @@ module tb_regmap;
     expect_read("JET_PU_EN", header("JET_PU_EN_ON"));
     expect_read("JET_HT_THR", 32'h5555);
     expect_read("IRQ_ENABLE", 32'h1AB);
+    expect_read("PU_TOWER_THR", 32'h2AA);
+    expect_read("PU_RING_MASK", 32'h00C3_3C5A);
+    expect_read("PU_EDGE0", 32'h011);
+    expect_read("PU_EDGE1", header("PU_EDGE_RESET1"));
+    expect_read("PU_EDGE6", 32'h3E0);
+    expect_read("PU_OFFSET_0_0", 32'h3C);
+    expect_read("PU_OFFSET_0_1", 32'h5D);
+    expect_read("PU_OFFSET_1_0", 32'h6E);
+    expect_read("PU_OFFSET_23_7", 32'hA5);
     expect_read("CALIB_FACTOR_23_15", 32'h777);
     expect_read("CALIB_FACTOR_0_0", header("CALIB_FACTOR_ONE"));
     expect_read("BIN_EDGE14", 32'h3F0);
@@ -296,6 +341,25 @@ module tb_regmap;
     expect_write("JET_HT_THR", header("JET_HT_THR_MASK"), 1'b0);
     expect_read("JET_HT_THR", header("JET_HT_THR_MASK"));
     expect_write("RATE_COUNT7", 32'd1, 1'b1);
+    expect_write("PU_TOWER_THR", 32'd0, 1'b1);
+    expect_write("PU_TOWER_THR", ~header("PU_TOWER_THR_MASK"), 1'b1);
+    expect_read("PU_TOWER_THR", 32'h2AA);
+    expect_write("PU_TOWER_THR", ~32'd0, 1'b0);
+    expect_read("PU_TOWER_THR", header("PU_TOWER_THR_MASK"));
+    expect_write("PU_RING_MASK", ~32'd0, 1'b0);
+    expect_read("PU_RING_MASK", header("PU_RING_MASK_MASK"));
+    expect_write("PU_EDGE6", ~32'd0, 1'b0);
+    expect_read("PU_EDGE6", header("PU_EDGE_MASK"));
+    expect_write("PU_OFFSET_23_7", ~32'd0, 1'b0);
+    expect_read("PU_OFFSET_23_7", header("PU_OFFSET_MASK"));
+    expect_write("PU_LAST", 32'd1, 1'b1);
+    expect_read("PU_LAST", '0);
+    expect_write("PU_EDGE7", 32'd1, 1'b1);
+    apb(1'b0, header("PU_EDGE7"), '0, value, error);
+    check(error, "read of the pileup hole after the edges not refused");
+    expect_write("PU_OFFSET_24_0", 32'd1, 1'b1);
+    apb(1'b0, header("PU_OFFSET_24_0"), '0, value, error);
+    check(error, "read past the last pileup offset not refused");
     expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
 
     // monitor refusals
