@@ -141,8 +141,9 @@ have one holding register each, so a calibration write never waits for a pileup 
 Reads of PU_EDGE and PU_OFFSET return the applied values as they stood two cycles before the
 read completes, and a read of an entry whose write still waits returns the value from before
 that write. PU_LAST holds the values of crossing C from cycle T(C)+R+2 on, and a read returns
-the value it held two cycles before the read completes. A crossing dropped by a flush is
-never binned.
+the value it held two cycles before the read completes. A crossing whose bin would be
+selected in the flush cycle or later is never binned, so PU_LAST never shows it. A crossing
+binned before the flush keeps its PU_LAST value even when its output frame is dropped.
 
 Output lanes around reset and re-timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
