@@ -241,22 +241,45 @@ module tb_tree;
     return LEAF_BASE + i - NUM_NODES - NUM_WP;
   endfunction
 
-  // zlib CRC-32, a byte at a time, bytes of a word low first
+  // zlib CRC-32, a byte at a time, bytes of a word low first. The table is filled at the start
+  // of the test, so the seal checks that call the reference hold no unrolled bit loops.
+  logic [31:0] crc_table[256];
+
+  function automatic logic [31:0] crc_table_entry(int index);
+    logic [31:0] crc;
+    crc = 32'(index);
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
   function automatic logic [31:0] ref_crc32(int b);
     logic [31:0] crc;
-    logic [ 7:0] data;
+    logic [31:0] word;
     crc = 32'hFFFF_FFFF;
     for (int i = 0; i < IMAGE_WORDS; i++) begin
+      word = image[b][image_addr(i)];
       for (int byte_index = 0; byte_index < 4; byte_index++) begin
-        data = 8'(image[b][image_addr(i)] >> (8 * byte_index));
-        crc  = crc ^ {24'b0, data};
-        for (int bit_index = 0; bit_index < 8; bit_index++) begin
-          crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
-        end
+        crc = crc_table[8'(crc ^ (word >> (8 * byte_index)))] ^ (crc >> 8);
       end
     end
     return ~crc;
   endfunction
+
+  // LOOP COUNTS
+  // The reference walk and the model builders take their tree, level, node and leaf counts
+  // from variables, because Verilator unrolls a loop of constant count, which would put every
+  // tree and level of the walk into the traffic driver and every leaf into the test sequence.
+  // The driver's engine loops keep a variable count as well: Verilator reorders the
+  // independent statements of an unrolled loop, and with them the driver's random draws.
+  // The test sets the counts at time 0. An initializer in the declaration would not do,
+  // because the simulator seeds each process in order and counts an initializer as one.
+  int tree_count;
+  int level_count;
+  int tree_node_count;
+  int tree_leaf_count;
+  int engine_count;
 
   // Ensemble evaluated by walking each tree from its root. Score 0 sums the trees of class 0
   // and score 1 those of class 1, and each working point compares the score it selects.
@@ -275,10 +298,10 @@ module tb_tree;
     bit decision;
     score_value[0] = 0;
     score_value[1] = 0;
-    for (int t = 0; t < NUM_TREES; t++) begin
+    for (int t = 0; t < tree_count; t++) begin
       node = 0;
       leaf_index = 0;
-      for (int d = 0; d < CFG.tree_depth; d++) begin
+      for (int d = 0; d < level_count; d++) begin
         word = image[b][t*TREE_NODES+node];
         threshold = int'(word & 32'hFFFF);
         feature_index = int'((word >> 16) & 32'hF);
@@ -307,27 +330,48 @@ module tb_tree;
     #1;
   endtask
 
-  // Drives a request and returns the cycle in which the store takes it
-  task automatic bus_start(input bit write, input int addr, input logic [31:0] wdata,
-                           input int at_cycle, output int accept_cycle);
+  // One process drives the bus, and the test hands it each access, or the start and the finish
+  // of one. The compiled bench holds a copy of a task at every call, and a handshake copied into
+  // each of about a hundred accesses would be most of the bench's own code. The hand-over takes
+  // no simulation time.
+  typedef enum int {
+    HOST_IDLE,
+    HOST_ACCESS,
+    HOST_START,
+    HOST_FINISH
+  } host_step_t;
+
+  host_step_t        host_step;
+  bit                host_write;
+  int                host_addr;
+  logic       [31:0] host_wdata;
+  int                host_at_cycle;
+  int                host_accept_cycle;
+  logic       [31:0] host_rdata;
+  bit                host_err;
+
+  // Drives a request and notes the cycle in which the store takes it
+  task automatic host_start();
     // The swap unit registers the request, so the store or the swap unit takes it one cycle
     // after it appears, and a planned access starts one cycle ahead of its accept
-    if (at_cycle < 0) begin
+    if (host_at_cycle < 0) begin
       step();
     end else begin
-      do step(); while (cycle < at_cycle - 1);
-      if (cycle != at_cycle - 1) $fatal(1, "bus access planned for cycle %0d missed", at_cycle);
+      do step(); while (cycle < host_at_cycle - 1);
+      if (cycle != host_at_cycle - 1) begin
+        $fatal(1, "bus access planned for cycle %0d missed", host_at_cycle);
+      end
     end
     bus_req.valid = 1'b1;
-    bus_req.write = write;
-    bus_req.addr  = 14'(WINDOW_BASE | addr);
-    bus_req.wdata = wdata;
-    bus_addr      = addr;
-    accept_cycle  = cycle + 1;
+    bus_req.write = host_write;
+    bus_req.addr = 14'(WINDOW_BASE | host_addr);
+    bus_req.wdata = host_wdata;
+    bus_addr = host_addr;
+    host_accept_cycle = cycle + 1;
   endtask
 
   // Waits for ready, then holds valid through the ready cycle
-  task automatic bus_finish(output logic [31:0] rdata, output bit err);
+  task automatic host_finish();
     int waited;
     waited = 0;
     do begin
@@ -335,17 +379,40 @@ module tb_tree;
       waited++;
       if (waited > BUS_TIMEOUT) $fatal(1, "no bus response for address 0x%0h", bus_req.addr);
     end while (!bus_rsp.ready);
-    rdata = bus_rsp.rdata;
-    err   = bus_rsp.err;
+    host_rdata = bus_rsp.rdata;
+    host_err = bus_rsp.err;
     step();
     bus_req.valid = 1'b0;
   endtask
 
+  task automatic host_request(input host_step_t request, input bit write, input int addr,
+                              input logic [31:0] wdata, input int at_cycle);
+    host_write = write;
+    host_addr = addr;
+    host_wdata = wdata;
+    host_at_cycle = at_cycle;
+    host_step = request;
+    wait (host_step == HOST_IDLE);
+  endtask
+
+  task automatic bus_start(input bit write, input int addr, input logic [31:0] wdata,
+                           input int at_cycle, output int accept_cycle);
+    host_request(HOST_START, write, addr, wdata, at_cycle);
+    accept_cycle = host_accept_cycle;
+  endtask
+
+  task automatic bus_finish(output logic [31:0] rdata, output bit err);
+    host_step = HOST_FINISH;
+    wait (host_step == HOST_IDLE);
+    rdata = host_rdata;
+    err   = host_err;
+  endtask
+
   task automatic bus_access(input bit write, input int addr, input logic [31:0] wdata,
                             input int at_cycle, output logic [31:0] rdata, output bit err);
-    int accept_cycle;
-    bus_start(write, addr, wdata, at_cycle, accept_cycle);
-    bus_finish(rdata, err);
+    host_request(HOST_ACCESS, write, addr, wdata, at_cycle);
+    rdata = host_rdata;
+    err   = host_err;
   endtask
 
   task automatic bus_write(input int addr, input logic [31:0] wdata, input bit expect_err,
@@ -538,7 +605,7 @@ module tb_tree;
 
   always @(negedge clk) begin
     // Outputs first, against the expectations due in this cycle
-    for (int q = 0; q < NUM_ENGINES; q++) begin
+    for (int q = 0; q < engine_count; q++) begin
       expect_t e;
       bit have;
       int got0;
@@ -646,7 +713,7 @@ module tb_tree;
         crossing_bank = ref_active;
         crossing_bank_valid = ref_active_valid;
       end
-      for (int q = 0; q < NUM_ENGINES; q++) begin
+      for (int q = 0; q < engine_count; q++) begin
         expect_t e;
         logic [NUM_FEATURES-1:0][FEATURE_W-1:0] f;
         int score_value[NUM_SCORES];
@@ -692,7 +759,7 @@ module tb_tree;
         crossing = (crossing + 1) % ORBIT;
       end
     end else begin
-      for (int q = 0; q < NUM_ENGINES; q++) begin
+      for (int q = 0; q < engine_count; q++) begin
         cand[q] = '0;
       end
     end
@@ -760,7 +827,7 @@ module tb_tree;
     model[0*TREE_NODES+0] = node_word(3, 1000);
     model[0*TREE_NODES+1] = node_word(3, 500);
     model[0*TREE_NODES+2] = node_word(5, 16'h8000);
-    for (int l = 0; l < TREE_LEAVES; l++) begin
+    for (int l = 0; l < tree_leaf_count; l++) begin
       case (l >> 3)
         0: value = 11;
         1: value = 22;
@@ -769,14 +836,16 @@ module tb_tree;
       endcase
       model[LEAF_BASE+0*TREE_LEAVES+l] = leaf_word(value);
     end
-    for (int n = 0; n < TREE_NODES; n++) model[1*TREE_NODES+n] = node_word(7, 1234);
-    for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+1*TREE_LEAVES+l] = leaf_word(l - 16);
-    for (int d = 0; d < CFG.tree_depth; d++) begin
+    for (int n = 0; n < tree_node_count; n++) model[1*TREE_NODES+n] = node_word(7, 1234);
+    for (int l = 0; l < tree_leaf_count; l++) model[LEAF_BASE+1*TREE_LEAVES+l] = leaf_word(l - 16);
+    for (int d = 0; d < level_count; d++) begin
       for (int n = (1 << d) - 1; n < (1 << (d + 1)) - 1; n++) begin
         model[2*TREE_NODES+n] = node_word(8 + d, 16'h4000);
       end
     end
-    for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+2*TREE_LEAVES+l] = leaf_word(3 * l - 40);
+    for (int l = 0; l < tree_leaf_count; l++) begin
+      model[LEAF_BASE+2*TREE_LEAVES+l] = leaf_word(3 * l - 40);
+    end
     model[WP_BASE+0] = wp_word(-34);
     model[WP_BASE+1] = wp_word(19);
     model[WP_BASE+2] = wp_word(20);
@@ -813,7 +882,7 @@ module tb_tree;
     for (int k = 0; k < NUM_WP; k++)
       model[WP_BASE+k] = wp_word(int'(next_random(rng) % 4001) - 2000);
     if (with_classes) begin
-      for (int t = 0; t < NUM_TREES; t++) begin
+      for (int t = 0; t < tree_count; t++) begin
         if (next_random(rng) % 2 != 0) model[t*TREE_NODES] |= CLASS_BIT;
       end
       for (int k = 0; k < NUM_WP; k++) begin
@@ -833,24 +902,24 @@ module tb_tree;
     model[0*TREE_NODES+0] = node_word(3, 1000);
     model[0*TREE_NODES+1] = node_word(3, 500);
     model[0*TREE_NODES+2] = node_word(5, 16'h8000);
-    for (int l = 0; l < TREE_LEAVES; l++) begin
+    for (int l = 0; l < tree_leaf_count; l++) begin
       model[LEAF_BASE+0*TREE_LEAVES+l] =
           leaf_word((l < 8) ? 11 : (l < 16) ? 22 : (l < 24) ? -33 : 44);
     end
-    for (int n = 0; n < TREE_NODES; n++) model[1*TREE_NODES+n] = node_word(7, 1234);
-    for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+1*TREE_LEAVES+l] = leaf_word(l - 16);
+    for (int n = 0; n < tree_node_count; n++) model[1*TREE_NODES+n] = node_word(7, 1234);
+    for (int l = 0; l < tree_leaf_count; l++) model[LEAF_BASE+1*TREE_LEAVES+l] = leaf_word(l - 16);
     model[2*TREE_NODES] = node_word(9, 16'h0100);
-    for (int l = 0; l < TREE_LEAVES; l++) begin
+    for (int l = 0; l < tree_leaf_count; l++) begin
       model[LEAF_BASE+2*TREE_LEAVES+l] = leaf_word((l < 16) ? 100 : -200);
     end
     model[3*TREE_NODES] = node_word(10, 16'hFFFE);
-    for (int l = 0; l < TREE_LEAVES; l++) begin
+    for (int l = 0; l < tree_leaf_count; l++) begin
       model[LEAF_BASE+3*TREE_LEAVES+l] = leaf_word((l < 16) ? 0 : 2047);
     end
-    for (int t = 4; t < NUM_TREES; t++) begin
-      for (int l = 0; l < TREE_LEAVES; l++) model[LEAF_BASE+t*TREE_LEAVES+l] = leaf_word(t);
+    for (int t = 4; t < tree_count; t++) begin
+      for (int l = 0; l < tree_leaf_count; l++) model[LEAF_BASE+t*TREE_LEAVES+l] = leaf_word(t);
     end
-    for (int t = 0; t < NUM_TREES; t++) begin
+    for (int t = 0; t < tree_count; t++) begin
       if (((t >= 4) ? (t % 2 == 1) : (t == 1 || t == 2)) != invert) begin
         model[t*TREE_NODES] |= CLASS_BIT;
       end
@@ -949,7 +1018,13 @@ module tb_tree;
     hand_checked = 0;
     latency_probe_tag = -1;
     latency_out_cycle = -1;
+    tree_count = NUM_TREES;
+    level_count = CFG.tree_depth;
+    tree_node_count = TREE_NODES;
+    tree_leaf_count = TREE_LEAVES;
+    engine_count = NUM_ENGINES;
     for (int b = 0; b < NUM_BANKS; b++) for (int a = 0; a < BANK_WORDS; a++) image[b][a] = 0;
+    for (int index = 0; index < 256; index++) crc_table[index] = crc_table_entry(index);
     for (int q = 0; q < NUM_ENGINES; q++) cand[q] = '0;
 
     repeat (4) step();
@@ -1247,4 +1322,22 @@ module tb_tree;
       bus_addr == REG_SWAP && u_store.pending_q ##1 bus_rsp.err);
   cp_model_invalid_bank: cover property (@(posedge clk) cover_invalid_bank);
 
+  // BUS HOST PROCESS
+  // Every process takes its random seed in the order of declaration, so the host comes last
+  // and the traffic above draws the same numbers with or without it.
+  initial begin
+    host_step = HOST_IDLE;
+    forever begin
+      wait (host_step != HOST_IDLE);
+      if (host_step != HOST_FINISH) host_start();
+      if (host_step != HOST_START) host_finish();
+      host_step = HOST_IDLE;
+    end
+  end
+
 endmodule
+
+// The four engines share one compiled model in Verilator instead of four inlined copies
+`ifdef VERILATOR
+`include "dv/unit/tree/tb_tree.vlt"
+`endif

@@ -1,0 +1,3 @@
+`verilator_config
+
+no_inline -module "mzg_tree_engine"
