@@ -255,6 +255,7 @@ mutant-proofs:
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
 	bash dv/mutants/formal/prove.sh m96
+	bash dv/mutants/formal/prove.sh m95
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
