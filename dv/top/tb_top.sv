@@ -942,6 +942,7 @@ module tb_top;
   `include "tests/calib_first_marker.svh"
   `include "tests/ensemble_tests.svh"
   `include "tests/jet_tests.svh"
+  `include "tests/pileup_study.svh"
 
   // WATCHDOG
   initial begin
