@@ -59,7 +59,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci ci-checks lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy jet-pileup synth synth-paths pnr \
+        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy jet-pileup pileup-study synth synth-paths pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -216,6 +216,30 @@ met-accuracy:
 	rm -f $(BUILD)/met_accuracy.txt
 	$(call sim_run,dv/unit/energy_sums/tb.f,tb_energy_sums,$(SEED),+met_dump=$(BUILD)/met_accuracy.txt)
 	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
+
+# Cluster, jet and total ET under generated pileup with the offsets zero and from the table, outside CI
+PILEUP_TABLE := dv/tests/cases/pileup_offsets.txt
+PILEUP_DIR    = $(BUILD)/pileup
+PILEUP_RUNS  := zero table zero_jet table_jet
+PILEUP_ARGS_zero      :=
+PILEUP_ARGS_table     := +PU_OFFSETS
+PILEUP_ARGS_zero_jet  := +PU_JET_EN
+PILEUP_ARGS_table_jet := +PU_OFFSETS +PU_JET_EN
+
+pileup-study:
+	@mkdir -p $(PILEUP_DIR)
+	$(PYTHON) dv/pileup/pileup_gen.py table $(PILEUP_DIR)/pileup_offsets.txt
+	cmp $(PILEUP_TABLE) $(PILEUP_DIR)/pileup_offsets.txt || { echo "$(PILEUP_TABLE) differs from its generator's output"; exit 1; }
+	$(PYTHON) dv/pileup/pileup_gen.py crossings $(PILEUP_TABLE) $(PILEUP_DIR)/towers.txt $(PILEUP_DIR)/truth.txt
+	for run in $(PILEUP_RUNS); do $(MAKE) --no-print-directory pileup-run-$$run || exit 1; done
+	set -o pipefail; $(PYTHON) dv/pileup/pileup_report.py $(PILEUP_TABLE) $(PILEUP_DIR)/towers.txt $(PILEUP_DIR)/truth.txt \
+	  $(foreach run,$(PILEUP_RUNS),$(PILEUP_DIR)/$(run).txt) | tee $(PILEUP_DIR)/report.txt
+
+pileup-run-%:
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=pileup_study +SEED=$(SEED) +PU_CROSSINGS=$(PILEUP_DIR)/towers.txt \
+	  +PU_TABLE=$(PILEUP_TABLE) +PU_DUMP=$(PILEUP_DIR)/$*.txt $(PILEUP_ARGS_$*)) >$(PILEUP_DIR)/$*.log 2>&1 \
+	  || { tail -n 30 $(PILEUP_DIR)/$*.log; exit 1; }
+	@grep -E "^[0-9]+ passed, [0-9]+ failed" $(PILEUP_DIR)/$*.log
 
 # Jet ET under flat and random pileup with subtraction off and on, outside CI
 jet-pileup:
