@@ -7,11 +7,6 @@ localparam int PU_STUDY_TAIL  = 4;
 localparam int PU_STUDY_DEPTH = 4;
 localparam int PU_STUDY_SEED_THR = 50;   // calibrated counts, above every pileup tower
 
-localparam int unsigned PU_STUDY_TOWER_THR = 32'h0D4;
-localparam int unsigned PU_STUDY_RING_MASK = 32'h0D8;
-localparam int unsigned PU_STUDY_EDGE      = 32'h3000;
-localparam int unsigned PU_STUDY_OFFSET    = 32'h3400;
-
 int        pu_study_fd;          // dump, 0 while closed
 int        pu_study_frames;      // frames seen since reset, frame k is crossing k
 int        pu_study_word;
@@ -91,7 +86,7 @@ task automatic pu_study_write_table(string path, bit offsets, output int tower_t
   string key;
   int a;
   int b;
-  int value[8];
+  int value[REF_PU_BINS];
   tower_thr = -1;
   fd = $fopen(path, "r");
   if (fd == 0) begin
@@ -105,21 +100,21 @@ task automatic pu_study_write_table(string path, bit offsets, output int tower_t
     if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
     void'($sscanf(line, "%s", key));
     if (key == "tower_thr" && $sscanf(line, "%s %d", key, a) == 2) begin
-      apb_write(PU_STUDY_TOWER_THR, 32'(a));
+      apb_write(A_PU_TOWER_THR, 32'(a));
       tower_thr = a;
       writes++;
     end else if (key == "ring_mask" && $sscanf(line, "%s %d", key, a) == 2) begin
-      apb_write(PU_STUDY_RING_MASK, 32'(a));
+      apb_write(A_PU_RING_MASK, 32'(a));
       writes++;
-    end else if (key == "edge" && $sscanf(line, "%s %d %d", key, a, b) == 3 && a >= 0 && a < 7) begin
-      apb_write(PU_STUDY_EDGE + 4 * a, 32'(b));
+    end else if (key == "edge" && $sscanf(line, "%s %d %d", key, a, b) == 3 && a >= 0 && a < REF_PU_EDGES) begin
+      apb_write(A_PU_EDGE + 4 * a, 32'(b));
       writes++;
     end else if (key == "offset" && $sscanf(line, "%s %d %d %d %d %d %d %d %d %d", key, a, value[0], value[1],
                                            value[2], value[3], value[4], value[5], value[6], value[7]) == 10 &&
                  a >= 0 && a < REF_ETA) begin
       if (offsets) begin
-        for (int bin = 0; bin < 8; bin++) begin
-          apb_write(PU_STUDY_OFFSET + 4 * (8 * a + bin), 32'(value[bin]));
+        for (int bin = 0; bin < REF_PU_BINS; bin++) begin
+          apb_write(A_PU_OFFSET + 4 * (REF_PU_BINS * a + bin), 32'(value[bin]));
           writes++;
         end
       end
@@ -128,7 +123,7 @@ task automatic pu_study_write_table(string path, bit offsets, output int tower_t
     end
   end
   $fclose(fd);
-  check(tower_thr > 0 && writes == (offsets ? 9 + 8 * REF_ETA : 9),
+  check(tower_thr > 0 && writes == 2 + REF_PU_EDGES + (offsets ? REF_PU_BINS * REF_ETA : 0),
         $sformatf("pileup study: %0d register writes from %s", writes, path));
 endtask
 
