@@ -1029,6 +1029,7 @@ module tb_top;
   `include "tests/ensemble_tests.svh"
   `include "tests/jet_tests.svh"
   `include "tests/pileup_tests.svh"
+  `include "tests/pileup_study.svh"
 
   // WATCHDOG
   initial begin
