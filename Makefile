@@ -264,13 +264,22 @@ synth-%:
 	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
 
 # Paths of the whole-block estimate into named endpoints, with and without wires (outside CI), and the
-# same paths in a unit's layout. The endpoints are those of the known issue on the whole-block estimate.
+# same paths in a unit's layout. The first endpoints are those of the known issue on the whole-block
+# estimate. The last four name the registers of the pileup stages and of the subtraction by pattern, and
+# each reports the latest path into its group: the kept-lane sum, the bin, the ring offsets and the
+# corrected snapshot.
 SYNTH_PATHS_TOP ?= u_energy_sums.u_cordic.partial_q[85]$$_DFF_P_/D u_energy_sums.u_cordic.rot_q[11][70]$$_DFF_P_/D \
-                   u_feature.g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D u_calib.s2_product_q[2283]$$_DFF_P_/D
+                   u_feature.g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D u_calib.s2_product_q[2283]$$_DFF_P_/D \
+                   u_pileup.s1_count_q*/D u_pileup.pu_bin_q*/D u_pileup.pu_offset_q*/D u_cluster.corrected_q*/D
 SYNTH_PATHS_mzg_energy_sums ?= u_cordic.partial_q[85]$$_DFF_P_/D u_cordic.rot_q[11][70]$$_DFF_P_/D
 SYNTH_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D
+SYNTH_PATHS_mzg_pileup ?= s1_count_q*/D pu_bin_q*/D pu_offset_q*/D
+SYNTH_PATHS_mzg_cluster ?= corrected_q*/D
 PNR_PATHS_mzg_energy_sums ?= partial_q[85] rot_q[11][70]
 PNR_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]
+# The registers of the new stages whose paths were latest in the whole-block estimate
+PNR_PATHS_mzg_pileup ?= s1_count_q[9]$$ pu_bin_q[1]$$ pu_offset_q[64]$$
+PNR_PATHS_mzg_cluster ?= corrected_q[1494]$$
 
 synth-paths: synth-paths-$(TOP)
 
