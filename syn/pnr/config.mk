@@ -49,18 +49,14 @@ endif
 ifeq ($(DESIGN_NAME),mzg_jet_finder)
   export CORE_UTILIZATION = 30
 endif
-ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_tree_engine),)
-  export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 950 950
-  export CORE_AREA = 2 2 948 948
-endif
-# The full tree engine replaces the die above. Its pins go on M4 and M6 at the sides and on M5 and M7
+# The full tree engine's pins go on M4 and M6 at the sides and on M5 and M7
 # at the top and bottom, so every edge offers 36 places per um and takes a quarter of the pins. Global
 # routing overflows near an edge that carries 45 pins per um, and only just at 36, so a die of 560 um
 # (29 pins per um, 79% of the places) is about as small as the pins allow. Its cells fill about an
 # eighth of the core. Nearly every input drives one gate, so only the outputs get port buffers, which
 # would otherwise crowd the band of logic along the edges.
 ifeq ($(DESIGN_NAME),mzg_tree_engine)
+  export CORE_UTILIZATION  =
   export DIE_AREA          = 0 0 560 560
   export CORE_AREA         = 2 2 558 558
   export IO_PLACER_H       = M4 M6
@@ -96,14 +92,15 @@ ifeq ($(DESIGN_NAME),mzg_monitor)
   export PLACE_PINS_ARGS     = -exclude top:* -min_distance 1 -min_distance_in_tracks
 endif
 
-# The full model store puts its pins on two horizontal and three vertical layers. On a 350 um die
-# the pin placer finds 70,188 slots for its 64,529 ports, and the cells of synthesis fill some 35%
-# of the core, where the 950 um die sized for pins on M4 and M5 alone left it nearly empty. With
-# 92% of the slots taken, make pnr-mzg_model_store stopped in global routing on this die: the
-# output nets overfill the band within 20 um of the edges, mostly on the vertical layers.
+# The full model store takes the tree engine's die and pin layers. Its 64,629 pins take 79% of the
+# 81,428 places there, where a 350 um die with pins on M3 to M7 took 92% and overflowed in global
+# routing within 20 um of the edges. Nearly every port is the output of a bank flop, which the
+# placer puts beside its pin, so only the inputs get port buffers.
 ifeq ($(DESIGN_NAME),mzg_model_store)
-  export DIE_AREA    = 0 0 350 350
-  export CORE_AREA   = 2 2 348 348
-  export IO_PLACER_H = M4 M6
-  export IO_PLACER_V = M3 M5 M7
+  export CORE_UTILIZATION  =
+  export DIE_AREA          = 0 0 560 560
+  export CORE_AREA         = 2 2 558 558
+  export IO_PLACER_H       = M4 M6
+  export IO_PLACER_V       = M5 M7
+  export BUFFER_PORTS_ARGS = -inputs
 endif
