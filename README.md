@@ -129,12 +129,12 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
-the period, and every row below comes from a layout under it, except the full-size model
-store's, which is the second attempt of release 1.0. In most rows the WC setup figure is the
-output rule's slack (the budget less the latest output). The rows of the jet finder, framer,
-control block, register file, monitoring block, swap unit, model store stand-in, energy sums
-and feature builder were laid out again for release 1.2 (the energy sums with unchanged RTL,
-for the path report of the known issues), on a machine shared with other runs.
+the period, and every row below comes from a layout under it. In most rows the WC setup
+figure is the output rule's slack (the budget less the latest output). The rows of the jet
+finder, framer, control block, register file, monitoring block, swap unit, model store
+stand-in, energy sums and feature builder were laid out again for release 1.2 (the energy sums
+with unchanged RTL, for the path report of the known issues), on a machine shared with other
+runs. The full-size model store was laid out last, on the tree engine's die and pin layers.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -144,7 +144,7 @@ for the path report of the known issues), on a machine shared with other runs.
 | `mzg_cluster` | full | 422,275 | 136.2 | 39.2 | 17.5 | 697.2 | 0 | 0 | pass |
 | `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
-| `mzg_model_store` | full, 32 trees | 348,452 after clock-tree synthesis | 1,169.1 after clock-tree synthesis | 21.7 after clock-tree synthesis | | | | | missed, global routing congested |
+| `mzg_model_store` | full, 32 trees | 293,418 | 105.1 | 66.6 | 30.7 | 728.3 | 0 | 0 | pass |
 | `mzg_model_store_reduced` | 8 of 32 trees | 87,569 | 301.7 | 54.6 | 22.6 | 531.7 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
 | `mzg_energy_sums` | full | 113,770 | 347.3 | 44.6 | 18.7 | 486.1 | 0 | 0 | pass |
@@ -201,15 +201,18 @@ Timing closure and layout:
   not laid out and its slack after layout is unknown. Paths between units hold only by the
   output rule of the design notes (every unit output within 30% of the period), and the
   reset is not timed.
-- The full-size model store missed in both of its layout attempts, so the release lays it
-  out at 8 of 32 trees (`mzg_model_store_reduced` in `syn/pnr`, which overrides `num_trees`
-  only). The first attempt (950 um die) was stopped after detailed placement at -915 ps in
-  the host read mux, which is now pipelined. The second (350 um die, pins on M4, M6, M3, M5
-  and M7) met timing after clock-tree synthesis (+1,169 ps setup, +21.7 ps hold at WC) but
-  stopped in global routing after 45 minutes: its 64,529 ports took 92% of the 70,188 pin
-  slots, and 98% of the overflow lay within 20 um of the die edge. The full tree engine
-  passed afterwards with its pins spread over four edges of a 560 um die at 79% of the slots,
-  which was not tried on the store.
+- `make pnr` still lays out the model store at 8 of 32 trees (`mzg_model_store_reduced` in
+  `syn/pnr`, which overrides `num_trees` only). The full size passed on a 560 um die with the
+  tree engine's pin layers, 64,629 pins on 81,428 slots (`make pnr-mzg_model_store`, the
+  table above). Two earlier attempts missed. A 950 um die was stopped after detailed placement
+  at -915 ps in the host read mux, which is now pipelined, and a 350 um die with pins on M3 to
+  M7 stopped in global routing with 92% of its pin slots taken.
+- The full store's layout was stopped twice by the kernel for memory in clock-tree synthesis
+  on a shared machine. `make pnr-resume-<unit>` does not go on from the placement as intended.
+  It redid every step from the floorplan, because the flow finds no output of its own
+  synthesis step. The run that passed went on from the placement by a copy of the layout
+  script kept outside the repository, and its layout took 1,518 s from clock-tree synthesis
+  on, after 348 s of floorplan and placement.
 - Whole-block synthesis misses the clock on the tool's layout estimate, by 415 ps in release
   1.2 (331 ps in release 1.1), on the energy sums' CORDIC gain correction (`rot_q[15]` to the
   byte products `partial_q`, `make synth`). The design notes (Whole-block synthesis estimate)
