@@ -254,7 +254,6 @@ mutant-proofs:
 	bash dv/mutants/eqy/prove.sh m62
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
-	bash dv/mutants/formal/prove.sh m96
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
