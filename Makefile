@@ -46,10 +46,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge
+SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge
+FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout agreement-ens1-f coverage
