@@ -490,4 +490,37 @@ module mzg_cluster
     end
   end
 
+  // Cover points
+  // A tower above zero clamped to zero by its ring's offset, and a saturated tower kept under a
+  // nonzero offset
+  function automatic logic towers_clamped(grid_t grid,
+                                          logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0] offsets);
+    logic clamped;
+    clamped = 1'b0;
+    for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+        clamped |= (grid[eta][phi].et != '0) && (grid[eta][phi].et != '1)
+            && (grid[eta][phi].et <= CAL_ET_W'(offsets[eta]));
+      end
+    end
+    return clamped;
+  endfunction
+
+  function automatic logic saturated_kept(grid_t grid,
+                                          logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0] offsets);
+    logic kept;
+    kept = 1'b0;
+    for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+        kept |= (grid[eta][phi].et == '1) && (offsets[eta] != '0);
+      end
+    end
+    return kept;
+  endfunction
+
+  c_subtract_clamp : cover property (@(posedge clk)
+      subtract_load && towers_clamped(grid_q, pileup_i.offsets));
+  c_subtract_saturated : cover property (@(posedge clk)
+      subtract_load && saturated_kept(grid_q, pileup_i.offsets));
+
 endmodule

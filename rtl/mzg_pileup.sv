@@ -592,6 +592,22 @@ module mzg_pileup
       hold_take && !hold_room && !bus_ready_q |=> !bus_ready_q && rbus_req_i.valid)
   else $error("a pileup table write was answered while the holding entry was full");
 
+  // Cover points
+  c_bin_0 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(0));
+  c_bin_1 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(1));
+  c_bin_2 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(2));
+  c_bin_3 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(3));
+  c_bin_4 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(4));
+  c_bin_5 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(5));
+  c_bin_6 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(6));
+  c_bin_7 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(7));
+  c_count_zero : cover property (@(posedge clk) stage2_load && s1_count_q == '0);
+  c_count_full : cover property (@(posedge clk) stage2_load && 32'(s1_count_q) == MAX_COUNT);
+  c_write_waits : cover property (@(posedge clk) hold_take && !hold_room && !bus_ready_q);
+  c_apply_flush : cover property (@(posedge clk)
+      hold_apply && timing_i.running && timing_i.flush);
+  c_apply_idle : cover property (@(posedge clk) hold_apply && !timing_i.running);
+
   // verilog_format: on
 
 endmodule
