@@ -17,7 +17,8 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               retime_depths calib_reads early_sof_unlocked sof_mid_unlocked calib_first_marker mon_spy mon_spy_faults \
               mon_out mon_play mon_play_faults mon_retime mon_reset mon_regs ens_swap ens_joint_entry ens_resync \
               ens_split ens_wp_mask ens_overflow ens_lane1_crc ens_invalid ens_reset jet_flat_below jet_flat_above \
-              jet_edges jet_lattice jet_status_cycle jet_compact jet_saturate jet_regs jet_masked jet_lane2_crc jet_spy jet_reset
+              jet_edges jet_lattice jet_status_cycle jet_compact jet_saturate jet_regs jet_masked jet_lane2_crc jet_spy jet_reset \
+              pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
@@ -59,7 +60,7 @@ TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix vl-unit-,$(UNIT_TES
                 $(addprefix top-random-,$(RANDOM_TOP_TESTS)) $(addprefix sva-,$(SVA_TESTS)) $(MEASUREMENTS)
 
 .PHONY: all ci ci-checks lint test elab coverage clean units vl-units tests-list vl-top-build formal mutants agreement agreement-heldout formal-crossing-cover \
-        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy jet-pileup synth synth-paths pnr \
+        agreement-ens1 agreement-ens1-heldout agreement-ens1-f met-accuracy jet-pileup pileup-study synth synth-paths pnr \
         planted-tag netlist-sim
 all: lint elab test
 
@@ -217,6 +218,30 @@ met-accuracy:
 	$(call sim_run,dv/unit/energy_sums/tb.f,tb_energy_sums,$(SEED),+met_dump=$(BUILD)/met_accuracy.txt)
 	$(PYTHON) dv/unit/energy_sums/met_accuracy.py $(BUILD)/met_accuracy.txt
 
+# Cluster, jet and total ET under generated pileup with the offsets zero and from the table, outside CI
+PILEUP_TABLE := dv/tests/cases/pileup_offsets.txt
+PILEUP_DIR    = $(BUILD)/pileup
+PILEUP_RUNS  := zero table zero_jet table_jet
+PILEUP_ARGS_zero      :=
+PILEUP_ARGS_table     := +PU_OFFSETS
+PILEUP_ARGS_zero_jet  := +PU_JET_EN
+PILEUP_ARGS_table_jet := +PU_OFFSETS +PU_JET_EN
+
+pileup-study:
+	@mkdir -p $(PILEUP_DIR)
+	$(PYTHON) dv/pileup/pileup_gen.py table $(PILEUP_DIR)/pileup_offsets.txt
+	cmp $(PILEUP_TABLE) $(PILEUP_DIR)/pileup_offsets.txt || { echo "$(PILEUP_TABLE) differs from its generator's output"; exit 1; }
+	$(PYTHON) dv/pileup/pileup_gen.py crossings $(PILEUP_TABLE) $(PILEUP_DIR)/towers.txt $(PILEUP_DIR)/truth.txt
+	for run in $(PILEUP_RUNS); do $(MAKE) --no-print-directory pileup-run-$$run || exit 1; done
+	set -o pipefail; $(PYTHON) dv/pileup/pileup_report.py $(PILEUP_TABLE) $(PILEUP_DIR)/towers.txt $(PILEUP_DIR)/truth.txt \
+	  $(foreach run,$(PILEUP_RUNS),$(PILEUP_DIR)/$(run).txt) | tee $(PILEUP_DIR)/report.txt
+
+pileup-run-%:
+	$(call sim_run,dv/top/tb.f,tb_top,$(SEED),+TEST=pileup_study +SEED=$(SEED) +PU_CROSSINGS=$(PILEUP_DIR)/towers.txt \
+	  +PU_TABLE=$(PILEUP_TABLE) +PU_DUMP=$(PILEUP_DIR)/$*.txt $(PILEUP_ARGS_$*)) >$(PILEUP_DIR)/$*.log 2>&1 \
+	  || { tail -n 30 $(PILEUP_DIR)/$*.log; exit 1; }
+	@grep -E "^[0-9]+ passed, [0-9]+ failed" $(PILEUP_DIR)/$*.log
+
 # Jet ET under flat and random pileup with subtraction off and on, outside CI
 jet-pileup:
 	@mkdir -p $(BUILD)
@@ -254,6 +279,7 @@ mutant-proofs:
 	bash dv/mutants/eqy/prove.sh m62
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
+	bash dv/mutants/formal/prove.sh m95
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
@@ -263,13 +289,22 @@ synth-%:
 	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
 
 # Paths of the whole-block estimate into named endpoints, with and without wires (outside CI), and the
-# same paths in a unit's layout. The endpoints are those of the known issue on the whole-block estimate.
+# same paths in a unit's layout. The first endpoints are those of the known issue on the whole-block
+# estimate. The last four name the registers of the pileup stages and of the subtraction by pattern, and
+# each reports the latest path into its group: the kept-lane sum, the bin, the ring offsets and the
+# corrected snapshot.
 SYNTH_PATHS_TOP ?= u_energy_sums.u_cordic.partial_q[85]$$_DFF_P_/D u_energy_sums.u_cordic.rot_q[11][70]$$_DFF_P_/D \
-                   u_feature.g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D u_calib.s2_product_q[2283]$$_DFF_P_/D
+                   u_feature.g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D u_calib.s2_product_q[2283]$$_DFF_P_/D \
+                   u_pileup.s1_count_q*/D u_pileup.pu_bin_q*/D u_pileup.pu_offset_q*/D u_cluster.corrected_q*/D
 SYNTH_PATHS_mzg_energy_sums ?= u_cordic.partial_q[85]$$_DFF_P_/D u_cordic.rot_q[11][70]$$_DFF_P_/D
 SYNTH_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]$$_DFF_P_/D
+SYNTH_PATHS_mzg_pileup ?= s1_count_q*/D pu_bin_q*/D pu_offset_q*/D
+SYNTH_PATHS_mzg_cluster ?= corrected_q*/D
 PNR_PATHS_mzg_energy_sums ?= partial_q[85] rot_q[11][70]
 PNR_PATHS_mzg_feature ?= g_lane[2].u_lane.u_recip5.part3_q[76]
+# The registers of the new stages whose paths were latest in the whole-block estimate
+PNR_PATHS_mzg_pileup ?= s1_count_q[9]$$ pu_bin_q[1]$$ pu_offset_q[64]$$
+PNR_PATHS_mzg_cluster ?= corrected_q[1494]$$
 
 synth-paths: synth-paths-$(TOP)
 
@@ -288,7 +323,7 @@ PNR_F := syn/pnr/units.f
 # did not route in layout; make pnr-mzg_model_store still runs the full size. The tree engine is
 # laid out at full size, and make pnr-mzg_tree_engine_reduced still runs its stand-in.
 PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
-             mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_cluster mzg_feature \
+             mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_pileup mzg_cluster mzg_feature \
              mzg_model_store_reduced mzg_tree_engine mzg_monitor mzg_model_swap mzg_jet_finder
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
