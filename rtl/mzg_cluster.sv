@@ -405,6 +405,20 @@ module mzg_cluster
   logic unused_pileup;
   assign unused_pileup = ^{pileup_i.valid, pileup_i.count, pileup_i.bin};
 
+  // ASSERTION STATE
+  // Offsets delivered and not yet read by a subtraction, read only by the assertions below
+  logic offsets_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offsets_waiting_q <= 1'b0;
+    end else if (timing_i.flush || subtract_load) begin
+      offsets_waiting_q <= 1'b0;
+    end else if (pileup_i.valid) begin
+      offsets_waiting_q <= 1'b1;
+    end
+  end
+
   // ASSERTIONS
   // verilog_format: off
   default disable iff (!rst_n);
@@ -428,6 +442,16 @@ module mzg_cluster
   a_offsets_crossing :
   assert property (@(posedge clk) subtract_load |-> pileup_i.tag == stage_side_q[SUBTRACT].tag)
   else $error("pileup offsets of another crossing at the subtraction");
+
+  // The tag repeats every crossing at ORBIT_LEN 1, so each subtraction must also find exactly
+  // one pileup result delivered since the last one.
+  a_offsets_delivered :
+  assert property (@(posedge clk) subtract_load |-> pileup_i.valid || offsets_waiting_q)
+  else $error("subtraction without a pileup result since the last subtraction");
+
+  a_offsets_read_once :
+  assert property (@(posedge clk) pileup_i.valid |-> !offsets_waiting_q)
+  else $error("pileup offsets replaced before the subtraction read them");
 
   a_event_spacing :
   assert property (@(posedge clk) stage_valid_q[1] |=> !stage_valid_q[1] [* FRAME_WORDS - 1])
