@@ -280,6 +280,8 @@ mutant-proofs:
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
 	bash dv/mutants/formal/prove.sh m95
+	bash dv/mutants/formal/prove.sh m106
+	bash dv/mutants/netlist/prove.sh m112
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
