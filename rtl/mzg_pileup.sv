@@ -448,6 +448,28 @@ module mzg_pileup
     end
   end
 
+  // Cycles left to T(C)+R+1 of the entry's crossing, counted from the phase it took effect
+  // in. The tag repeats at ORBIT_LEN 1, so the apply cycle is also checked by this count.
+  localparam int unsigned DUE_W = $clog2(MAX_SKEW + RELEASE_OFFSET + FRAME_WORDS + 1);
+
+  logic             hold_due_valid_q;
+  logic [DUE_W-1:0] hold_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_due_valid_q <= 1'b0;
+      hold_due_q       <= '0;
+    end else if (hold_new_q && timing_i.running && !timing_i.flush) begin
+      hold_due_valid_q <= 1'b1;
+      hold_due_q       <= DUE_W'(32'(timing_i.align_depth) + RELEASE_OFFSET + FRAME_WORDS - 1
+          - 32'(timing_i.phase));
+    end else if (hold_apply || timing_i.flush || !timing_i.running) begin
+      hold_due_valid_q <= 1'b0;
+    end else if (hold_due_q != '0) begin
+      hold_due_q <= hold_due_q - 1'b1;
+    end
+  end
+
   // ASSERTIONS
   // verilog_format: off
   default disable iff (!rst_n);
@@ -556,6 +578,12 @@ module mzg_pileup
       hold_apply_boundary && hold_valid_q && timing_i.running && !timing_i.flush
       |-> s1_valid_q && s1_tag_q == hold_crossing_q)
   else $error("pileup entry applied away from stage 2 of its crossing");
+
+  a_apply_on_due :
+  assert property (@(posedge clk)
+      hold_due_valid_q && timing_i.running && !timing_i.flush
+      |-> hold_apply == (hold_due_q == '0))
+  else $error("pileup entry not applied at the end of T(C)+R+1 of its crossing");
 
   a_entry_applied_in_time :
   assert property (@(posedge clk)
