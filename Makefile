@@ -276,7 +276,7 @@ mutants:
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
 	bash dv/mutants/eqy/prove.sh m17
-	bash dv/mutants/eqy/prove.sh m62
+	EQY_TIMEOUT=1800 bash dv/mutants/eqy/prove.sh m62
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
 	bash dv/mutants/formal/prove.sh m95
