@@ -59,6 +59,13 @@ Unit testbenches
        equal towers four and five apart, lattices of 30 seeds, saturated windows, HT at its
        threshold, random grids, edge rows and lattices back to back, register changes at
        every phase, short orbits, flushes and a reset in traffic
+   * - pileup
+     - N against a model of the keep bits at thresholds 1 to 1023, a single ring, no ring, a
+       single lane and no lane, N of 0 and 768, every bin with edges out of order, equal and
+       above 768, every window address and refusal, PU_LAST reads, table writes taking effect
+       at every phase, in the flush and resync cycles and while the holding entry is full,
+       reads while a write waits, entries applied at a flush and without timing, writes
+       around the first marker, re-timings, resets and short orbits in traffic
    * - tree engine and model store
      - feature equal to a threshold, padded trees, score at a working point, swap under
        traffic, swap for a passed crossing, refused target, cancel before and after firing,
@@ -165,6 +172,18 @@ fails when one is never hit.
      - word 0 in the flush cycle, followed by the rest of its frame
    * - registers
      - each PSLVERR reason, wait state on each window, clear and increment together
+   * - pileup
+     - each bin 0 to 7 selected, N of 0 and of 768, a table write waiting for the holding
+       entry, an entry applied at a flush and one applied while timing is not running
+   * - pileup subtraction
+     - a tower above zero clamped to zero by its ring's offset, a saturated tower kept under
+       a nonzero offset
+
+The pileup points are cover statements in the closing assertion sections of the pileup unit
+and the cluster finder, so every Verilator run that holds those units counts them. One run of
+``make vl-unit-pileup`` hit all 13 points of the pileup unit, N of 768 in 249 crossings. The
+top-level pileup tests reach N of 768 as well. One run of ``make vl-unit-cluster`` hit the
+clamp point 359 times and the saturated point 58 times.
 
 Four top-level tests check cover points of their own and fail when one is never reached.
 ``calib_reads`` counts its points over the chains it checks. ``early_sof_unlocked`` and
@@ -309,9 +328,24 @@ runs a cover task, which must reach each of its cover statements.
        and below address 1,152, playback reads only while playing or in the cycle a playback
        starts and below address 1,152, every window write the second cycle of a read of the
        same word, one playback session on the shared read address at a time
+   * - pileup
+     - the whole unit at the default configuration, timing from a copy of the control
+       block's rules with ORBIT_LEN 1 to 3 and any ALIGN_DEPTH 0 to 8 at each (re-)timing, a
+       re-timing in any cycle, the release stream at P(N)+A+j+R with any tower data, keep
+       bits and settings and any word in the flush cycle, host accesses of any kind at the
+       window held until answered, resets in any cycle, one watched offset entry of any ring
+       and bin
+     - stage 2 of every crossing reads all seven edges and the watched offset as written by
+       exactly the writes that took effect before its phase 0, in the cycle T(N)+R+1 and in
+       no other, and its result carries its tag, the bin of those edges and the watched
+       offset; every access answered once, in the cycle after the window first sees it or,
+       for a table write that finds the entry full, in the cycle after the entry is applied;
+       no table write taking effect while the entry still holds another; PSLVERR exactly
+       for the refused accesses; reads of an edge, the watched offset and PU_LAST returning
+       the values in force in the cycle the window sampled them
 
-The model store, sorter, register file and monitoring proofs close by k-induction at depths
-8, 4, 4 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
+The model store, sorter, register file, monitoring and pileup proofs close by k-induction at
+depths 8, 4, 4, 3 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
 which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
 offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
 its wrapper.
@@ -331,11 +365,51 @@ start in the cycle of its first read, window reads and writes and a window acces
 because a test enable armed its slot. A full 1,152-word capture and the start of an output
 slot's capture (about 60 cycles after its crossing begins) lie beyond the cover depth of 30.
 
+The pileup proof states the rule for datapath registers and the holding entry of the
+specification in its checker (``dv/formal/pileup/mzg_pileup_sva.sv``) without the unit's
+counters. The checker keeps the table as written, the table as applied and one entry that
+applies a write at the end of the cycle it takes effect while timing is not running, at the
+end of a later flush, or else at the end of T(C)+R+1 of the crossing C current when it took
+effect. At every phase 0 it takes the table as written, and stage 2 of the crossing must read
+that copy. Every edge is tracked and one offset entry, whose ring and bin are free and held
+from reset, so the proof covers every entry. The wrapper asserts the invariants that close
+the induction: the unit's holding entry, its arm state and wait count against the checker's
+entry and the cycles left to its apply point, the table in force against the applied one,
+and each crossing in flight against the applied table with the entry added when the entry is
+applied before that crossing's stage 2. The unit's counting of towers runs in the proof, but
+no property of it checks the count. The unit bench checks the count.
+
+The pileup cover task ties the tower data to zero, which drops the lane counts from its model
+and still reaches every bin through the edges. Its covers reach a write taken in the apply
+cycle of a waiting entry, entries applied at a flush and while timing is not running, a write
+in the flush cycle, a crossing selected while a later write waits, a crossing selected at
+ALIGN_DEPTH 8 with a write waiting, a result whose bin and ring carry a written offset, and a
+read of the watched offset while its write waits. The last cover is reached at step 24 of 40.
+In one run of ``make formal-pileup FORMAL_JOBS=2`` on a shared machine the prove task took
+24 s and the cover task 166 s, side by side, and the target 2 minutes 47 seconds. An earlier
+run under heavier load took 78 s and 186 s.
+
+``make sva-pileup`` runs the checker on four watched offset entries at once, with random
+crossings and tower densities, re-timings, resets and window traffic in which most table
+writes meet a full entry. The bench fails when a property has no event to check. One run
+of 60,000 cycles took 2.5 s and checked 6,310 selections and 8,157 answers.
+
 ``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
 RTL file and expects the proof to fail on a named assertion. The rows are deliberate test
 bugs and never part of the product. A row may name a proof task after its unit. The rows
 named ``crossing:prove_ensemble1`` run a task that asserts only ensemble 1's properties, so
 they show that ensemble 1's checks catch a fault in the engine module both ensembles use.
+
+Five rows are faults of the pileup holding entry and stage 2: the entry applied one cycle
+early, a write taking effect in the flush cycle applied at once, a second write taken while
+the entry is full, the entry armed one phase early, and stage 2 loading in the flush cycle.
+Each fails the pileup proof by induction. The first four fail on the invariants of the holding
+entry and the table (the second write also on the answer check), and the last on the check of
+the stage 2 cycle. The base case of depth 3 ends before any crossing is selected, so the
+proof shows no counterexample from reset for them. The five rows took 37 s together, run
+alone through ``dv/formal/planted_faults.py`` with their names. The same faults, applied to
+copies of the unit outside the make targets, each fail the checker of ``make sva-pileup`` on
+its stage 2 reads, its results or its window answers.
 
 The crossing proof needs the full nine seeds for the bank-mix rows. A stage that reads the
 store's present select in place of the crossing's reads another bank only while the tail of
@@ -487,17 +561,47 @@ write, and the swap unit. Nine of the release's eighteen rows are now control lo
 
 Rows m90 to m99 lie on the jet finder's lines, five in control logic and five in the
 datapath, drawn with ``dv/mutants/draw.sh -f 'rtl/mzg_jet*.sv' 5 5`` and run against
-``unit-jet``. Two survive the bench, and both change a reset value that never reaches the
-port. Row m96 leaves the first balancing stage's data out of the reset, and its proof ties
-the outputs of the finder's submodules between the two copies, because the balancing stages
-feed none of them. Row m95 resets the stream's group counter to its last group, which only
+``unit-jet``. Two survived the bench, and both changed a reset value that never reaches the
+port. Rows m93 and m96 left the table in release 1.3, when the finder's balancing stages that
+held their lines became the shared delay line, and the proof of m96 left with its row. Row
+m95 resets the stream's group counter to its last group, which only
 reaches the group number of records whose valid bit is clear and the eta of candidates in
 batches that are not valid. The finder takes an invalid batch only into pipelines whose
 results it drops (the energy lanes, the merge's input stages and the HT and count parts,
 which add a batch only while it is valid). Its miter (``dv/mutants/formal/m95_miter.sv``)
-covers the stream alone and has not finished yet: its model took over ten minutes to build
-on a shared machine, and one run was stopped by the kernel for memory. Until it is proved,
-the row is open and ``make mutants`` fails on it.
+covers the stream alone, with the tower datapath cut into free registers tied between the
+copies, and its proof is listed in ``dv/mutants/equivalent.tsv``.
+
+Release 1.3 moves rows m21, m59, m62 and m65 to their new lines in the framer and m29 in the
+cluster finder, and adds rows m103 to m112 on the lines it added or changed in the pileup
+unit, the cluster finder, the delay line, the framer and the register file, drawn with
+``dv/mutants/draw.sh -s 6db0f00`` limited to those files, five in control logic and five in
+the datapath by the draw's rule. By what the lines do, m105 is the adder of the kept lanes and
+m109 the select of the entry's apply at a flush, so the split stays five and five. The pileup
+rows run against ``unit-pileup`` and the cluster rows against ``unit-cluster``, and the delay
+line's row against ``unit-pileup``, the cheapest bench that reads it.
+
+One run of ``make mutants`` with the fifteen rows of release 1.3 (``MUTANT_JOBS=2``) took
+66 s. The framer's rows m21, m59 and m65 and the cluster finder's m29 are killed, and m62
+survives as before. Of the new rows, eight are killed: m103 (no estimate reaches the sorted
+list), m104 and m110 (window answers), m105 (N against the sum of the kept lanes), m107 and
+m109 (edges and offsets after a write), m108 (events against the reference) and m111 (the
+unit's check that a corrected tower stays at or below its gated value). Three survivors are
+proved equivalent in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-proofs``:
+
+- Row m62 ties a lint sink of the framer, and its eqy proof passed again on the framer of
+  release 1.3 in 13 minutes with two jobs on a loaded machine. That is beyond the proof
+  script's default limit of 600 s, so ``make mutant-proofs`` gives this proof 30 minutes.
+- Row m106 resets the pileup window's error flag to 1, which shows only while no answer is
+  out, and the register file takes the flag only with the answer (read in the register
+  file, not proved). Its miter compares the flag in the cycles of an answer and every other
+  port and register in every cycle. The proof took 56 s.
+- Row m112 turns the cluster finder's elaboration check of its stage count from
+  ``STAGES < SELECT`` to ``STAGES <= SELECT``. At the default configuration neither copy
+  creates the check, so ``dv/mutants/netlist/prove.sh`` elaborates both with Yosys and
+  finds their netlists equal line for line once source locations are removed (51 s). The
+  copies differ only at cluster_stages 5, which the copy refuses at elaboration, and a build
+  error is no kill.
 
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
@@ -651,8 +755,9 @@ second, shorter statement of the list rules ranks and sums it). The tests sit in
        (30 counted, overflow, jet HT past the seventh jet), then on (every jet zero), STATUS
        bit 15 and irq
      - ``jet_lattice``
-   * - STATUS bit 15 read by reads completing in cycles T(N)+49 (clear) and T(N)+50 (set) of
-       the first crossing that overflows after JET_PU_EN is cleared in traffic
+   * - STATUS bit 15 read by reads completing in cycles T(N)+50 (clear) and T(N)+51 (set) of
+       the first crossing that overflows after JET_PU_EN is cleared in traffic (the bit is
+       set in T(N)+49)
      - ``jet_status_cycle``
    * - three compact jets five apart in phi, in eta and across the wrap, and three single
        towers, with subtraction on and off
@@ -702,3 +807,85 @@ jet zero, a saturated jet, a saturated jet HT, a jet left out of jet HT by JET_H
 ranked below seventh counted in it, two sent jets of equal ET, the corner seed of a flat
 grid, a lane 2 frame caught by its CRC, slot 10 filled by a capture, a JET_SEED_THR of 0
 refused, and each jet register taken at every phase.
+
+Pileup
+------
+
+The reference model counts N of every crossing from the words the aligner releases and the
+gate's keep bits, selects the bin from the edges in force at its phase 0, takes the 24
+offsets of that bin and applies them to the gated grid before the seeds, features, sums and
+jets. It holds PU_TOWER_THR, PU_RING_MASK, the edges and the offsets under the rule for
+datapath registers and the holding entry, and predicts PU_LAST and every window answer to
+the cycle. Every expected frame carries the crossing's N and bin, so every top-level test
+compares lane 1 word 6 as well. The pileup tests sit in ``dv/top/tests/pileup_tests.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Test
+   * - a cluster straddling two rings whose seed moves to the other row under higher offsets
+       on odd or on even rings, so the seed crosses a lane boundary or the two halves of a
+       word, with features compared against a phase with every offset zero
+     - ``pu_ring_offsets``
+   * - raw 1023 and calibrated 4095 towers kept at 4095 under an offset, 4094 lowered, small
+       towers clamped to zero, a masked lane gated to zero with quality 3
+     - ``pu_saturated``
+   * - keep bits from a masked lane, a lane never locked, a lane with bit errors and a played
+       lane, with good and bad played frames, N naming the lanes counted
+     - ``pu_keep``
+   * - every bin, edges out of order, N on an edge, N of 0 and 768, a calibration factor
+       that would change a count of calibrated ET, PU_LAST read in T(C)+R+3 and T(C)+R+4
+     - ``pu_bins``
+   * - reset values, refusals and fields, writes before the first marker, PU_TOWER_THR,
+       PU_RING_MASK, edges and offsets taking effect in P(C)-1 and P(C), a second write
+       waiting for the holding entry, edge reads two and three cycles after the apply, a
+       threshold of 0 refused in traffic
+     - ``pu_writes``
+   * - re-timings with offsets in force and an offset taking effect in the marker cycle and
+       in the flush cycle, the last crossing binned before the flush, a reset with an entry
+       waiting, accesses in the first cycle after the reset, reset values
+     - ``pu_flush_reset``
+   * - word 0 of every frame in T(N)+51 at ALIGN_DEPTH 0, 4 and 8 with offsets, edges,
+       thresholds, ring masks and lane masks written in traffic
+     - ``pu_latency``
+   * - random offsets, edges, thresholds, ring masks and lane masks written in traffic and in
+       chains that wait for the holding entry, with random reads
+     - ``pu_random``
+
+The pileup unit and the cluster finder hold these concurrent assertions, run in every
+simulation:
+
+- N of every crossing is at most 768 and equals the sum of the kept lanes' counts, and each
+  lane's count equals its towers over threshold in the crossing's eight words,
+- PU_TOWER_THR and PU_RING_MASK are sampled for the crossing whose word 0 is released and
+  held for its other words, the edges and offsets change only when the holding entry is
+  applied, and an entry is applied at the end of T(C)+R+1 of the crossing C current when it
+  took effect, counted in cycles from its phase and checked by tag as well,
+- the subtraction reads offsets carrying its crossing's tag, from exactly one pileup result
+  delivered since the previous subtraction, so that a stale result is caught at ORBIT_LEN 1,
+  where every crossing carries tag 0,
+- a saturated tower stays 4095, no corrected tower exceeds its gated value, and the
+  hadronic code, fine grain and quality pass unchanged.
+
+The tag checks alone cannot tell neighbouring crossings apart at ORBIT_LEN 1, which is why
+the cycle count of the apply point and the delivery flag of the subtraction stand beside
+them. The pileup proof covers ORBIT_LEN 1 to 3 by its own record of phase 0.
+
+One run of ``make vl-unit-pileup`` covered 171 of 172 lines and 41 of 42 branches of
+``rtl/mzg_pileup.sv``, with 9 lines of named property declarations excluded as for every
+unit, and every line and branch of ``rtl/mzg_delay_line.sv``. The branch left is the clamp of
+ALIGN_DEPTH above 8, which the register refuses, so no timing the control block sends can
+reach it. These figures come from the unit bench alone. The block's figure is the merge of
+``make coverage``.
+
+With the assertions above in place, the eight pileup tests, ``retime_depths`` and
+``calib_first_marker`` were run alone in the simulator on seed 1 and passed, each in 25 s to
+2.5 minutes. So did ``make unit-pileup``, ``make unit-cluster``, ``make vl-unit-pileup``,
+``make vl-unit-cluster``, ``make sva-pileup``, ``make formal-pileup`` and ``make lint``. The
+other top-level tests and ``make coverage`` were not part of that run.
+
+The same run of ``make vl-unit-cluster`` covered every line of ``rtl/mzg_cluster.sv``, the
+subtraction stage included, and 35 of its 36 branches. The branch left is the false side of
+the constant test that trims the last group of blocks.
