@@ -595,7 +595,7 @@ proved equivalent in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-proo
 - Row m106 resets the pileup window's error flag to 1, which shows only while no answer is
   out, and the register file takes the flag only with the answer (read in the register
   file, not proved). Its miter compares the flag in the cycles of an answer and every other
-  port and register in every cycle. The proof took 56 s.
+  port and register in every cycle. The proof took 1 to 2 minutes in two runs.
 - Row m112 turns the cluster finder's elaboration check of its stage count from
   ``STAGES < SELECT`` to ``STAGES <= SELECT``. At the default configuration neither copy
   creates the check, so ``dv/mutants/netlist/prove.sh`` elaborates both with Yosys and
@@ -880,9 +880,10 @@ ALIGN_DEPTH above 8, which the register refuses, so no timing the control block 
 reach it. These figures come from the unit bench alone. The block's figure is the merge of
 ``make coverage``.
 
-With the assertions above in place, the eight pileup tests, ``retime_depths`` and
-``calib_first_marker`` were run alone in the simulator on seed 1 and passed, each in 25 s to
-2.5 minutes. So did ``make unit-pileup``, ``make unit-cluster``, ``make vl-unit-pileup``,
+With the assertions above in place, the eight pileup tests, ``retime_depths``,
+``calib_first_marker``, ``reset``, ``resync``, ``orbit_change``, ``mon_play`` and
+``mon_retime`` were run alone in the simulator on seed 1 and passed, each in 25 s to 3
+minutes. So did ``make unit-pileup``, ``make unit-cluster``, ``make vl-unit-pileup``,
 ``make vl-unit-cluster``, ``make sva-pileup``, ``make formal-pileup`` and ``make lint``. The
 other top-level tests and ``make coverage`` were not part of that run.
 
