@@ -871,7 +871,10 @@ simulation:
 
 The tag checks alone cannot tell neighbouring crossings apart at ORBIT_LEN 1, which is why
 the cycle count of the apply point and the delivery flag of the subtraction stand beside
-them. The pileup proof covers ORBIT_LEN 1 to 3 by its own record of phase 0.
+them. The pileup proof covers ORBIT_LEN 1 to 3 by its own record of phase 0, and
+``make sva-pileup`` runs the unit's count at ORBIT_LEN 1 to 5. No simulation runs the cluster
+finder at ORBIT_LEN 1, so its delivery flag is exercised only at orbits where the tag check
+would catch the same stale result.
 
 One run of ``make vl-unit-pileup`` covered 171 of 172 lines and 41 of 42 branches of
 ``rtl/mzg_pileup.sv``, with 9 lines of named property declarations excluded as for every
