@@ -44,7 +44,8 @@ Unit testbenches
    * - cluster finder
      - equal neighbours in every direction, plateaus, quadrant edge and phi wrap, more than
        nine seeds, eta 0 and 23, gating, random grids, a flush in every cycle of a crossing
-       up to and including the cycle its event leaves
+       up to and including the cycle its event leaves, random crossings, flushes and resets
+       at ORBIT_LEN 1
    * - feature builder
      - ratio exactly 1.0, isolation above 255, saturated 5x5 with h 7, hadronic sums off a
        whole count, eta 0 and 23, phi wrap, empty slots, random windows back to back, a flush
@@ -872,9 +873,9 @@ simulation:
 The tag checks alone cannot tell neighbouring crossings apart at ORBIT_LEN 1, which is why
 the cycle count of the apply point and the delivery flag of the subtraction stand beside
 them. The pileup proof covers ORBIT_LEN 1 to 3 by its own record of phase 0, and
-``make sva-pileup`` runs the unit's count at ORBIT_LEN 1 to 5. No simulation runs the cluster
-finder at ORBIT_LEN 1, so its delivery flag is exercised only at orbits where the tag check
-would catch the same stale result.
+``make sva-pileup`` runs the unit's count at ORBIT_LEN 1 to 5. The cluster bench ends with
+random crossings, flushes and resets at ORBIT_LEN 1. A copy of that bench that drops one
+pileup result in seven at ORBIT_LEN 1 failed on the delivery check alone.
 
 One run of ``make vl-unit-pileup`` covered 171 of 172 lines and 41 of 42 branches of
 ``rtl/mzg_pileup.sv``, with 9 lines of named property declarations excluded as for every

@@ -307,11 +307,13 @@ module tb_cluster;
   // phase 0 of crossing 0, with a flush when timing already runs. Reset stops them.
   bit marker_request = 1'b0;
   int marker_depth = MAX_SKEW;
+  int orbit_length = ORBIT_LEN_RESET;  // taken at the next marker
+  int orbit_in_force = ORBIT_LEN_RESET;
 
   always @(posedge clk) begin
     timing.flush <= marker_request && timing.running && rst_n;
     timing.resync <= 1'b0;
-    timing.orbit_len <= TAG_W'(ORBIT_LEN_RESET);
+    timing.orbit_len <= TAG_W'(orbit_in_force);
     if (!rst_n) begin
       timing.running <= 1'b0;
       timing.phase <= '0;
@@ -323,11 +325,12 @@ module tb_cluster;
       timing.crossing <= '0;
       timing.crossing_start <= 1'b1;
       timing.align_depth <= WORD_IDX_W'(marker_depth);
+      orbit_in_force <= orbit_length;
     end else if (timing.running) begin
       timing.phase <= (timing.phase == PHASE_W'(FRAME_WORDS - 1)) ? '0 : timing.phase + 1'b1;
       timing.crossing_start <= timing.phase == PHASE_W'(FRAME_WORDS - 1);
       if (timing.phase == PHASE_W'(FRAME_WORDS - 1)) begin
-        timing.crossing <= (timing.crossing == TAG_W'(ORBIT_LEN_RESET - 1)) ? '0 :
+        timing.crossing <= (timing.crossing == TAG_W'(orbit_in_force - 1)) ? '0 :
             timing.crossing + 1'b1;
       end
     end
@@ -897,6 +900,29 @@ module tb_cluster;
     end
   endtask
 
+  // ORBIT_LEN 1
+  // Every crossing carries tag 0, so the tag cannot tell one crossing's offsets from the last
+  // one's. Random crossings back to back, then the flush and reset cases, at the new length.
+  task automatic test_short_orbit();
+    drain();
+    orbit_length = 1;
+    marker_request = 1'b1;
+    @(negedge clk);
+    for (int k = 0; k < 60; k++) begin
+      random_stim(k % 4);
+      queue_crossing();
+    end
+    drain();
+    test_flush();
+    test_reset();
+    $display("short orbit: ORBIT_LEN %0d in force", timing.orbit_len);
+    if (timing.orbit_len != TAG_W'(1)) fail("ORBIT_LEN 1 not in force at the end of the short orbit");
+    else passed++;
+    orbit_length = ORBIT_LEN_RESET;
+    marker_request = 1'b1;
+    @(negedge clk);
+  endtask
+
   // SEED_THR seen in cycle P(N) is the one crossing N uses. Setting it in P(N) stands for a
   // write completing in P(N)-1, setting it in P(N)+1 for a write completing in P(N).
   task automatic test_threshold_carry();
@@ -958,6 +984,7 @@ module tb_cluster;
     test_random();
     test_flush();
     test_reset();
+    test_short_orbit();
 
     repeat (4) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
