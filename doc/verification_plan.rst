@@ -184,7 +184,7 @@ The pileup points are cover statements in the closing assertion sections of the 
 and the cluster finder, so every Verilator run that holds those units counts them. One run of
 ``make vl-unit-pileup`` hit all 13 points of the pileup unit, N of 768 in 249 crossings. The
 top-level pileup tests reach N of 768 as well. One run of ``make vl-unit-cluster`` hit the
-clamp point 359 times and the saturated point 58 times.
+clamp point 432 times and the saturated point 69 times.
 
 Four top-level tests check cover points of their own and fail when one is never reached.
 ``calib_reads`` counts its points over the chains it checks. ``early_sof_unlocked`` and
