@@ -1,25 +1,28 @@
 # Merzig-BDT
 
-Merzig-BDT release 1.2 is the decision stage of a level-one calorimeter trigger, written in
+Merzig-BDT release 1.3 is the decision stage of a level-one calorimeter trigger, written in
 SystemVerilog for ASAP7 at 360 MHz. Every 40 MHz bunch crossing it takes 48 link frames
 (768 towers), checks each frame with a CRC seeded by the crossing number, deskews and
-calibrates the towers, finds up to 36 cluster candidates, builds 16 features for each, and
-classifies them with two 32-tree depth-5 boosted decision tree ensembles held in run-time
-registers: ensemble 0 of release 1.0 and ensemble 1 for taus and photons. It sends the 12
-highest passing objects, shared between the two ensembles' lists by a split, and the energy
-sums on two output lanes, and up to seven jets of a 9x9 jet finder with pileup subtraction,
-their count and jet HT on a third lane, all at one fixed latency.
+calibrates the towers, and subtracts from each tower a pileup offset of its eta ring chosen
+by the crossing's own pileup estimate. It finds up to 36 cluster candidates on the corrected
+grid, builds 16 features for each, and classifies them with two 32-tree depth-5 boosted
+decision tree ensembles held in run-time registers: ensemble 0 of release 1.0 and ensemble 1
+for taus and photons. It sends the 12 highest passing objects, shared between the two
+ensembles' lists by a split, the energy sums and the pileup estimate on two output lanes,
+and up to seven jets of a 9x9 jet finder with pileup subtraction, their count and jet HT on
+a third lane, all at one fixed latency.
 
 ```
- 48 lanes                                                                              3 lanes
- ---+----> link rx -> aligner -> calib -> cluster -> feature x4 -+-> ensemble 0: tree x4 -> sorter, list 0 -+-> framer ---+--->
-    |        |  CRC,     ^  ^        |        |  gated grid      +-> ensemble 1: tree x4 -> sorter, list 1 -+   lanes 0,1 |
-    |        |  classes  |  |   factor table  +-> energy sums -----------|----------------------|---------------+   (split)   |
-    |        |           |  played frames     +-> jet finder (9x9 seeds, donut, top seven) --------------------+   lane 2    |
-    |        |           |                                        model store 0, model store 1 (2 banks each)            |
-    |        v           |                                        swap unit: registered model window, joint swap         |
-    |   +-----------------------------------------------------+                                                         |
-    +-->| monitoring block: 8 input and 3 output spy slots,   |<--------------------------------------------------------+
+ 48 lanes                                                                                                                  3 lanes
+ ---+--> link rx --> aligner -+-> calib --> cluster --+-> feature x4 -+-> ensemble 0: tree x4 -> sorter, list 0 -+-> framer --+-->
+    |      CRC,          ^    |   factor     ^ offsets|               +-> ensemble 1: tree x4 -> sorter, list 1 -+  lanes 0,1 |
+    |      classes       |    |   table      |        +-> energy sums -------------------------------------------+  (split)   |
+    |                    |    |              |        +-> jet finder (9x9 seeds, donut, top seven) --------------+  lane 2    |
+    |                    |    +-> pileup ----+--- N, bin (lane 1 word 6) ----------------------------------------+            |
+    |      played frames |                                    model store 0, model store 1 (2 banks each)                     |
+    |                    |                                    swap unit: registered model window, joint swap                  |
+    |   +-----------------------------------------------------+                                                               |
+    +-->| monitoring block: 8 input and 3 output spy slots,   |<--------------------------------------------------------------+
         | playback, lane error counters, rate counters        |
         +-----------------------------------------------------+
  fast commands -> control (timing, re-timing, test enable, tag checker of both paths)   APB4 -> register file -> windows
@@ -27,7 +30,7 @@ their count and jet HT on a third lane, all at one fixed latency.
 
 ## Features
 
-Release 1.2. Every feature below is built in the RTL and run by the tests named beside it,
+Release 1.3. Every feature below is built in the RTL and run by the tests named beside it,
 all of which are part of `make ci` except where the row says otherwise.
 
 | Feature | Tested by |
@@ -36,19 +39,20 @@ all of which are part of `make ci` except where the row says otherwise.
 | Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked` |
 | Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `formal-aligner` |
 | Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker` |
-| 3x3 local maxima with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
+| Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `formal-pileup`, `sva-pileup`; `make pileup-study` outside CI |
+| 3x3 local maxima on the corrected grid with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step, hadronic sums kept in eighths of a count with no rounding | `unit-feature`, `unit-recip` |
 | Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `agreement-ens1-f`, `formal-model_store`, `formal-crossing` |
 | Top 12 objects by 3x3 ET among those passing a selected working point, in each list | `unit-sorter`, `formal-sorter` |
 | Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both, a registered model window whose swap and cancel are decided from flops | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset`, `formal-model_swap`, `formal-crossing` |
 | Two sorter lists (WP_SEL of ensemble 0, WP_MASK1 of ensemble 1) sharing the 12 objects by OBJ_SPLIT, each list's overflow against its own slots, the split sent on both lanes | `top-ens_split`, `top-ens_wp_mask`, `top-ens_overflow`, `top-ens_lane1_crc` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
-| Jet finder on the gated grid: seeds by the largest key in a 9x9 window with phi wrap, raw sum of 81 towers less the three lowest of four 3x9 donut strips (JET_PU_EN), the seven highest jets, count to 30, overflow and jet HT over every counted jet, streamed three rows a cycle with a crossing tag on every buffered row | `unit-jet`, `formal-jet_merge`, `sva-jet_merge`, `top-jet_flat_below`, `top-jet_flat_above`, `top-jet_edges`, `top-jet_lattice`, `top-jet_compact`, `top-jet_saturate`, `top-jet_regs`, `top-jet_masked`, `top-jet_reset` |
-| One fixed latency L (50) from the configuration struct, checked at elaboration against 54 | `top-latency` |
+| Jet finder on the corrected grid: seeds by the largest key in a 9x9 window with phi wrap, raw sum of 81 towers less the three lowest of four 3x9 donut strips (JET_PU_EN), the seven highest jets, count to 30, overflow and jet HT over every counted jet, streamed three rows a cycle with a crossing tag on every buffered row | `unit-jet`, `formal-jet_merge`, `sva-jet_merge`, `top-jet_flat_below`, `top-jet_flat_above`, `top-jet_edges`, `top-jet_lattice`, `top-jet_compact`, `top-jet_saturate`, `top-jet_regs`, `top-jet_masked`, `top-jet_reset` |
+| One fixed latency L (51) from the configuration struct, checked at elaboration against 54 | `top-latency`, `top-pu_latency` |
 | One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths`, `top-calib_first_marker` |
-| Output framer with the CRC, flags and tag checker on three lanes, lane 2 carrying the jets, jet HT, count and overflow, the jet list's own crossing tag checked beside the classifier's | `unit-framer`, every top-level test, `top-jet_lane2_crc`, `top-jet_status_cycle`; the tag checker of both paths by deliberate test bugs in `make planted-tag`, outside CI |
+| Output framer with the CRC, flags and tag checker on three lanes, lane 1 word 6 carrying the pileup bin and N, lane 2 carrying the jets, jet HT, count and overflow, the jet list's own crossing tag checked beside the classifier's | `unit-framer`, every top-level test, `top-jet_lane2_crc`, `top-jet_status_cycle`; the tag checker of both paths by deliberate test bugs in `make planted-tag`, outside CI |
 | Monitoring block with eleven slots of 128 crossings: spy on eight selectable input lanes and all three output lanes, playback of stored frames after the aligner from the test-enable command, per-lane error counters and per-working-point rate counters | `unit-monitor`, `top-mon_spy`, `top-mon_spy_faults`, `top-mon_out`, `top-mon_play`, `top-mon_play_faults`, `top-mon_retime`, `top-mon_reset`, `top-mon_regs`, `top-jet_spy`, `formal-monitor` |
-| APB4 register file with an interrupt and the VERSION register reading 0x00010002 (release 1.2), eight rate counters, the jet registers JET_SEED_THR, JET_PU_EN and JET_HT_THR, C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `formal-regfile` |
+| APB4 register file with an interrupt and the VERSION register reading 0x00010003 (release 1.3), eight rate counters, the jet registers JET_SEED_THR, JET_PU_EN and JET_HT_THR, the pileup registers PU_TOWER_THR, PU_RING_MASK and the pileup window (edges, PU_LAST, offsets), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `top-pu_writes`, `formal-regfile` |
 | Asynchronous reset with every control output known after it | `top-reset`, `top-random-reset`, and `make netlist-sim` on the synthesized netlist, outside CI |
 
 The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
@@ -93,7 +97,7 @@ RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
 runs the cover tasks of the crossing proof, and `make planted-tag` runs
 top-level tests on copies of the RTL with deliberate faults (the tag fault, the jet delay line
 one crossing long and one short, the working-point bank-mix fault against `top-swap` and three
-bank-mix faults against `top-ens_swap`). `make jet-pileup` measures the jet ET under pileup,
+bank-mix faults against `top-ens_swap`). `make jet-pileup` measures the jet ET under pileup, `make pileup-study` the cluster, jet and total ET under generated pileup with and without the offset table,
 `make synth-paths` reports the whole-block estimate's latest paths with and without wires,
 `make pnr-paths-<unit>` reports the same paths in a unit's layout, and
 `make pnr-resume-<unit>` continues a layout that was stopped.
@@ -115,6 +119,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Missing-ET magnitude above 20 GeV | within 1% | worst 0.838% over 4,130 events | `make met-accuracy` |
 | Missing-ET phi | within one 8-bit step | worst 0.528 step | `make met-accuracy` |
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
+| Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
 | Synthesis, whole block with both ensembles and the jet finder, ASAP7 slow corner | 360 MHz | 3,998,837 cells, 431,011 registers, area 477,235 um^2, clock missed by 415 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`; the same logic meets the clock in the unit's own estimate and layout, see the known issues), worst endpoint -805 ps before buffering (the feature builder's second moments), 671 s CPU and 4.4 GB with the tree engines and model stores kept as modules | `make synth` |
 | Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models and all three lanes compared: 1,716 frames compared, 14,682 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
@@ -165,6 +170,29 @@ its placement by a copy of the layout script kept outside the repository, and it
 from clock-tree synthesis on took 1,868 s. The cluster finder's first run under this SDC was
 stopped by the kernel for memory in clock-tree synthesis, and its second run, without the
 setup margin that release 1.0 needed, passed in 2,001 s.
+
+The pileup study (`make pileup-study`, outside CI, 5 min 48 s) derives an offset table from
+2,000 generated pileup-only crossings in each of eight density classes (the test case
+`dv/tests/cases/pileup_offsets.txt`, written by `dv/pileup/pileup_gen.py`, which the target
+checks against its generator's output). Each offset is the mean calibrated ET of a tower of
+its ring and class, rounded, and each edge lies between the mean N of two classes. It then
+runs 300 other generated crossings at each of five densities through the top-level bench,
+each crossing with four isolated clusters and one jet, once with every offset at 0 and once
+with the table, each with JET_PU_EN off and on. PU_TOWER_THR is 3 counts and the edges are
+7, 79, 168, 293, 400, 522 and 631. Densities are mean raw counts a tower (0.5 GeV a count),
+and the figures are the mean and spread of the value sent less the true value, in GeV.
+
+| Density | Mean N, crossing / pileup alone | Bins seen | 3x3 ET, offsets 0 | 3x3 ET, table | Jet ET, offsets 0 | Jet ET, table | Total ET, offsets 0 | Total ET, table |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 0.5 | 108.4 / 53.5 | 2 | +2.24 ± 1.91 | -2.12 ± 1.91 | +16.53 ± 4.74 | -8.65 ± 5.00 | +192.6 ± 17.6 | +76.6 ± 14.3 |
+| 1 | 166.1 / 113.4 | 2, 3 | +4.53 ± 2.70 | -1.97 ± 3.48 | +32.41 ± 7.14 | -2.69 ± 9.71 | +384.8 ± 24.7 | +152.4 ± 52.4 |
+| 2 | 281.6 / 236.0 | 3, 4 | +9.05 ± 3.93 | -0.86 ± 3.97 | +64.27 ± 9.78 | +11.40 ± 10.37 | +767.0 ± 35.1 | +287.6 ± 45.9 |
+| 4 | 479.2 / 448.6 | 5 | +18.35 ± 6.30 | +0.98 ± 5.24 | +130.75 ± 14.39 | +29.05 ± 12.44 | +1,538.9 ± 46.4 | +479.1 ± 35.6 |
+| 8 | 679.4 / 668.0 | 7 | +36.18 ± 9.74 | +1.23 ± 6.95 | +259.80 ± 20.27 | +44.37 ± 16.16 | +3,078.8 ± 66.7 | +682.7 ± 46.6 |
+
+The jet columns are with JET_PU_EN off. With it on, the jet ET is +2.02 to -2.07 GeV with
+the offsets at 0, and -15.53 to -20.35 GeV with the table, because the donut then subtracts
+pileup that the offsets have already removed. Every cluster and jet was found in every run.
 
 The agreement run (`make agreement`) trains models A and B again from their fixed seeds,
 rebuilds the bank images, runs 100,000 generated candidates through the RTL model store and
@@ -368,6 +396,22 @@ Verification:
 - A slot word that was never written since reset is unknown in simulation, so playing it
   gives unknown tower words. The specification leaves such contents undefined, and the
   tests play only words they wrote or captured.
+- The pileup estimate counts every tower at or above PU_TOWER_THR, so the towers of clusters
+  and jets count in N beside the pileup. At low density this moves a crossing up a bin or
+  two: at 0.5 counts a tower the generated crossings read a mean N of 108.4 against 53.5 from
+  their pileup alone, and every crossing took bin 2 where its pileup alone gave bin 1
+  (`make pileup-study`). The specification counts raw towers by design, and the study's
+  table was derived from pileup-only crossings.
+- The subtraction clamps each tower at zero, so towers with less pileup than the offset of
+  their ring give back less than the offset. With the derived table the total ET stays +77 to
+  +683 GeV above the truth over densities 0.5 to 8, and the jet ET +11 to +44 GeV above it at
+  densities 2 to 8 (`make pileup-study`). The cluster 3x3 ET, whose towers lie well above
+  their offsets, stays within 2.2 GeV of the truth in the mean.
+- The offsets are whole calibrated counts (0.5 GeV at a factor of 1.0) and the derived
+  table's largest is 12, so a ring's mean pileup is rounded to a count.
+- With the offset table and JET_PU_EN both on, a jet's pileup is removed twice, once by the
+  offsets and once by the donut, and the jet ET falls 15.5 to 20.4 GeV below the truth in the
+  study. The specification leaves both switches to the user.
 - The jet finder subtracts pileup by the three lowest donut strips. A strip that holds part
   of a neighbouring jet is counted as pileup, so jets with neighbours five to seven towers
   away on two sides are over-subtracted, and a lattice of jets five apart clamps to zero. Jets
