@@ -343,13 +343,20 @@ pnr-eq-%:
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
 
 # NETLIST SIMULATION (outside CI)
-# The whole-block netlist of make synth runs one top-level test, with every register starting unknown.
-NETLIST_TEST ?= reset
+# The whole-block netlist of make synth runs top-level tests, with every register starting unknown.
+# The reset test checks the control outputs after reset but writes no pileup register, so
+# pu_random also runs: it writes the ring offsets, bin edges, tower threshold and ring mask, and
+# the outputs then carry the subtraction, the estimate and the bin of non-zero settings. The
+# tests run one after the other, because one netlist run takes over 7 GB.
+NETLIST_TESTS ?= reset pu_random
 
 netlist-sim:
+	for test in $(NETLIST_TESTS); do $(MAKE) --no-print-directory netlist-sim-$$test || exit 1; done
+
+netlist-sim-%:
 	@test -s $(BUILD)/synth/$(TOP).v || { echo "netlist-sim: no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
 	@mkdir -p $(BUILD)/netlist_sim
-	set -o pipefail; $(call netlist_sim_run,dv/top/tb_netlist.f,$(BUILD)/synth/$(TOP).v,tb_top,$(SEED),+TEST=$(NETLIST_TEST) +SEED=$(SEED)) 2>&1 | tee $(BUILD)/netlist_sim/$(NETLIST_TEST).log
+	set -o pipefail; $(call netlist_sim_run,dv/top/tb_netlist.f,$(BUILD)/synth/$(TOP).v,tb_top,$(SEED),+TEST=$* +SEED=$(SEED)) 2>&1 | tee $(BUILD)/netlist_sim/$*.log
 
 clean:
 	rm -rf $(BUILD)
