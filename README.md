@@ -85,7 +85,8 @@ after the runs, and fails when a run is missing or failed (`dv/coverage/README.r
 output, the proofs' included, goes under `$(BUILD)`, which is `build` by default.
 
 Outside CI: `make synth` synthesizes the whole block and prints its worst paths,
-`make netlist-sim` runs one top-level test on that netlist from unknown register values,
+`make netlist-sim` runs top-level tests on that netlist from unknown register values (the reset
+test, and a pileup test that writes the ring offsets, bin edges and tower threshold),
 `make pnr` lays out the units named in `PNR_UNITS` and checks each routed netlist against its
 RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
 `make mutant-proofs` reruns the six equivalence proofs of the mutation table,
