@@ -61,9 +61,11 @@ ASAP7_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(ASAP7_CELL_DIR)/empty.v
 
 # $(1) file list, $(2) netlist, $(3) top, $(4) seed, $(5) extra options. Registers of the netlist start
-# unknown, and the cells' timing is off.
+# unknown, and the cells' timing is off. The build and the simulation keep to NETLIST_THREADS
+# threads (one by default), so that a run takes one core of the shared machine.
+NETLIST_THREADS ?= 1
 define netlist_sim_run
-$(POPPY) sim -f $(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) $(5)
+$(POPPY) sim --threads $(NETLIST_THREADS) --build-threads $(NETLIST_THREADS) -f $(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --top $(3) --seed $(4) $(5)
 endef
 
 tools-versions:
