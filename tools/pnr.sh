@@ -23,6 +23,13 @@ start=$(date +%s)
 # LAYOUT
 flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" DESIGN_NAME="$unit"
            OPENROAD_EXE="$laypnr" SYNTH_NETLIST_FILES="$build/$unit.v" NUM_CORES="$cores")
+# A netlist passed in leaves the flow's own synthesis outputs unwritten, so a resumed run marks
+# them old, or make would start again from synthesis
+if [ "${PNR_RESUME:-0}" = 1 ]; then
+  for file in 1_1_yosys_canonicalize.rtlil 1_2_yosys.v 1_2_yosys.sdc; do
+    flow_args+=(-o "results/asap7/$unit/base/$file")
+  done
+fi
 (cd "$build/flow" && make "${flow_args[@]}" finish) >"$build/flow.log" 2>&1 \
   || { tail -n 30 "$build/flow.log"; echo "pnr: layout of $unit failed"; exit 1; }
 (cd "$build/flow" && make "${flow_args[@]}" run RUN_SCRIPT="$root/syn/pnr/corners.tcl" RUN_LOG_NAME_STEM=corners) \
