@@ -136,31 +136,32 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
 the period, and every row below comes from a layout under it. In most rows the WC setup
-figure is the output rule's slack (the budget less the latest output). The rows of the jet
-finder, framer, control block, register file, monitoring block, swap unit, model store
-stand-in, energy sums and feature builder were laid out again for release 1.2 (the energy sums
-with unchanged RTL, for the path report of the known issues), on a machine shared with other
-runs. The full-size model store was laid out last, on the tree engine's die and pin layers.
+figure is the output rule's slack (the budget less the latest output). The rows of the pileup unit,
+cluster finder, framer, energy sums, jet finder, register file, sorter, control block and
+monitoring block were laid out again for release 1.3, on a machine shared with other runs
+(the sorter, control block and monitoring block follow the latency in their constants). The
+other rows are from earlier releases, whose units' RTL release 1.3 did not change. The full-size model store was laid out last, on the tree engine's die and pin layers.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mzg_link_rx` | full | 60,191 | 147.0 | 42.6 | 21.7 | 686.4 | 0 | 0 | pass |
 | `mzg_aligner` | full | 61,555 | 417.5 | 61.3 | 28.1 | 415.9 | 0 | 0 | pass |
 | `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
-| `mzg_cluster` | full | 422,275 | 136.2 | 39.2 | 17.5 | 697.2 | 0 | 0 | pass |
+| `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
 | `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
 | `mzg_model_store` | full, 32 trees | 293,418 | 105.1 | 66.6 | 30.7 | 728.3 | 0 | 0 | pass |
 | `mzg_model_store_reduced` | 8 of 32 trees | 87,569 | 301.7 | 54.6 | 22.6 | 531.7 | 0 | 0 | pass |
-| `mzg_sorter` | full | 8,622 | 438.4 | 76.4 | 36.1 | 246.3 | 0 | 0 | pass |
-| `mzg_energy_sums` | full | 113,770 | 347.3 | 44.6 | 18.7 | 486.1 | 0 | 0 | pass |
-| `mzg_out_framer` | full, three lanes | 5,950 | 572.5 | 88.4 | 40.8 | 260.9 | 0 | 0 | pass |
-| `mzg_control` | full | 700 | 391.4 | 94.4 | 41.0 | 370.0 | 0 | 0 | pass |
+| `mzg_sorter` | full | 8,635 | 421.6 | 67.9 | 30.8 | 245.1 | 0 | 0 | pass |
+| `mzg_energy_sums` | full | 114,311 | 370.9 | 45.8 | 20.1 | 462.5 | 0 | 0 | pass |
+| `mzg_out_framer` | full, three lanes | 6,011 | 588.2 | 73.5 | 33.5 | 245.2 | 0 | 0 | pass |
+| `mzg_control` | full | 688 | 471.2 | 95.2 | 41.2 | 362.2 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,713 | 555.8 | 99.8 | 46.2 | 277.6 | 0 | 0 | pass |
-| `mzg_regfile` | full | 5,124 | 385.3 | 78.3 | 34.2 | 437.4 | 0 | 0 | pass |
-| `mzg_monitor` | full, eleven memory macros | 45,852 | 300.6 | 55.5 | 16.4 | 532.8 | 0 | 0 | pass |
+| `mzg_regfile` | full | 5,482 | 414.9 | 78.2 | 36.1 | 418.6 | 0 | 0 | pass |
+| `mzg_monitor` | full, eleven memory macros | 42,353 | 373.3 | 57.9 | 18.1 | 460.1 | 0 | 0 | pass |
 | `mzg_model_swap` | full | 556 | 590.1 | 91.9 | 42.8 | 243.3 | 0 | 0 | pass |
-| `mzg_jet_finder` | full | 194,953 | 353.4 | 36.1 | 16.5 | 480.0 | 0 | 0 | pass |
+| `mzg_jet_finder` | full | 193,622 | 361.1 | 37.5 | 15.2 | 472.4 | 0 | 0 | pass |
+| `mzg_pileup` | full | 16,649 | 481.6 | 72.8 | 32.9 | 351.9 | 0 | 0 | pass |
 
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). Every output, the model window's included, is judged
@@ -237,11 +238,12 @@ Timing closure and layout:
   at -915 ps in the host read mux, which is now pipelined, and a 350 um die with pins on M3 to
   M7 stopped in global routing with 92% of its pin slots taken.
 - The full store's layout was stopped twice by the kernel for memory in clock-tree synthesis
-  on a shared machine. `make pnr-resume-<unit>` does not go on from the placement as intended.
-  It redid every step from the floorplan, because the flow finds no output of its own
-  synthesis step. The run that passed went on from the placement by a copy of the layout
-  script kept outside the repository, and its layout took 1,518 s from clock-tree synthesis
-  on, after 348 s of floorplan and placement.
+  on a shared machine. `make pnr-resume-<unit>` then redid every step from the floorplan,
+  because the flow found no output of its own synthesis step, so a resumed run now marks
+  those outputs old. The run that passed went on from the placement by a copy of the layout
+  script with that change, and its layout took 1,518 s from clock-tree synthesis on, after
+  348 s of floorplan and placement. The resume target itself has not been run since the
+  change.
 - Whole-block synthesis misses the clock on the tool's layout estimate, by 415 ps in release
   1.2 (331 ps in release 1.1), on the energy sums' CORDIC gain correction (`rot_q[15]` to the
   byte products `partial_q`, `make synth`). The design notes (Whole-block synthesis estimate)
