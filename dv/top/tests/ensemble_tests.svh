@@ -144,12 +144,14 @@ task automatic ens_bring_up(int align_depth, mzg_ref_bank bank0, mzg_ref_bank ba
   load_model(bank0, 1, 0);
   load_model(bank1, 1, 1);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   apb_write(A_MODEL_SWAP, swap_word(2'b11, (predictor.crossing + 3) % predictor.orbit_len_in_force));
 endtask
 
 // Rate counters of both ensembles, read in mid-orbit so no latch falls inside the reads
 task automatic expect_rates(string what);
+  wait_for_step();
   wait_cycles(int'(next_crossing_cycle(ENS_ORBIT / 2, 0) - predictor.cycle));
   for (int k = 0; k < 8; k++)
     apb_expect(A_RATE_COUNT0 + 4 * k, 32'(predictor.rate_count[k]), 32'hFFFF_FFFF,
@@ -724,7 +726,8 @@ task automatic test_ens_invalid();
   apb_write(A_MODEL_SWAP, swap_word(2'b11, 3), 1);
   expect_store(0, 32'h04, 32'h0000_0044, "joint swap with ensemble 1 unsealed armed nothing");
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   apb_write(A_MODEL_SWAP, swap_word(2'b01, (predictor.crossing + 3) % ENS_ORBIT));
   wait_cycles(2 * ENS_ORBIT_CYCLES);
   load_model(model0[1], 1, 0);

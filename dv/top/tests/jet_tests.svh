@@ -283,7 +283,8 @@ task automatic jet_start(int align_depth, int seed_thr, bit pu_en, int ht_thr);
   apb_write(A_JET_PU_EN, 32'(pu_en));
   apb_write(A_JET_HT_THR, 32'(ht_thr));
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
 endtask
 
@@ -708,7 +709,8 @@ task automatic test_jet_regs();
   apb_write(A_JET_SEED_THR, 32'd3);
   apb_write(A_JET_HT_THR, 32'd0);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
 
   @(negedge clk);
@@ -813,7 +815,8 @@ task automatic test_jet_lane2_crc();
   apb_write(A_JET_SEED_THR, 32'd4);
   apb_write(A_JET_PU_EN, 32'd1);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
   for (int n = 0; n < 3; n++) begin
     corrupt_lane2 = 4;
@@ -881,7 +884,8 @@ task automatic test_jet_reset();
   apb_write(A_JET_PU_EN, 32'd1);
   apb_write(A_JET_HT_THR, 32'd50);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES + 9 * 7 + int'(test_rng.below(9)));
 
   auto_markers = 0;

@@ -16,7 +16,8 @@ endtask
 // Swap a few crossings ahead once timing runs. The test registers covers a swap named
 // before timing is established.
 task automatic swap_soon();
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   apb_write(A_MODEL_SWAP, 32'((predictor.crossing + 3) % predictor.orbit_len_in_force));
 endtask
 
@@ -65,6 +66,7 @@ task automatic test_clean(int align_depth);
   for (int l = 0; l < REF_LANES; l++) expect_model_skew(l, sources.skew[l], "clean traffic");
   expect_lane_skews("LANE_SKEW");
   wait_cycles(3 * ORBIT_CYCLES);
+  wait_for_step();
   wait_cycles(int'(next_crossing_cycle(ORBIT / 2, 0) - predictor.cycle));
   for (int k = 0; k < 4; k++)
     apb_expect(A_RATE_COUNT0 + 4 * k, 32'(predictor.rate_count[k]), 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d", k));
@@ -841,7 +843,8 @@ task automatic test_registers();
   apb_expect(A_LATENCY, {16'h0, 8'(3 + SPEC_D_OFFSET), 8'(SPEC_L)}, 32'h0000_FFFF, "LATENCY for depth 3");
   expect_lane_skews("LANE_SKEW after the first lock");
   apb_expect(A_ORBIT_COUNT, 32'(predictor.orbit_count), 32'hFFFF_FFFF, "ORBIT_COUNT");
-  while (predictor.phase != 1) @(posedge clk);
+  wait_for_step();
+  while (predictor.phase != 1) @(predictor_stepped);
   apb_expect(A_CROSSING, 32'(predictor.crossing), 32'h0000_0FFF, "CROSSING number");
   apb_write(A_ORBIT_LEN, 32'd50);
   apb_expect(A_ORBIT_LEN, 32'd50, 32'h0000_0FFF, "ORBIT_LEN reads back as written");
@@ -1549,6 +1552,7 @@ function automatic void expect_early_sof(int lanes[$], int count, string what);
 endfunction
 
 task automatic wait_crossing(longint k);
+  wait_for_step();
   wait_cycles(int'(sources.p0 + 9 * k - predictor.cycle));
 endtask
 
