@@ -576,6 +576,7 @@ task automatic test_ens_split();
 
   // split and mask changes back to back, at every phase
   for (int p = 0; p < 9; p++) begin
+    wait_for_step();
     t = cycle_at_phase(p, 9 + file_delay);
     write_at(A_OBJ_SPLIT, 32'(test_rng.below(13)), t, file_delay, on_time);
     if (!on_time) late++;

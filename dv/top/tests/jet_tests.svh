@@ -740,6 +740,7 @@ task automatic test_jet_regs();
       values.push_back(jet_register_value(kind, addr));
       addrs.push_back(addr);
     end
+    wait_for_step();
     chain_at(addrs, values, cycle_at_phase(n, 9 + file_delay), file_delay, done);
     wait_cycles(3 * 9);
     if (n == 3) apb_write(A_JET_SEED_THR, 32'h0, 1);
@@ -791,6 +792,7 @@ task automatic test_jet_masked();
   expect_lanes_locked({48{1'b1}}, "lanes locked again after the masks");
 
   // bad frames carrying saturated towers on the seed's lane and on the lane above it
+  wait_for_step();
   k = sources.abs_of(predictor.cycle) + 6;
   for (int i = 0; i < 4; i++) begin
     sources.set_fault(30, k + 5 * i, (i % 2 == 0) ? FAULT_BIT_ERROR : FAULT_STALE);

@@ -177,7 +177,8 @@ task automatic test_pileup_study();
           count, orbit, offsets, jet_pu_en, tower_thr);
 
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   apb_write(A_MODEL_SWAP, swap_word(2'b01, (predictor.crossing + 3) % orbit));
   while (pu_study_frames < PU_STUDY_LEAD + count) @(posedge clk);
   $fclose(pu_study_fd);

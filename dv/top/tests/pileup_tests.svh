@@ -592,7 +592,8 @@ task automatic pu_run(int align_depth, int max_skew);
   configure(PU_ORBIT, align_depth);
   random_skews(max_skew);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
 endtask
 
 // Until the frame of source crossing abs has been compared
@@ -1515,7 +1516,8 @@ task automatic test_pu_flush_reset();
   configure(PU_ORBIT, 4);
   markers_from = next_crossing_cycle(0, 10) - 1;
   auto_markers = 1;
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   apb_expect(PU_A_LAST, 32'h0, 32'hFFFF_FFFF, "PU_LAST zero before the first crossing after reset is binned");
   wait_cycles(2 * PU_ORBIT_CYCLES);
   pu_collect(k);
@@ -1576,7 +1578,8 @@ task automatic test_pu_latency();
       markers_from = next_crossing_cycle(0, 10) - 1;
       auto_markers = 1;
     end
-    while (!predictor.running) @(posedge clk);
+    wait_for_step();
+    while (!predictor.running) @(predictor_stepped);
     wait_cycles(PU_ORBIT_CYCLES);
 
     // STATUS bit 15 of a jet overflow, held from T(N)+50, on the lattice of the jet tests

@@ -337,6 +337,7 @@ task automatic test_resync();
   wait_cycles(ORBIT_CYCLES + 100);
 
   // resync in crossing 10: lanes unlock from crossing 11 and re-lock at crossing 0
+  wait_for_step();
   at = next_crossing_cycle(10, 0) + 4;
   schedule_fc(at, 2);
   wait_cycles(int'(at - predictor.cycle) + 9 * 5);
@@ -719,18 +720,21 @@ task automatic test_resync_edges();
   wait_cycles(ORBIT_CYCLES);
 
   // last cycle of crossing ORBIT-2: crossing ORBIT-1 unlocked, the marker frame locks again
+  wait_for_step();
   at = next_crossing_cycle(ORBIT - 2, 0) + 8;
   schedule_fc(at, 2);
   wait_cycles(int'(at - predictor.cycle) + 9 * 4);
   expect_lanes_locked({48{1'b1}}, "locked again one crossing after a resync in crossing ORBIT-2");
 
   // first cycle of crossing ORBIT-1: the marker frame right after locks again
+  wait_for_step();
   at = next_crossing_cycle(ORBIT - 1, 0);
   schedule_fc(at, 2);
   wait_cycles(int'(at - predictor.cycle) + 9 * 4);
   expect_lanes_locked({48{1'b1}}, "locked again at once after a resync in crossing ORBIT-1");
 
   // first cycle of crossing 0: its frames keep their lock, later ones wait an orbit
+  wait_for_step();
   at = next_crossing_cycle(0, 0);
   schedule_fc(at, 2);
   wait_cycles(int'(at - predictor.cycle) + 9 * 4);
@@ -863,6 +867,7 @@ task automatic test_mask_unmask();
   bank = new();
   bring_up(4, 4, 1, bank);
   wait_cycles(ORBIT_CYCLES);
+  wait_for_step();
   at = next_crossing_cycle(8, 0);
   wait_cycles(int'(at - predictor.cycle));
   apb_write(A_LANE_MASK0, 32'h0000_0008);
@@ -1072,6 +1077,7 @@ task automatic test_reg_writes();
         addrs.push_back(addr);
       end
     endcase
+    wait_for_step();
     t = cycle_at_phase(int'(test_rng.below(9)), 9 + window_delay);
     chain_at(addrs, values, t, register_kind(addrs[0]) >= 6 ? window_delay : file_delay, done);
     check(done.size() == addrs.size(), $sformatf("%0d of %0d back-to-back writes completed", done.size(), addrs.size()));
@@ -1089,6 +1095,7 @@ task automatic test_reg_writes();
     attempts = 0;
     delay = (kind >= 6) ? window_delay : file_delay;
     do begin
+      wait_for_step();
       t = next_crossing_cycle(ORBIT - 1, 9 + delay) + test_rng.below(8);
       schedule_fc(t, 2);
       value = next_value(kind, addr);
@@ -1397,6 +1404,7 @@ task automatic test_calib_reads();
       write = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
       addr = '{a0, a0, other, a0, a0, a0, a0, a0, a0, a0, a0};
       data = '{v0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+      wait_for_step();
       calib_run(write, addr, data, cycle_at_phase(phase, 12) + 1, calib_write_access, -1, 0, done);
       check((done[0] - 1 - predictor.p0_time) % 9 == phase, $sformatf("write took effect at phase %0d, aimed at %0d",
                                                                       (done[0] - 1 - predictor.p0_time) % 9, phase));
