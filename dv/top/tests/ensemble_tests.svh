@@ -639,6 +639,37 @@ task automatic ens_overflow_step(int list, int split, int count, bit expected);
                                                           bit_index, split, count));
 endtask
 
+// STATUS bit 14 read to the cycle around crossing N, the first whose phase 0 follows a write of
+// new_value to addr. A list overflow of crossing N sets the bit in cycle T(N)+49, so crossing N-1
+// sets it in T(N)+40. The bit is cleared by a write completing in T(N)+clear_offset, placed
+// between the sets of two crossings, and read by one completing in T(N)+read_offset.
+task automatic list1_status_cycle(int unsigned addr, bit [31:0] old_value, bit [31:0] new_value, int clear_offset,
+                                  int read_offset, bit expected, string what);
+  longint read_latency;
+  longint write_latency;
+  longint p;
+  longint last_word;
+  longint done_at;
+  bit [31:0] rdata;
+  bit err;
+  apb_write(addr, old_value);
+  wait_cycles(predictor.anchor() + 30);
+  mon_latency(0, A_STATUS, read_latency);
+  mon_latency(1, A_STATUS, write_latency);
+  apb_write(addr, new_value);
+  p = last_write_cycle + 1;
+  while (sources.phase_of(p) != 0) p++;
+  last_word = p + predictor.align_in_force + 8;
+  mon_access_at(last_word + clear_offset - write_latency, 1, A_STATUS, 32'h4000, rdata, err, done_at);
+  check(!err && done_at == last_word + clear_offset,
+        $sformatf("%s: STATUS bit 14 cleared in cycle T(N)+%0d, planned T(N)+%0d", what, done_at - last_word,
+                  clear_offset));
+  mon_access_at(last_word + read_offset - read_latency, 0, A_STATUS, 32'h0, rdata, err, done_at);
+  check(!err && done_at == last_word + read_offset && rdata[ST_LIST1_OVF] == expected,
+        $sformatf("%s: STATUS bit 14 read completing in cycle T(N)+%0d (done T(N)+%0d) reads %0b, expected %0b", what,
+                  read_offset, done_at - last_word, rdata[ST_LIST1_OVF], expected));
+endtask
+
 task automatic test_ens_overflow();
   mzg_ref_bank model0;
   mzg_ref_bank model1;
@@ -678,6 +709,25 @@ task automatic test_ens_overflow();
     sources.count_plan = '{REF_OBJECTS - s, s, s + 1, REF_OBJECTS - s + 1, 36, 0};
     wait_cycles(12 * 9);
   end
+
+  // STATUS bit 14 at split 0, where the frame shows no object of list 1, with six candidates
+  // in list 1 and none in list 0. The model sets the bit when it computes the crossing, so
+  // these reads are checked against the cycles of the specification alone.
+  sources.count_plan = '{6};
+  apb_write(A_WP_SEL, 32'd2);
+  apb_write(A_OBJ_SPLIT, 32'd0);
+  list1_status_cycle(A_WP_MASK1, 32'h0, 32'h1, 45, JET_STATUS_DELAY + 1, 0, "split 0, WP_MASK1 0 to 1");
+  list1_status_cycle(A_WP_MASK1, 32'h0, 32'h1, 45, JET_STATUS_DELAY + 2, 1, "split 0, WP_MASK1 0 to 1");
+
+  // split written from 0 to 6 in traffic: crossing N-1 still sets the bit, N does not
+  apb_write(A_WP_MASK1, 32'h1);
+  list1_status_cycle(A_OBJ_SPLIT, 32'd0, 32'd6, 35, JET_STATUS_DELAY + 1 - 9, 0, "split 0 to 6, crossing N-1");
+  list1_status_cycle(A_OBJ_SPLIT, 32'd0, 32'd6, 35, JET_STATUS_DELAY + 2 - 9, 1, "split 0 to 6, crossing N-1");
+  list1_status_cycle(A_OBJ_SPLIT, 32'd0, 32'd6, 45, JET_STATUS_DELAY + 2, 0, "split 0 to 6, crossing N");
+
+  // and back from 6 to 0
+  list1_status_cycle(A_OBJ_SPLIT, 32'd6, 32'd0, 45, JET_STATUS_DELAY + 1, 0, "split 6 to 0");
+  list1_status_cycle(A_OBJ_SPLIT, 32'd6, 32'd0, 45, JET_STATUS_DELAY + 2, 1, "split 6 to 0");
   check(cover_list0_at_slots && cover_list0_over_slots && cover_list1_at_slots && cover_list1_over_slots,
         "each list at its slots and one above");
   expect_rates("overflow");
