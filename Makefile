@@ -18,7 +18,8 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               mon_out mon_play mon_play_faults mon_retime mon_reset mon_regs ens_swap ens_joint_entry ens_resync \
               ens_split ens_wp_mask ens_overflow ens_lane1_crc ens_invalid ens_reset jet_flat_below jet_flat_above \
               jet_edges jet_lattice jet_status_cycle jet_compact jet_saturate jet_regs jet_masked jet_lane2_crc jet_spy jet_reset \
-              pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random
+              pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random \
+              ens_cancel_window
 
 VERILATOR      ?= verilator
 SLANG          ?= slang

@@ -289,6 +289,7 @@ package mzg_ref_chip_pkg;
     bit          swap_pending;
     int          swap_target;
     longint      swap_accepted;
+    longint      fire_at;      // entry cycle of the crossing the pending swap fires for, -1 until known
     longint      drain_until;
     int          swaps_fired;
 
@@ -316,12 +317,13 @@ package mzg_ref_chip_pkg;
       swap_pending = 0;
       swap_target = 0;
       swap_accepted = 0;
+      fire_at = -1;
       drain_until = 0;
       swaps_fired = 0;
     endfunction
 
-    function mzg_ref_bank shadow();
-      return banks[1 - active];
+    function mzg_ref_bank shadow(longint t);
+      return banks[1 - active_at(t)];
     endfunction
 
     function bit shadow_locked(longint cycle);
@@ -329,31 +331,57 @@ package mzg_ref_chip_pkg;
     endfunction
 
     // Returns 1 when the check failed
-    function bit finish_check();
+    function bit finish_check(longint t);
       check_busy = 0;
-      computed_crc = shadow().crc32();
+      computed_crc = shadow(t).crc32();
       check_pass = computed_crc == expected_crc;
       check_fail = !check_pass;
       sealed = check_pass;
       return check_fail;
     endfunction
 
-    // Fires a pending swap for a crossing with this tag entering at entry_time. swap_accepted
-    // is the cycle the swap took effect, and a crossing entering in that cycle already fires.
-    function bit fire(int tag, longint entry_time);
-      if (!(swap_pending && tag == swap_target && swap_accepted <= entry_time)) return 0;
+    // Ties a pending swap to the first crossing with its tag entering at or after
+    // swap_accepted, the cycle the swap took effect. The store state changes only in the
+    // cycle after that entry (commit), so a cancel taking effect up to the entry cycle can
+    // still untie it.
+    function void settle(int tag, longint entry_time);
+      if (swap_pending && fire_at < 0 && tag == swap_target && swap_accepted <= entry_time) fire_at = entry_time;
+    endfunction
+
+    function int bank_for(longint entry_time);
+      return (fire_at >= 0 && entry_time >= fire_at) ? 1 - active : active;
+    endfunction
+
+    // The store as the block holds it in cycle t, with a tied swap fired once its entry cycle passed
+    function bit fired_by(longint t);
+      return fire_at >= 0 && fire_at < t;
+    endfunction
+
+    function bit pending_at(longint t);
+      return swap_pending && !fired_by(t);
+    endfunction
+
+    function int active_at(longint t);
+      return fired_by(t) ? 1 - active : active;
+    endfunction
+
+    function bit commit(longint now);
+      if (!(fire_at >= 0 && now > fire_at)) return 0;
       active = 1 - active;
       bank_valid[active] = 1;
       swap_pending = 0;
       sealed = 0;
-      drain_until = entry_time + REF_DRAIN;
+      drain_until = fire_at + REF_DRAIN;
+      fire_at = -1;
       swaps_fired++;
       return 1;
     endfunction
 
-    function bit [31:0] status_word(longint cycle);
-      return {4'h0, 12'(swap_target), 8'h0, shadow_locked(cycle), swap_pending, check_fail,
-              check_pass, check_busy, sealed, bank_valid[active], 1'(active)};
+    function bit [31:0] status_word(longint t);
+      bit fired;
+      fired = fired_by(t);
+      return {4'h0, 12'(swap_target), 8'h0, shadow_locked(t), pending_at(t), check_fail,
+              check_pass, check_busy, sealed && !fired, bank_valid[active_at(t)] || fired, 1'(active_at(t))};
     endfunction
   endclass
 
@@ -576,6 +604,7 @@ package mzg_ref_chip_pkg;
       // model store housekeeping
       for (int e = 0; e < REF_ENSEMBLES; e++)
         if (stores[e].check_busy && cycle >= stores[e].check_done) finish_check(e);
+      commit_swaps();
       // A window write is dated one cycle back, so a swap seen now can still fire for the
       // crossing that entered in the previous cycle.
       while (entering.size() > 0 && entry_of(entering[0]) < cycle - 1) void'(entering.pop_front());
@@ -694,6 +723,8 @@ package mzg_ref_chip_pkg;
           if (issued[i].start > cycle + 1) issued.delete(i);
         end
         entering.delete();
+        // a swap tied to a crossing the flush drops before it enters stays pending
+        for (int e = 0; e < REF_ENSEMBLES; e++) if (stores[e].fire_at > cycle) stores[e].fire_at = -1;
         foreach (played[key]) if (key < abs_crossing) stale.push_back(key);
         foreach (stale[i]) played.delete(stale[i]);
       end
@@ -807,19 +838,32 @@ package mzg_ref_chip_pkg;
       lane.prev_failed = frame_crc(lane.capture_tag, lane.capture_word) != lane.capture_word[8][31:16];
     endfunction
 
-    // Bank of store e used by the crossing computed now; fires a pending swap when due.
-    function int select_bank(int e, int tag, longint entry_time, output bit fired);
-      fired = stores[e].fire(tag, entry_time);
-      if (fired) begin
-        status[(e == 0) ? ST_SWAP : ST_SWAP1] = 1;
-        if (e == 0) swaps_fired++;
+    // Bank of store e for a crossing entering the engines at entry_time
+    function int select_bank(int e, int tag, longint entry_time);
+      stores[e].settle(tag, entry_time);
+      return stores[e].bank_for(entry_time);
+    endfunction
+
+    // A tied swap changes its store in the cycle after the entry, when no cancel can reach it
+    function void commit_swaps();
+      bit     fired[REF_ENSEMBLES];
+      longint at[REF_ENSEMBLES];
+      for (int e = 0; e < REF_ENSEMBLES; e++) begin
+        at[e] = stores[e].fire_at;
+        fired[e] = stores[e].commit(cycle);
+        if (fired[e]) begin
+          status[(e == 0) ? ST_SWAP : ST_SWAP1] = 1;
+          if (e == 0) swaps_fired++;
+        end
       end
-      return stores[e].active;
+      if (fired[0] && fired[1] && at[0] == at[1]) joint_fires++;
     endfunction
 
     function void classify_with(mzg_ref_crossing x, mzg_ref_regs regs, int bank_index[REF_ENSEMBLES]);
       x.bank_index = bank_index;
-      for (int e = 0; e < REF_ENSEMBLES; e++) x.bank_valid[e] = stores[e].bank_valid[bank_index[e]];
+      // a crossing behind a tied swap takes the bank that the swap makes valid
+      for (int e = 0; e < REF_ENSEMBLES; e++)
+        x.bank_valid[e] = stores[e].bank_valid[bank_index[e]] || (stores[e].fire_at >= 0 && bank_index[e] != stores[e].active);
       x.compute(regs, stores[0].banks[bank_index[0]], stores[1].banks[bank_index[1]]);
     endfunction
 
@@ -840,7 +884,6 @@ package mzg_ref_chip_pkg;
       mzg_ref_out      o;
       mzg_ref_played   lane_frames[int];
       int              bank_index[REF_ENSEMBLES];
-      bit              fired[REF_ENSEMBLES];
       x = new();
       x.clear_input();
       x.tag = slot.tag;
@@ -863,8 +906,7 @@ package mzg_ref_chip_pkg;
         if (!slot.mask[l] && !slot.locked[l]) x.unlocked = 1;
         if (slot.bad[l]) x.bad_frame = 1;
       end
-      for (int e = 0; e < REF_ENSEMBLES; e++) bank_index[e] = select_bank(e, slot.tag, cycle + REF_ENTRY, fired[e]);
-      if (fired[0] && fired[1]) joint_fires++;
+      for (int e = 0; e < REF_ENSEMBLES; e++) bank_index[e] = select_bank(e, slot.tag, cycle + REF_ENTRY);
       classify_with(x, slot.regs, bank_index);
       pu_bin_crossing(slot, x);
 
@@ -899,30 +941,29 @@ package mzg_ref_chip_pkg;
     endfunction
 
     // The bank is picked when a crossing leaves the aligner, which is earlier than the store
-    // picks it. A swap accepted in between still fires for that crossing if its tag matches,
-    // so the crossing and those behind it are computed again with the new bank. Only the
-    // named stores choose again; the other keeps the bank each crossing already took.
-    function void swap_in_flight(bit [1:0] named, int target, longint accepted);
-      int first;
-      int fires;
-      first = -1;
-      for (int i = 0; i < entering.size() && first < 0; i++) begin
-        if (entering[i].tag == target && entry_of(entering[i]) >= accepted) first = i;
+    // picks it. A swap that takes effect in between still fires for that crossing if its tag
+    // matches, and a cancel that takes effect by the entry cycle stops it. The crossings not
+    // yet entered are then computed again with the bank the named stores give them, and the
+    // other store keeps the bank each crossing already took.
+    function void rebank_in_flight(bit [1:0] named);
+      for (int e = 0; e < REF_ENSEMBLES; e++) begin
+        if (!named[e]) continue;
+        for (int i = 0; i < entering.size(); i++)
+          if (entry_of(entering[i]) >= cycle - access_lag) stores[e].settle(entering[i].tag, entry_of(entering[i]));
       end
-      if (first < 0) return;
-      for (int i = first; i < entering.size(); i++) begin
+      for (int i = 0; i < entering.size(); i++) begin
         int bank_index[REF_ENSEMBLES];
-        bit fired;
+        bit changed;
+        if (entry_of(entering[i]) < cycle - access_lag) continue;
         bank_index = entering[i].detail.bank_index;
-        fires = 0;
+        changed = 0;
         for (int e = 0; e < REF_ENSEMBLES; e++) begin
-          if (named[e]) begin
-            bank_index[e] = select_bank(e, entering[i].tag, entry_of(entering[i]), fired);
-            if (fired) fires++;
+          if (named[e] && stores[e].bank_for(entry_of(entering[i])) != bank_index[e]) begin
+            bank_index[e] = stores[e].bank_for(entry_of(entering[i]));
+            changed = 1;
           end
         end
-        if (fires == 2) joint_fires++;
-        recompute(i, bank_index);
+        if (changed) recompute(i, bank_index);
       end
     endfunction
 
@@ -973,7 +1014,7 @@ package mzg_ref_chip_pkg;
     endfunction
 
     function void finish_check(int e);
-      if (stores[e].finish_check()) status[(e == 0) ? ST_SEAL_FAIL : ST_SEAL_FAIL1] = 1;
+      if (stores[e].finish_check(cycle)) status[(e == 0) ? ST_SEAL_FAIL : ST_SEAL_FAIL1] = 1;
     endfunction
 
     function void clear_bank(mzg_ref_bank bank);
@@ -1488,7 +1529,7 @@ package mzg_ref_chip_pkg;
       case (addr & 32'hF)
         32'h0: begin
           if (write) return 1;
-          rdata = store.status_word(cycle);
+          rdata = store.status_word(cycle - access_lag);
         end
         32'h4: begin
           if (write) store.expected_crc = wdata;
@@ -1496,7 +1537,7 @@ package mzg_ref_chip_pkg;
         end
         32'h8: begin
           if (write) begin
-            if (!snoop && (store.check_busy || store.swap_pending)) return 1;
+            if (!snoop && (store.check_busy || store.pending_at(cycle - access_lag))) return 1;
             store.check_busy = 1;
             store.sealed = 0;
             store.check_pass = 0;
@@ -1518,7 +1559,7 @@ package mzg_ref_chip_pkg;
     function bit access_bank_word(int e, int index, bit write, bit [31:0] wdata, output bit [31:0] rdata);
       mzg_ref_bank shadow;
       bit [31:0]   value;
-      shadow = stores[e].shadow();
+      shadow = stores[e].shadow(cycle - access_lag);
       if (write) begin
         if (!snoop && shadow_locked(e)) return 1;
         value = shadow.word_value(index, wdata);
@@ -1533,18 +1574,20 @@ package mzg_ref_chip_pkg;
       return 0;
     endfunction
 
-    // Swap or cancel of the named stores, all of them or none
+    // Swap or cancel of the named stores, all of them or none. The request is accepted in the
+    // cycle before it takes effect, so a cancel is refused by a store that fires in that cycle
+    // and stops one that fires in the cycle it takes effect.
     function bit swap_request(bit [31:0] request);
       bit [1:0] named;
       bit       refuse;
-      longint   accepted;
+      longint   effect;
       named = request[17:16];
       if (named == 2'b00) named = 2'b01;
-      accepted = cycle - access_lag;
+      effect = cycle - access_lag;
       refuse = 0;
       for (int e = 0; e < REF_ENSEMBLES; e++) begin
         if (!named[e]) continue;
-        if (request[31]) refuse |= !stores[e].swap_pending;
+        if (request[31]) refuse |= !stores[e].pending_at(effect);
         else refuse |= !stores[e].sealed || stores[e].swap_pending;
       end
       if (!request[31] && int'(request[11:0]) >= orbit_len_in_force) refuse = 1;
@@ -1552,14 +1595,19 @@ package mzg_ref_chip_pkg;
       for (int e = 0; e < REF_ENSEMBLES; e++) begin
         if (!named[e]) continue;
         if (request[31]) begin
-          stores[e].swap_pending = 0;
+          // a swap the block fired already is past a cancel the device took anyway
+          if (!stores[e].fired_by(effect)) begin
+            stores[e].swap_pending = 0;
+            stores[e].fire_at = -1;
+          end
         end else begin
           stores[e].swap_pending = 1;
           stores[e].swap_target = int'(request[11:0]);
-          stores[e].swap_accepted = accepted;
+          stores[e].swap_accepted = effect;
+          stores[e].fire_at = -1;
         end
       end
-      if (!request[31]) swap_in_flight(named, int'(request[11:0]), accepted);
+      rebank_in_flight(named);
       return 0;
     endfunction
   endclass

@@ -1030,6 +1030,7 @@ module tb_top;
   `include "tests/jet_tests.svh"
   `include "tests/pileup_tests.svh"
   `include "tests/pileup_study.svh"
+  `include "tests/cancel_tests.svh"
 
   // WATCHDOG
   initial begin
