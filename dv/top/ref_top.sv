@@ -29,7 +29,9 @@ module mzg_top_ref
   output logic                                irq_o
 );
 
-  localparam int WINDOW_WAIT = 2;
+  // Cycles a window waits before its unit is modelled to answer
+  localparam int MODEL_WAIT   = 1;
+  localparam int MONITOR_WAIT = 2;
 
   mzg_ref_chip    chip;
   mzg_ref_monitor monitor;
@@ -37,6 +39,12 @@ module mzg_top_ref
   bit             answered;     // a window access was made, its PREADY follows
   bit [31:0]      answer_rdata;
   bit             answer_err;
+
+  function automatic int window_wait(logic [15:0] addr);
+    if ((addr >= 16'h4000 && addr < 16'h8000) || (addr >= 16'hA000 && addr < 16'hC000)) return MODEL_WAIT;
+    if (addr >= 16'h8000) return MONITOR_WAIT;
+    return 0;
+  endfunction
 
   initial begin
     chip = new(1'b0);
@@ -54,6 +62,9 @@ module mzg_top_ref
     bit        pu_edge;
     bit        pu_last;
     int        index;
+    bit        file_access;
+    bit        file_err;
+    bit [31:0] file_rdata;
     if (!rst_n) begin
       chip.hard_reset();
       out_valid_o <= '0;
@@ -68,20 +79,34 @@ module mzg_top_ref
     end else begin
       holding = chip.reset_hold > 0;
       for (int l = 0; l < REF_LANES; l++) data[l] = link_data_i[l];
-      chip.step(rst_n, link_valid_i, link_sof_i, data, fc_valid_i, fc_code_i);
 
-      // The access is made after the step, so a write is taken in the cycle PREADY shows, as
-      // the block's host sees it. A window access is made one cycle earlier and its PREADY
-      // follows, as the register file registers the unit's answer.
+      // A register of the register file answers in the first access cycle. A read returns the
+      // value held in the setup cycle, so it is made before that cycle's step, and a write
+      // takes effect in the access cycle, so it is made after the step.
+      file_access = !holding && psel_i && !pready_o && !answered && paddr_i < 16'h1000;
+      if (file_access && !pwrite_i) file_err = chip.access(1'b0, 32'(paddr_i), pwdata_i, pstrb_i, file_rdata);
+      chip.step(rst_n, link_valid_i, link_sof_i, data, fc_valid_i, fc_code_i);
+      if (file_access && pwrite_i) begin
+        file_err = chip.access(1'b1, 32'(paddr_i), pwdata_i, pstrb_i, file_rdata);
+        file_rdata = '0;
+      end
+
+      // A window access is made after the step of the cycle its unit answers in, so it takes
+      // effect in the next cycle, and PREADY follows one cycle later because the register file
+      // registers the answer.
       if (holding) begin
         pready_o <= 1'b0;
+      end else if (file_access) begin
+        prdata_o  <= file_rdata;
+        pslverr_o <= file_err;
+        pready_o  <= 1'b1;
       end else if (answered) begin
         prdata_o  <= answer_rdata;
         pslverr_o <= answer_err;
         pready_o  <= 1'b1;
         answered = 1'b0;
       end else if (psel_i && penable_i && !pready_o) begin
-        if (paddr_i >= 16'h1000 && wait_count < WINDOW_WAIT) begin
+        if (wait_count < window_wait(paddr_i)) begin
           wait_count <= wait_count + 1;
         end else if (pwrite_i && pstrb_i == 4'hF && paddr_i >= 16'h1000 && paddr_i < 16'h2000 &&
                      chip.calib_holding() && chip.calib_decode(32'(paddr_i), bin_edge, index)) begin
@@ -93,15 +118,9 @@ module mzg_top_ref
         end else begin
           err = chip.access(pwrite_i, 32'(paddr_i), pwdata_i, pstrb_i, rdata);
           wait_count <= 0;
-          if (paddr_i >= 16'h1000) begin
-            answered = 1'b1;
-            answer_rdata = pwrite_i ? 32'h0 : rdata;
-            answer_err = err;
-          end else begin
-            prdata_o  <= pwrite_i ? 32'h0 : rdata;
-            pslverr_o <= err;
-            pready_o  <= 1'b1;
-          end
+          answered = 1'b1;
+          answer_rdata = pwrite_i ? 32'h0 : rdata;
+          answer_err = err;
         end
       end else begin
         pready_o  <= 1'b0;
