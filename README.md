@@ -123,7 +123,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
 | Synthesis, whole block with both ensembles and the jet finder, ASAP7 slow corner | 360 MHz | 3,998,837 cells, 431,011 registers, area 477,235 um^2, clock missed by 415 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`; the same logic meets the clock in the unit's own estimate and layout, see the known issues), worst endpoint -805 ps before buffering (the feature builder's second moments), 671 s CPU and 4.4 GB with the tree engines and model stores kept as modules | `make synth` |
-| Whole-block netlist, one top-level test from unknown register values | passes, control outputs known after reset | test `reset` on the netlist of the synthesis row above, with the memory macro models and all three lanes compared: 1,716 frames compared, 14,682 checks passed (the control outputs known after reset among them), 0 failed | `make netlist-sim` |
+| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.3 netlist of `make synth` (4,064,147 cells), with the memory macro models and all three lanes compared: test `reset` compared 1,716 frames and passed 14,683 checks (the control outputs known after reset among them), 0 failed; test `pu_random`, which writes the ring offsets, bin edges, tower threshold and ring mask, compared 310 frames, each also against the worked correction with N and the bin, and passed 3,195 checks, 0 failed. Each test ran alone (`make netlist-sim-reset`, `make netlist-sim-pu_random`), and a run of the whole target was stopped after 35 minutes in `reset` without a verdict | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 64 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, less 9 whose lines changed): 56 killed, 6 proved equivalent, 2 waived (m63, a lint sink, and m95, see the known issues), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.77% of lines (4,356 of 4,366), 98.82% of branches (672 of 680), 161 of 161 cover points hit, in the CI run below | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership and the jet finder's top-seven merge proved by k-induction (depths 8, 4, 4, 4, 3, 4), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
