@@ -109,7 +109,7 @@ Each figure names the make target that measured it. Targets are the requirements
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, last input word to output word 0 | at most 54 cycles, one value | 50 cycles for empty and full crossings, masks and two models | `make top-latency` |
+| Latency, last input word to output word 0 | at most 54 cycles, one value | 51 cycles for empty and full crossings, masks, two models, and at several alignment depths, bins and offsets | `make top-latency`, `make top-pu_latency` |
 | Throughput | 36 candidates a crossing, no bubble | 36 candidates in every crossing of two full orbits | `make top-latency` |
 | Decision agreement, model A, working points 0 to 3 | 99.9% or better | 99.989%, 99.990%, 99.976%, 99.963% | `make agreement` |
 | Decision agreement, model B, working points 0 to 3 | 99.9% or better | 99.980%, 99.984%, 99.972%, 99.927% | `make agreement` |
@@ -122,7 +122,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
-| Synthesis, whole block with both ensembles and the jet finder, ASAP7 slow corner | 360 MHz | 3,998,837 cells, 431,011 registers, area 477,235 um^2, clock missed by 415 ps by the tool's layout estimate (latest path in the energy sums' CORDIC, `rot_q[15]` to the gain correction's byte products `partial_q`; the same logic meets the clock in the unit's own estimate and layout, see the known issues), worst endpoint -805 ps before buffering (the feature builder's second moments), 671 s CPU and 4.4 GB with the tree engines and model stores kept as modules | `make synth` |
+| Synthesis, whole block with both ensembles, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 4,064,147 cells, 447,793 registers, area 486,946 um^2, clock missed by 17 ps by the tool's layout estimate (latest path from the model store's read-data flop `rsp_rdata_q[14]` to its port, within the 3% by which layouts part from the estimate; see the known issues), worst endpoint -774 ps before buffering (the feature builder's second moments), 761 s CPU and 4.5 GB with the tree engines and model stores kept as modules; the pileup stages meet the clock in the estimate with 1,096 ps or more to spare by ideal clocks (`make synth-paths`) | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.3 netlist of `make synth` (4,064,147 cells), with the memory macro models and all three lanes compared: test `reset` compared 1,716 frames and passed 14,683 checks (the control outputs known after reset among them), 0 failed; test `pu_random`, which writes the ring offsets, bin edges, tower threshold and ring mask, compared 310 frames, each also against the worked correction with N and the bin, and passed 3,195 checks, 0 failed. Each test ran alone (`make netlist-sim-reset`, `make netlist-sim-pu_random`), and a run of the whole target was stopped after 35 minutes in `reset` without a verdict | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 64 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, less 9 whose lines changed): 56 killed, 6 proved equivalent, 2 waived (m63, a lint sink, and m95, see the known issues), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.77% of lines (4,356 of 4,366), 98.82% of branches (672 of 680), 161 of 161 cover points hit, in the CI run below | `make coverage` |
@@ -244,21 +244,23 @@ Timing closure and layout:
   script with that change, and its layout took 1,518 s from clock-tree synthesis on, after
   348 s of floorplan and placement. The resume target itself has not been run since the
   change.
-- Whole-block synthesis misses the clock on the tool's layout estimate, by 415 ps in release
-  1.2 (331 ps in release 1.1), on the energy sums' CORDIC gain correction (`rot_q[15]` to the
-  byte products `partial_q`, `make synth`). The design notes (Whole-block synthesis estimate)
-  compare the estimate's latest paths in the whole block, in each unit alone and in the
-  unit's layout (`make synth-paths`, `make synth-paths-<unit>`, `make pnr-paths-<unit>`). Their
-  cells take 2.0 to 2.2 ns with more than 500 ps to spare before any sizing, and the estimate's
-  wires add 1.07 to 1.14 ns in the block of four million cells against 0.80 to 0.90 ns in a
-  unit alone. The same CORDIC path meets the clock by 797 ps in the energy sums' layout
-  (`make pnr-paths-mzg_energy_sums`), and the reciprocal path by 707 ps in the feature
-  builder's layout (`make pnr-paths-mzg_feature`). No path with logic too long was found, so no RTL was
-  changed for it, and the miss stands as the estimate's wire model over the whole die, which
-  only a floorplan of the whole block would settle. The two attempts of release 1.1 (the
-  product split over two stages) stay as they were. The worst endpoints before buffering
-  (-805 ps) are in the feature builder's second moments and reciprocal, which the feature
-  builder's own layout meets.
+- Whole-block synthesis misses the clock on the tool's layout estimate, by 17 ps in release
+  1.3, on the path from the model store's read-data flop `rsp_rdata_q[14]` to its port
+  (`make synth`), a miss within the 3% by which the tool says layouts part from its estimate.
+  Release 1.2 missed by 415 ps (331 ps in release 1.1) on the energy sums' CORDIC gain
+  correction (`rot_q[15]` to the byte products `partial_q`). By ideal clocks before repair the
+  CORDIC and reciprocal paths still miss with the estimate's wires (-638 ps and -688 ps into
+  `partial_q[85]` and `part3_q[76]`) and meet without them (+558 ps and +533 ps, `make
+  synth-paths`). The design notes (Whole-block synthesis estimate) compare the estimate's
+  latest paths in the whole block, in each unit alone and in the unit's layout (`make
+  synth-paths-<unit>`, `make pnr-paths-<unit>`). The same CORDIC path meets the clock by 797 ps
+  in the energy sums' layout (`make pnr-paths-mzg_energy_sums`), the reciprocal path by 707 ps
+  in the feature builder's layout (`make pnr-paths-mzg_feature`), and the store's port path
+  is within the output rule in the full store's layout. No path with logic too long was found,
+  so no RTL was changed for it, and the miss stands as the estimate's wire model over the
+  whole die, which only a floorplan of the whole block would settle. The worst endpoints
+  before buffering (-774 ps) are in the feature builder's second moments and reciprocal,
+  which the feature builder's own layout meets.
 - Whole-block synthesis was stopped by the kernel for memory three times on the shared
   machine: twice in the flat build (at 6.8 GB and 4.2 GB) and once with the tree engines and
   model stores kept as modules (at 3.5 GB, in its last report). The script now keeps those
@@ -336,18 +338,26 @@ Verification:
   framer and of the jet finder (its delay line one crossing long and one short, review row
   J2), run by `make planted-tag` outside CI. Both jet rows are caught by `top-jet_flat_below`
   through the lane 2 tag-error bit, STATUS, TAG_ERR_COUNT and `irq_o`.
-- Mutation rows m02, m17, m35, m45, m62 and m96 survive their tests because the faults do
-  not change the ports. All six are proved equivalent (`make mutant-proofs`), m17 only at one
-  tree, m35 and m45 with both aligners or both monitoring slots read without their concurrent
-  assertions, m62 by eqy on every partition of the framer, and m96 with the jet finder's
-  submodules tied between the two copies. Row m95 (the jet stream's group counter reset to
-  its last group) survives too: its value reaches only records whose valid bit is clear,
-  which the finder drops, but its miter ran past 20 minutes without a verdict, so it is
-  waived with m63, and the table's two waivers are used. Rows m07 and m33 left the table
-  because their tree-engine lines changed when the engine began to register its candidates,
-  four rows drawn on the monitoring slot did not build, m18 lost its line to the hadronic sums
-  in eighths, and m54, m64, m67, m69 and m71 lost theirs to the registered model window; all
-  are in `dv/mutants/removed.tsv` with the reason.
+- Mutation rows m02, m17, m35, m45, m62, m95, m106 and m112 survive their tests because the
+  faults do not change the ports. All eight are proved equivalent (`make mutant-proofs`), m17
+  only at one tree, m35, m45 and m106 with both aligners, monitoring slots or pileup units
+  read without their concurrent assertions, m62 by eqy on every partition of the framer, m95
+  with the jet stream's tower datapath cut into free registers tied between the copies, and
+  m112 by comparing the two elaborated netlists. Row m106 (the pileup window's error flag
+  reset to 1) is proved equal at the unit's ports only in the cycles of its ready, and that
+  the register file reads the flag only then rests on reading its RTL. Row m112 changes the
+  cluster finder's elaboration check of its stage count and is equivalent only at the default
+  configuration: at five cluster stages the mutant does not elaborate, which is no kill. Row
+  m63, a lint sink, is the one waiver. Rows m07 and m33 left the table because their
+  tree-engine lines changed when the engine began to register its candidates, four rows
+  drawn on the monitoring slot did not build, m18 lost its line to the hadronic sums in
+  eighths, m54, m64, m67, m69 and m71 lost theirs to the registered model window, and m93
+  and m96 theirs to the shared delay line; all are in `dv/mutants/removed.tsv` with the
+  reason.
+- Rows m103 to m112 lie on the lines of release 1.3 (the pileup unit, the delay line and the
+  cluster finder's subtraction). The draw labels m103 to m107 control and m108 to m112
+  datapath. By what the lines do, m105 is an adder and m109 control, and m112 is an
+  elaboration check.
 - Rows m51 to m64 were drawn on the lines that release 1.1 added or changed, when the draw
   still stuck enum registers at '0 (which does not build) and drew lint sinks, so only one of
   them is control logic. The draw now sticks an enum register at another member of its type
@@ -393,12 +403,11 @@ Verification:
   only and `make planted-tag` passes every row.
 - Seven of the eight monitor tests take longer than a minute in Verilator, because every
   word of every captured slot is read back over APB, 2,304 transfers a slot.
-- STATUS bit 14 is checked by the ensemble tests only with a split above 0. The
-  specification sets it also while the split is 0 when list 1 holds a candidate, which the
-  reference model follows, but no test reads it in that case.
-- The reference model fires a swap when its crossing leaves the aligner, before the store
-  does, so a cancel the block takes between those cycles is not followed. The tests cancel
-  only well before the target.
+- A cancel taking effect one to five cycles after a swap's accept cannot be made on the one
+  APB port, because the swap's own transfer is still completing, so `top-ens_cancel_window`
+  cancels from the sixth cycle to one cycle after the fire. The specification does not say
+  whether a status read taking effect in the fire cycle itself shows the fire. The model
+  shows it from the next cycle, and no test reads status in that cycle.
 - A slot word that was never written since reset is unknown in simulation, so playing it
   gives unknown tower words. The specification leaves such contents undefined, and the
   tests play only words they wrote or captured.
@@ -428,5 +437,6 @@ Verification:
   block were laid out once each for release 1.2, on a machine shared with other runs. The
   feature builder's layout was stopped by the kernel for memory in clock-tree synthesis and
   went on from its placement (`make pnr-resume-mzg_feature`), 1,846 s of layout in all.
-- The reference stand-in (`make top-ref-<test>`) answers register reads one cycle late, so
-  `top-ref-jet_status_cycle` fails its read in cycle T(N)+49; the test passes on the RTL.
+- The reference stand-in (`make top-ref-<test>`) gives the counter window two wait states and
+  the monitor window four, which the specification does not state in cycles, so those are
+  not compared with the block. Every top-level test passes on the stand-in.
