@@ -27,11 +27,19 @@ run_one() {
   else
     result=fail
   fi
-  # times runs in this shell, because a subshell would count no children
+  # times runs in this shell, because a subshell would count no children. A time that can't be
+  # read fails the target.
   times >"$logs/$target.times"
   read -r user kernel < <(tail -n 1 "$logs/$target.times")
-  cpu=$(awk -v user="$(seconds_of "$user")" -v kernel="$(seconds_of "$kernel")" 'BEGIN { printf "%.0f", user + kernel }')
-  echo "$result $(( $(date +%s) - start )) $cpu" >"$logs/$target.result"
+  if [[ "$user $kernel" =~ ^[0-9]+m[0-9.]+s\ [0-9]+m[0-9.]+s$ ]]; then
+    user=$(seconds_of "$user")
+    kernel=$(seconds_of "$kernel")
+  else
+    echo "no CPU time: '$user $kernel'" >>"$logs/$target.log"
+    user=none
+    kernel=none
+  fi
+  echo "$result $(( $(date +%s) - start )) $user $kernel" >"$logs/$target.result"
 }
 export -f seconds_of run_one
 export logs limit
@@ -62,9 +70,18 @@ failed=0
 known=()
 failures=()
 unlisted=()
-printf 'target                           result      wall    cpu\n' >"$logs/times.txt"
+printf 'target                           result      wall   user    sys\n' >"$logs/times.txt"
 for target in "${first[@]}" "${later[@]}"; do
-  read -r result seconds cpu <"$logs/$target.result" || { result=fail; seconds=0; cpu=0; }
+  read -r result seconds user kernel <"$logs/$target.result" || { result=fail; seconds=none; user=none; kernel=none; }
+  printf '%-32s %-10s %5s %6s %6s\n' "$target" "$result" "$seconds" "$user" "$kernel" >>"$logs/times.txt"
+  # A target without its times fails the run, known failure or not
+  if [[ ! "$seconds $user $kernel" =~ ^[0-9]+\ [0-9.]+\ [0-9.]+$ ]]; then
+    failed=$((failed + 1))
+    failures+=("$target")
+    printf '%-32s FAIL          no time recorded (log %s)\n' "$target" "$logs/$target.log"
+    continue
+  fi
+  cpu=$(awk -v user="$user" -v kernel="$kernel" 'BEGIN { printf "%.0f", user + kernel }')
   listed=0
   if [ -f "$known_file" ] && grep -qx "$target" "$known_file"; then
     listed=1
@@ -86,7 +103,6 @@ for target in "${first[@]}" "${later[@]}"; do
     printf '%-32s FAIL          %5ss %5ss cpu (log %s)\n' "$target" "$seconds" "$cpu" "$logs/$target.log"
     tail -n 25 "$logs/$target.log" | sed 's/^/    /'
   fi
-  printf '%-32s %-10s %5s %6s\n' "$target" "$result" "$seconds" "$cpu" >>"$logs/times.txt"
 done
 
 if [ "${#known[@]}" -gt 0 ]; then
