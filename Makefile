@@ -38,6 +38,9 @@ VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1
 VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench gets a faster model because its tests run longest
 VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
+VL_BLOCK_CONFIG := dv/mzg_top.vlt
+VL_CONFIG_regmap := $(VL_BLOCK_CONFIG)
 COV_DIR        := $(BUILD)/coverage
 # model_selftest checks only the reference model, so its data is not merged
 COVERAGE_SKIP  := model_selftest
@@ -126,7 +129,7 @@ unit-%:
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
 	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
 top-random-%:
