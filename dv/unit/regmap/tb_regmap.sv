@@ -105,21 +105,75 @@ module tb_regmap;
     end
   endtask
 
-  task automatic expect_read(input string name, input logic [31:0] expected);
-    logic [31:0] value;
-    logic        error;
-    apb(1'b0, header(name), '0, value, error);
-    check(!error && value == expected,
-          $sformatf("%s at 0x%04h read 0x%08h (error %0b), expected 0x%08h", name, header(name),
-                    value, error, expected));
+  // ACCESS QUEUE
+  // The sequence queues its accesses, and the bus host process below runs and checks them in
+  // order. Verilator copies a task into every call, and a bus handshake copied into each of
+  // about 250 accesses made most of the bench's own code.
+  typedef enum int {
+    CHECK_READ,     // no error and the expected value
+    CHECK_WRITE,    // the expected error response
+    CHECK_REFUSAL,  // a read with the expected error response, reported by its own message
+    CHECK_NONE      // read for the sequence, which checks the value itself
+  } access_check_t;
+
+  typedef struct {
+    logic          write;
+    logic [15:0]   address;
+    logic [31:0]   data;      // write data or the expected read value
+    logic          refused;
+    access_check_t kind;
+    string         what;      // register name, or the message of a refusal
+  } access_t;
+
+  access_t     accesses[$];
+  bit          host_busy = 1'b0;
+  logic [31:0] last_value;
+  logic        last_error;
+
+  function automatic void expect_read(input string name, input logic [31:0] expected);
+    accesses.push_back('{1'b0, 16'(header(name)), expected, 1'b0, CHECK_READ, name});
+  endfunction
+
+  function automatic void expect_write(input string name, input logic [31:0] data,
+                                       input logic refused);
+    accesses.push_back('{1'b1, 16'(header(name)), data, refused, CHECK_WRITE, name});
+  endfunction
+
+  function automatic void expect_refusal(input logic [15:0] address, input logic refused,
+                                         input string what);
+    accesses.push_back('{1'b0, address, '0, refused, CHECK_REFUSAL, what});
+  endfunction
+
+  // Runs the queued accesses and returns when the last has ended
+  task automatic run_accesses();
+    host_busy = 1'b1;
+    wait (!host_busy);
   endtask
 
-  task automatic expect_write(input string name, input logic [31:0] data, input logic refused);
-    logic [31:0] value;
-    logic        error;
-    apb(1'b1, header(name), data, value, error);
-    check(error == refused, $sformatf("%s at 0x%04h write error %0b, expected %0b", name,
-                                      header(name), error, refused));
+  task automatic read_register(input string name, output logic [31:0] value,
+                               output logic error);
+    accesses.push_back('{1'b0, 16'(header(name)), '0, 1'b0, CHECK_NONE, name});
+    run_accesses();
+    value = last_value;
+    error = last_error;
+  endtask
+
+  task automatic run_access(input access_t access);
+    apb(access.write, access.address, access.data, last_value, last_error);
+    case (access.kind)
+      CHECK_READ: begin
+        check(!last_error && last_value == access.data,
+              $sformatf("%s at 0x%04h read 0x%08h (error %0b), expected 0x%08h", access.what,
+                        access.address, last_value, last_error, access.data));
+      end
+      CHECK_WRITE: begin
+        check(last_error == access.refused,
+              $sformatf("%s at 0x%04h write error %0b, expected %0b", access.what,
+                        access.address, last_error, access.refused));
+      end
+      CHECK_REFUSAL: check(last_error == access.refused, access.what);
+      default: ;
+    endcase
   endtask
 
   // SEQUENCE
@@ -355,11 +409,9 @@ module tb_regmap;
     expect_write("PU_LAST", 32'd1, 1'b1);
     expect_read("PU_LAST", '0);
     expect_write("PU_EDGE7", 32'd1, 1'b1);
-    apb(1'b0, header("PU_EDGE7"), '0, value, error);
-    check(error, "read of the pileup hole after the edges not refused");
+    expect_refusal(header("PU_EDGE7"), 1'b1, "read of the pileup hole after the edges not refused");
     expect_write("PU_OFFSET_24_0", 32'd1, 1'b1);
-    apb(1'b0, header("PU_OFFSET_24_0"), '0, value, error);
-    check(error, "read past the last pileup offset not refused");
+    expect_refusal(header("PU_OFFSET_24_0"), 1'b1, "read past the last pileup offset not refused");
     expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
 
     // monitor refusals
@@ -369,12 +421,9 @@ module tb_regmap;
     expect_read("MON_LANE0", 32'd47);
     expect_write("MON_SLOT_STATUS0", 32'd0, 1'b1);
     expect_write("MON_DATA1152", 32'd1, 1'b1);
-    apb(1'b0, header("MON_DATA1152"), '0, value, error);
-    check(error, "read past the slot window not refused");
-    apb(1'b0, header("MON_BASE") + 16'h0010, '0, value, error);
-    check(error, "read of the monitor hole at 0x8010 not refused");
-    apb(1'b0, header("MON_SLOT_STATUS10") + 16'h0004, '0, value, error);
-    check(error, "read past MON_SLOT_STATUS10 not refused");
+    expect_refusal(header("MON_DATA1152"), 1'b1, "read past the slot window not refused");
+    expect_refusal(header("MON_BASE") + 16'h0010, 1'b1, "read of the monitor hole at 0x8010 not refused");
+    expect_refusal(header("MON_SLOT_STATUS10") + 16'h0004, 1'b1, "read past MON_SLOT_STATUS10 not refused");
     expect_write("MON_ARM", 32'd5, 1'b1);  // no slot named
     expect_write("MON_ARM", 32'd5 | (32'd1 << header("MON_ARM_SLOTS_SHIFT")), 1'b1);  // playback slot
     expect_write("MON_ARM", header("ORBIT_LEN_RESET") | (32'd1 << (header("MON_ARM_SLOTS_SHIFT") + 8)),
@@ -390,19 +439,19 @@ module tb_regmap;
     expect_write("MON_LANE2", 32'd3, 1'b1);
     expect_write("MON_MODE", 32'h0000_00C7, 1'b1);
     expect_write("MON_WINDOW", 32'd8, 1'b0);
-    apb(1'b0, header("MON_DATA0"), '0, value, error);
-    check(error, "slot window read of an armed slot not refused");
+    expect_refusal(header("MON_DATA0"), 1'b1, "slot window read of an armed slot not refused");
     expect_write("STATUS", header("STATUS_ALL"), 1'b0);
     expect_write("IRQ_ENABLE", header("STATUS_CAPTURE_DONE"), 1'b0);
+    run_accesses();
     check(!irq, "interrupt before the capture ended");
     expect_write("MON_STOP", 32'h504, 1'b0);
     expect_read("MON_SLOT_STATUS8", header("MON_SLOT_DONE"));
     expect_read("MON_SLOT_STATUS10", header("MON_SLOT_DONE"));
     expect_read("MON_SLOT_STATUS2", header("MON_SLOT_DONE"));
     expect_read("STATUS", header("STATUS_CAPTURE_DONE"));
+    run_accesses();
     check(irq, "no interrupt for the ended capture");
-    apb(1'b0, header("MON_DATA0"), '0, value, error);
-    check(!error, "slot window read of a stopped slot refused");
+    expect_refusal(header("MON_DATA0"), 1'b0, "slot window read of a stopped slot refused");
     expect_write("MON_LANE2", 32'd3, 1'b0);
     expect_read("MON_LANE2", 32'd3);
     expect_write("STATUS", header("STATUS_CAPTURE_DONE"), 1'b0);
@@ -411,20 +460,30 @@ module tb_regmap;
 
     // a check of the loaded shadow fails against the wrong expected CRC
     expect_write("MODEL_CHECK", 32'd1, 1'b0);
-    apb(1'b0, header("MODEL_STATUS"), '0, value, error);
+    read_register("MODEL_STATUS", value, error);
     check(!error && value[3], $sformatf("check not busy after MODEL_CHECK, status 0x%08h", value));
     repeat (2100) @(posedge clk);
-    apb(1'b0, header("MODEL_STATUS"), '0, value, error);
+    read_register("MODEL_STATUS", value, error);
     check(!error && !value[3] && value[5] && !value[2],
           $sformatf("check did not end failed, status 0x%08h", value));
-    apb(1'b0, header("STATUS"), '0, value, error);
+    read_register("STATUS", value, error);
     check(!error && value[7], $sformatf("STATUS 0x%08h lacks the seal failure", value));
 
+    run_accesses();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "register map checks failed");
     end
     $finish;
+  end
+
+  // BUS HOST PROCESS
+  initial begin
+    forever begin
+      wait (host_busy);
+      while (accesses.size() > 0) run_access(accesses.pop_front());
+      host_busy = 1'b0;
+    end
   end
 
 endmodule
