@@ -107,8 +107,8 @@ module tb_regmap;
 
   // ACCESS QUEUE
   // The sequence queues its accesses, and the bus host process below runs and checks them in
-  // order. Verilator copies a task into every call, and a bus handshake copied into each of
-  // about 250 accesses made most of the bench's own code.
+  // order. Verilator copies a task into every call, so the handshake has one call, and the
+  // queueing functions are compiled once (tb_regmap.vlt).
   typedef enum int {
     CHECK_READ,     // no error and the expected value
     CHECK_WRITE,    // the expected error response
@@ -131,16 +131,19 @@ module tb_regmap;
   logic        last_error;
 
   function automatic void expect_read(input string name, input logic [31:0] expected);
+    /*verilator no_inline_task*/
     accesses.push_back('{1'b0, 16'(header(name)), expected, 1'b0, CHECK_READ, name});
   endfunction
 
   function automatic void expect_write(input string name, input logic [31:0] data,
                                        input logic refused);
+    /*verilator no_inline_task*/
     accesses.push_back('{1'b1, 16'(header(name)), data, refused, CHECK_WRITE, name});
   endfunction
 
   function automatic void expect_refusal(input logic [15:0] address, input logic refused,
                                          input string what);
+    /*verilator no_inline_task*/
     accesses.push_back('{1'b0, address, '0, refused, CHECK_REFUSAL, what});
   endfunction
 
