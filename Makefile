@@ -41,6 +41,7 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
 VL_CONFIG_regmap := $(VL_BLOCK_CONFIG) dv/unit/regmap/tb_regmap.vlt
+VL_TOP_CONFIG   := $(VL_BLOCK_CONFIG) dv/top/tb_top.vlt
 COV_DIR        := $(BUILD)/coverage
 # model_selftest checks only the reference model, so its data is not merged
 COVERAGE_SKIP  := model_selftest
@@ -151,9 +152,9 @@ vl-top-%: $(BUILD)/vl_top/Vtb_top
 
 # Tests that find the build missing or old wait on the lock, and then find it made. A failed
 # build leaves no binary, so each waiting test tries once more and fails.
-$(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f
+$(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f $(VL_TOP_CONFIG)
 	@mkdir -p $(BUILD)/vl_top
-	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_OPT) -j $(NPROC) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_OPT) -j $(NPROC) $(VL_TOP_CONFIG) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
 
 # COVERAGE
 # Merges and reports the data the vl-unit-* and vl-top-* runs wrote, and fails when one of

@@ -155,17 +155,20 @@ module tb_top;
 
   // CHECK BOOKKEEPING
   function automatic void pass(string what);
+    /*verilator no_inline_task*/
     pass_count_total++;
   endfunction
 
   // The first 200 failures are printed, and every loud one
   function automatic void fail(string what, bit loud = 0);
+    /*verilator no_inline_task*/
     fail_count_total++;
     if (n_printed < 200 || loud) $display("[%0t] FAIL %s", $time, what);
     n_printed++;
   endfunction
 
   function automatic void check(bit ok, string what);
+    /*verilator no_inline_task*/
     if (ok) pass(what);
     else fail(what, 1);
   endfunction
@@ -208,6 +211,7 @@ module tb_top;
 
   // Fast command at an absolute cycle; code 0 suppresses an automatic marker there.
   function automatic void schedule_fc(longint at, int code);
+    /*verilator no_inline_task*/
     int i;
     i = 0;
     while (i < fc_at.size() && fc_at[i] < at) i++;
@@ -864,20 +868,24 @@ module tb_top;
   // APB HOST
   task automatic apb_write(input int unsigned addr, input bit [31:0] data, input bit expect_err = 0,
                            input bit [3:0] strb = 4'hF);
+    /*verilator no_inline_task*/
     host.write(addr, data, expect_err, strb);
   endtask
 
   task automatic apb_read(input int unsigned addr, output bit [31:0] data, input bit expect_err = 0);
+    /*verilator no_inline_task*/
     host.read(addr, data, expect_err);
   endtask
 
   task automatic apb_expect(input int unsigned addr, input bit [31:0] expected, input bit [31:0] mask,
                             input string what);
+    /*verilator no_inline_task*/
     host.expect_value(addr, expected, mask, what);
   endtask
 
   // ENVIRONMENT TASKS
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
@@ -895,12 +903,14 @@ module tb_top;
   endtask
 
   task automatic configure(int orbit_len, int align_depth);
+    /*verilator no_inline_task*/
     apb_write(A_ORBIT_LEN, 32'(orbit_len));
     apb_write(A_ALIGN_DEPTH, 32'(align_depth));
   endtask
 
   // Writes a bank into the shadow of ensemble ens, checks and seals it.
   task automatic load_model(mzg_ref_bank bank, bit expect_pass = 1, int ens = 0);
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] crc;
     int unsigned base;
@@ -927,6 +937,7 @@ module tb_top;
 
   // Spot readback of the shadow bank
   task automatic readback_model(mzg_ref_bank bank, int count, int ens = 0);
+    /*verilator no_inline_task*/
     int unsigned base;
     base = (ens == 0) ? A_MODEL_NODE : A_MODEL1_NODE;
     for (int n = 0; n < count; n++) begin
@@ -940,6 +951,7 @@ module tb_top;
 
   // Lane skews: random up to the depth, with the extremes present
   function automatic void random_skews(int max_skew);
+    /*verilator no_inline_task*/
     for (int l = 0; l < REF_LANES; l++) sources.skew[l] = int'(test_rng.below(max_skew + 1));
     sources.skew[0] = max_skew;
     sources.skew[REF_LANES-1] = 0;
@@ -948,6 +960,7 @@ module tb_top;
 
   // Sources start with phase 0 of crossing 0 at p0; the first marker comes in the cycle before.
   task automatic start_traffic(longint lead);
+    /*verilator no_inline_task*/
     sources.p0 = predictor.cycle + lead;
     markers_from = sources.p0 - 1;
     auto_markers = 1;
@@ -956,6 +969,7 @@ module tb_top;
 
   // Cycle of phase 0 of source crossing k after the current cycle
   function automatic longint next_crossing_cycle(int tag, int min_ahead);
+    /*verilator no_inline_task*/
     longint c;
     c = predictor.cycle + min_ahead;
     while (sources.tag_of(sources.abs_of(c)) != tag || sources.phase_of(c) != 0) c++;
@@ -963,12 +977,14 @@ module tb_top;
   endfunction
 
   function automatic bit [47:0] lock_mask();
+    /*verilator no_inline_task*/
     bit [47:0] value;
     for (int l = 0; l < REF_LANES; l++) value[l] = predictor.lanes[l].locked;
     return value;
   endfunction
 
   task automatic expect_lanes_locked(bit [47:0] expected, string what);
+    /*verilator no_inline_task*/
     apb_expect(A_LANE_LOCK0, expected[31:0], 32'hFFFF_FFFF, what);
     apb_expect(A_LANE_LOCK1, {16'h0, expected[47:32]}, 32'h0000_FFFF, what);
   endtask
@@ -978,6 +994,7 @@ module tb_top;
   int skew_reads_never_locked;   // lane reads not locked since reset, sent at a nonzero skew
 
   task automatic expect_lane_skews(string what);
+    /*verilator no_inline_task*/
     for (int w = 0; w < 6; w++) begin
       bit [31:0] expected;
       for (int i = 0; i < 8; i++) begin
@@ -993,12 +1010,14 @@ module tb_top;
 
   // The model's skew of a lane against what the sources sent when it locked
   function automatic void expect_model_skew(int lane, int skew, string what);
+    /*verilator no_inline_task*/
     check(predictor.lanes[lane].skew == skew,
           $sformatf("%s: model holds skew %0d on lane %0d (locked %0b), expected %0d", what,
                     predictor.lanes[lane].skew, lane, predictor.lanes[lane].locked, skew));
   endfunction
 
   task automatic expect_counters_match_model(int lane);
+    /*verilator no_inline_task*/
     for (int c = 0; c < 5; c++)
       apb_expect(A_LANE_ERR + 4 * (8 * lane + c), 32'(predictor.class_count[lane][c]), 32'h0000_FFFF,
                  $sformatf("lane %0d class %0d counter against the model", lane, c));
