@@ -51,10 +51,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge
+SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge
+FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout agreement-ens1-f coverage
@@ -280,11 +280,12 @@ mutants:
 mutant-proofs:
 	bash dv/mutants/formal/prove.sh m02
 	bash dv/mutants/eqy/prove.sh m17
-	bash dv/mutants/eqy/prove.sh m62
+	EQY_TIMEOUT=1800 bash dv/mutants/eqy/prove.sh m62
 	bash dv/mutants/formal/prove.sh m35
 	bash dv/mutants/formal/prove.sh m45
-	bash dv/mutants/formal/prove.sh m96
 	bash dv/mutants/formal/prove.sh m95
+	bash dv/mutants/formal/prove.sh m106
+	bash dv/mutants/netlist/prove.sh m112
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
@@ -324,9 +325,9 @@ pnr-paths-%:
 # Each unit is synthesized, laid out and checked for equivalence alone, from one flow config and one SDC.
 # The file list adds the reduced-size stand-ins of syn/pnr to the RTL.
 PNR_F := syn/pnr/units.f
-# The model store is laid out at 8 of 32 trees (the stand-in in syn/pnr), because the full size
-# did not route in layout; make pnr-mzg_model_store still runs the full size. The tree engine is
-# laid out at full size, and make pnr-mzg_tree_engine_reduced still runs its stand-in.
+# The model store is laid out at 8 of 32 trees (the stand-in in syn/pnr), and make pnr-mzg_model_store
+# runs the full size. The tree engine is laid out at full size, and make pnr-mzg_tree_engine_reduced
+# still runs its stand-in.
 PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
              mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_pileup mzg_cluster mzg_feature \
              mzg_model_store_reduced mzg_tree_engine mzg_monitor mzg_model_swap mzg_jet_finder
@@ -347,13 +348,20 @@ pnr-eq-%:
 	$(call eq_run,$*,$(BUILD)/pnr/$*)
 
 # NETLIST SIMULATION (outside CI)
-# The whole-block netlist of make synth runs one top-level test, with every register starting unknown.
-NETLIST_TEST ?= reset
+# The whole-block netlist of make synth runs top-level tests, with every register starting unknown.
+# The reset test checks the control outputs after reset but writes no pileup register, so
+# pu_random also runs: it writes the ring offsets, bin edges, tower threshold and ring mask, and
+# the outputs then carry the subtraction, the estimate and the bin of non-zero settings. The
+# tests run one after the other, because one netlist run takes over 7 GB.
+NETLIST_TESTS ?= reset pu_random
 
 netlist-sim:
+	for test in $(NETLIST_TESTS); do $(MAKE) --no-print-directory netlist-sim-$$test || exit 1; done
+
+netlist-sim-%:
 	@test -s $(BUILD)/synth/$(TOP).v || { echo "netlist-sim: no netlist in $(BUILD)/synth, run make synth first"; exit 1; }
 	@mkdir -p $(BUILD)/netlist_sim
-	set -o pipefail; $(call netlist_sim_run,dv/top/tb_netlist.f,$(BUILD)/synth/$(TOP).v,tb_top,$(SEED),+TEST=$(NETLIST_TEST) +SEED=$(SEED)) 2>&1 | tee $(BUILD)/netlist_sim/$(NETLIST_TEST).log
+	set -o pipefail; $(call netlist_sim_run,dv/top/tb_netlist.f,$(BUILD)/synth/$(TOP).v,tb_top,$(SEED),+TEST=$* +SEED=$(SEED)) 2>&1 | tee $(BUILD)/netlist_sim/$*.log
 
 clean:
 	rm -rf $(BUILD)

@@ -405,6 +405,20 @@ module mzg_cluster
   logic unused_pileup;
   assign unused_pileup = ^{pileup_i.valid, pileup_i.count, pileup_i.bin};
 
+  // ASSERTION STATE
+  // Offsets delivered and not yet read by a subtraction, read only by the assertions below
+  logic offsets_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offsets_waiting_q <= 1'b0;
+    end else if (timing_i.flush || subtract_load) begin
+      offsets_waiting_q <= 1'b0;
+    end else if (pileup_i.valid) begin
+      offsets_waiting_q <= 1'b1;
+    end
+  end
+
   // ASSERTIONS
   // verilog_format: off
   default disable iff (!rst_n);
@@ -428,6 +442,16 @@ module mzg_cluster
   a_offsets_crossing :
   assert property (@(posedge clk) subtract_load |-> pileup_i.tag == stage_side_q[SUBTRACT].tag)
   else $error("pileup offsets of another crossing at the subtraction");
+
+  // The tag repeats every crossing at ORBIT_LEN 1, so each subtraction must also find exactly
+  // one pileup result delivered since the last one.
+  a_offsets_delivered :
+  assert property (@(posedge clk) subtract_load |-> pileup_i.valid || offsets_waiting_q)
+  else $error("subtraction without a pileup result since the last subtraction");
+
+  a_offsets_read_once :
+  assert property (@(posedge clk) pileup_i.valid |-> !offsets_waiting_q)
+  else $error("pileup offsets replaced before the subtraction read them");
 
   a_event_spacing :
   assert property (@(posedge clk) stage_valid_q[1] |=> !stage_valid_q[1] [* FRAME_WORDS - 1])
@@ -489,5 +513,38 @@ module mzg_cluster
       end
     end
   end
+
+  // Cover points
+  // A tower above zero clamped to zero by its ring's offset, and a saturated tower kept under a
+  // nonzero offset
+  function automatic logic towers_clamped(grid_t grid,
+                                          logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0] offsets);
+    logic clamped;
+    clamped = 1'b0;
+    for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+        clamped |= (grid[eta][phi].et != '0) && (grid[eta][phi].et != '1)
+            && (grid[eta][phi].et <= CAL_ET_W'(offsets[eta]));
+      end
+    end
+    return clamped;
+  endfunction
+
+  function automatic logic saturated_kept(grid_t grid,
+                                          logic [ETA_ROWS-1:0][PU_OFFSET_W-1:0] offsets);
+    logic kept;
+    kept = 1'b0;
+    for (int unsigned eta = 0; eta < ETA_ROWS; eta++) begin
+      for (int unsigned phi = 0; phi < PHI_COLS; phi++) begin
+        kept |= (grid[eta][phi].et == '1) && (offsets[eta] != '0);
+      end
+    end
+    return kept;
+  endfunction
+
+  c_subtract_clamp : cover property (@(posedge clk)
+      subtract_load && towers_clamped(grid_q, pileup_i.offsets));
+  c_subtract_saturated : cover property (@(posedge clk)
+      subtract_load && saturated_kept(grid_q, pileup_i.offsets));
 
 endmodule

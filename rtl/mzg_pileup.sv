@@ -448,6 +448,28 @@ module mzg_pileup
     end
   end
 
+  // Cycles left to T(C)+R+1 of the entry's crossing, counted from the phase it took effect
+  // in. The tag repeats at ORBIT_LEN 1, so the apply cycle is also checked by this count.
+  localparam int unsigned DUE_W = $clog2(MAX_SKEW + RELEASE_OFFSET + FRAME_WORDS + 1);
+
+  logic             hold_due_valid_q;
+  logic [DUE_W-1:0] hold_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_due_valid_q <= 1'b0;
+      hold_due_q       <= '0;
+    end else if (hold_new_q && timing_i.running && !timing_i.flush) begin
+      hold_due_valid_q <= 1'b1;
+      hold_due_q       <= DUE_W'(32'(timing_i.align_depth) + RELEASE_OFFSET + FRAME_WORDS - 1
+          - 32'(timing_i.phase));
+    end else if (hold_apply || timing_i.flush || !timing_i.running) begin
+      hold_due_valid_q <= 1'b0;
+    end else if (hold_due_q != '0) begin
+      hold_due_q <= hold_due_q - 1'b1;
+    end
+  end
+
   // ASSERTIONS
   // verilog_format: off
   default disable iff (!rst_n);
@@ -557,6 +579,12 @@ module mzg_pileup
       |-> s1_valid_q && s1_tag_q == hold_crossing_q)
   else $error("pileup entry applied away from stage 2 of its crossing");
 
+  a_apply_on_due :
+  assert property (@(posedge clk)
+      hold_due_valid_q && timing_i.running && !timing_i.flush
+      |-> hold_apply == (hold_due_q == '0))
+  else $error("pileup entry not applied at the end of T(C)+R+1 of its crossing");
+
   a_entry_applied_in_time :
   assert property (@(posedge clk)
       hold_valid_q && timing_i.running |-> ##[0:HOLD_LONGEST] hold_apply)
@@ -589,6 +617,22 @@ module mzg_pileup
   assert property (@(posedge clk)
       hold_take && !hold_room && !bus_ready_q |=> !bus_ready_q && rbus_req_i.valid)
   else $error("a pileup table write was answered while the holding entry was full");
+
+  // Cover points
+  c_bin_0 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(0));
+  c_bin_1 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(1));
+  c_bin_2 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(2));
+  c_bin_3 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(3));
+  c_bin_4 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(4));
+  c_bin_5 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(5));
+  c_bin_6 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(6));
+  c_bin_7 : cover property (@(posedge clk) stage2_load && bin == PU_BIN_W'(7));
+  c_count_zero : cover property (@(posedge clk) stage2_load && s1_count_q == '0);
+  c_count_full : cover property (@(posedge clk) stage2_load && 32'(s1_count_q) == MAX_COUNT);
+  c_write_waits : cover property (@(posedge clk) hold_take && !hold_room && !bus_ready_q);
+  c_apply_flush : cover property (@(posedge clk)
+      hold_apply && timing_i.running && timing_i.flush);
+  c_apply_idle : cover property (@(posedge clk) hold_apply && !timing_i.running);
 
   // verilog_format: on
 
