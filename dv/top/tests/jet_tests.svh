@@ -283,7 +283,8 @@ task automatic jet_start(int align_depth, int seed_thr, bit pu_en, int ht_thr);
   apb_write(A_JET_PU_EN, 32'(pu_en));
   apb_write(A_JET_HT_THR, 32'(ht_thr));
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
 endtask
 
@@ -686,6 +687,10 @@ task automatic test_jet_regs();
   apb_expect(A_JET_HT_THR, 32'h0, 32'hFFFF_FFFF, "JET_HT_THR reset value");
   apb_write(A_JET_SEED_THR, 32'h0, 1);
   apb_expect(A_JET_SEED_THR, 32'h1, 32'hFFFF_FFFF, "JET_SEED_THR after a refused 0");
+  apb_write(A_JET_SEED_THR, 32'h0000_1000, 1);
+  apb_expect(A_JET_SEED_THR, 32'h1, 32'hFFFF_FFFF, "JET_SEED_THR after a refused 0 in bits 11:0 with bit 12 set");
+  apb_write(A_JET_SEED_THR, 32'hFFFF_F000, 1);
+  apb_expect(A_JET_SEED_THR, 32'h1, 32'hFFFF_FFFF, "JET_SEED_THR after a refused 0 in bits 11:0 with bits 31:12 set");
   apb_write(A_JET_SEED_THR, 32'hFFFF_F00C);
   apb_expect(A_JET_SEED_THR, 32'h00C, 32'hFFFF_FFFF, "JET_SEED_THR keeps bits 11:0");
   apb_write(A_JET_SEED_THR, 32'h0000_0077, 1, 4'h3);
@@ -708,7 +713,8 @@ task automatic test_jet_regs();
   apb_write(A_JET_SEED_THR, 32'd3);
   apb_write(A_JET_HT_THR, 32'd0);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
 
   @(negedge clk);
@@ -738,6 +744,7 @@ task automatic test_jet_regs();
       values.push_back(jet_register_value(kind, addr));
       addrs.push_back(addr);
     end
+    wait_for_step();
     chain_at(addrs, values, cycle_at_phase(n, 9 + file_delay), file_delay, done);
     wait_cycles(3 * 9);
     if (n == 3) apb_write(A_JET_SEED_THR, 32'h0, 1);
@@ -789,6 +796,7 @@ task automatic test_jet_masked();
   expect_lanes_locked({48{1'b1}}, "lanes locked again after the masks");
 
   // bad frames carrying saturated towers on the seed's lane and on the lane above it
+  wait_for_step();
   k = sources.abs_of(predictor.cycle) + 6;
   for (int i = 0; i < 4; i++) begin
     sources.set_fault(30, k + 5 * i, (i % 2 == 0) ? FAULT_BIT_ERROR : FAULT_STALE);
@@ -813,7 +821,8 @@ task automatic test_jet_lane2_crc();
   apb_write(A_JET_SEED_THR, 32'd4);
   apb_write(A_JET_PU_EN, 32'd1);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES);
   for (int n = 0; n < 3; n++) begin
     corrupt_lane2 = 4;
@@ -881,7 +890,8 @@ task automatic test_jet_reset();
   apb_write(A_JET_PU_EN, 32'd1);
   apb_write(A_JET_HT_THR, 32'd50);
   start_traffic(40);
-  while (!predictor.running) @(posedge clk);
+  wait_for_step();
+  while (!predictor.running) @(predictor_stepped);
   wait_cycles(JET_ORBIT_CYCLES + 9 * 7 + int'(test_rng.below(9)));
 
   auto_markers = 0;
