@@ -44,7 +44,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step, hadronic sums kept in eighths of a count with no rounding | `unit-feature`, `unit-recip` |
 | Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `agreement-ens1-f`, `formal-model_store`, `formal-crossing` |
 | Top 12 objects by 3x3 ET among those passing a selected working point, in each list | `unit-sorter`, `formal-sorter` |
-| Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both, a registered model window whose swap and cancel are decided from flops | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset`, `formal-model_swap`, `formal-crossing` |
+| Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both, a registered model window whose swap and cancel are decided from flops | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset`, `top-ens_cancel_window`, `formal-model_swap`, `formal-crossing` |
 | Two sorter lists (WP_SEL of ensemble 0, WP_MASK1 of ensemble 1) sharing the 12 objects by OBJ_SPLIT, each list's overflow against its own slots, the split sent on both lanes | `top-ens_split`, `top-ens_wp_mask`, `top-ens_overflow`, `top-ens_lane1_crc` |
 | Total ET, HT and missing ET with a 16-iteration CORDIC | `unit-energy_sums`, `met-accuracy` |
 | Jet finder on the corrected grid: seeds by the largest key in a 9x9 window with phi wrap, raw sum of 81 towers less the three lowest of four 3x9 donut strips (JET_PU_EN), the seven highest jets, count to 30, overflow and jet HT over every counted jet, streamed three rows a cycle with a crossing tag on every buffered row | `unit-jet`, `formal-jet_merge`, `sva-jet_merge`, `top-jet_flat_below`, `top-jet_flat_above`, `top-jet_edges`, `top-jet_lattice`, `top-jet_compact`, `top-jet_saturate`, `top-jet_regs`, `top-jet_masked`, `top-jet_reset` |
@@ -93,7 +93,7 @@ Outside CI: `make synth` synthesizes the whole block and prints its worst paths,
 test, and a pileup test that writes the ring offsets, bin edges and tower threshold),
 `make pnr` lays out the units named in `PNR_UNITS` and checks each routed netlist against its
 RTL (`make pnr-<unit>` for one unit, `make pnr-eq-<unit>` for the check alone),
-`make mutant-proofs` reruns the six equivalence proofs of the mutation table,
+`make mutant-proofs` reruns the eight equivalence proofs of the mutation table,
 `make formal-planted` runs the proofs against deliberate faults, `make formal-crossing-cover`
 runs the cover tasks of the crossing proof, and `make planted-tag` runs
 top-level tests on copies of the RTL with deliberate faults (the tag fault, the jet delay line
@@ -124,12 +124,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
 | Synthesis, whole block with both ensembles, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 4,064,147 cells, 447,793 registers, area 486,946 um^2, clock missed by 17 ps by the tool's layout estimate (latest path from the model store's read-data flop `rsp_rdata_q[14]` to its port, within the 3% by which layouts part from the estimate; see the known issues), worst endpoint -774 ps before buffering (the feature builder's second moments), 761 s CPU and 4.5 GB with the tree engines and model stores kept as modules; the pileup stages meet the clock in the estimate with 1,096 ps or more to spare by ideal clocks (`make synth-paths`) | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.3 netlist of `make synth` (4,064,147 cells), with the memory macro models and all three lanes compared: test `reset` compared 1,716 frames and passed 14,683 checks (the control outputs known after reset among them), 0 failed; test `pu_random`, which writes the ring offsets, bin edges, tower threshold and ring mask, compared 310 frames, each also against the worked correction with N and the bin, and passed 3,195 checks, 0 failed. Each test ran alone (`make netlist-sim-reset`, `make netlist-sim-pu_random`), and a run of the whole target was stopped after 35 minutes in `reset` without a verdict | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 64 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, less 9 whose lines changed): 56 killed, 6 proved equivalent, 2 waived (m63, a lint sink, and m95, see the known issues), in the CI run below | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.77% of lines (4,356 of 4,366), 98.82% of branches (672 of 680), 161 of 161 cover points hit, in the CI run below | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership and the jet finder's top-seven merge proved by k-induction (depths 8, 4, 4, 4, 3, 4), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
-| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 20 cycles (2,592 s); the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
+| Mutation table | 30 faults, at most two waived | 72 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, less 11 whose lines changed): 63 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
+| Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 8, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 20 cycles (2,592 s), each time from release 1.2 on a loaded machine, and the whole target 1,650 s in this release's CI run; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 36.6 minutes (2,198 s): 154 of 154 test targets, 8 proofs and 64 mutation rows passed; the top-level Verilator build took 700 s of it | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 32.5 minutes (1,949 s), 195 CPU minutes (184.5 user, 10.7 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 559 s of it | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -281,27 +281,30 @@ Timing closure and layout:
 
 Verification:
 
-- CI misses its half hour: `.ci/run` took 36.6 minutes (2,198 s) on the 8-core machine with
-  the jet tests in, against 41.2 minutes for release 1.1. The schedule now starts the top-level
-  Verilator build beside lint and elaboration and runs the tests one a core, up to six at a
-  time, below the build's priority, with the proofs and mutants below the tests'. The largest
-  costs are the regmap bench's Verilator build (872 s), the top-level Verilator build (700 s),
-  the tree bench's Verilator build (532 s), the Verilator ensemble test `vl-top-ens_swap`
-  (455 s) and the simulator's top-level tests. From per-target CPU times a machine of two
-  cores was estimated at 2 h 25 min with the jet tests (an estimate, not a run;
-  `dv/top/README.rst` gives the figures), past the 2-hour limit. Two earlier runs of this
-  release's work were stopped: the first after two bench failures (the energy sums bench's
-  configuration literal, and a Verilator fault on the tree bench's reference to an enum
-  member through an instance), the second after the top-level Verilator build spent more than
-  30 minutes on one jet test whose loops over forty crossings Verilator had unrolled into
-  forty grid copies. Both are mended.
-- A monitor test read the model at a rising edge before the predictor's step, so the two
-  simulators compared a different number of frames in `top-mon_play` and `top-mon_out`. The
-  monitor waits and the closing counts now wait for the predictor's step, and both simulators
-  give the same counts on the eight monitor tests, `top-ens_swap`, `top-ens_joint_entry` and
-  `top-clean_a0`. Four other waits in `tests/top_tests.svh` and `tests/ensemble_tests.svh`
-  (`swap_soon` among them) still read the model at a rising edge; their counts agreed
-  wherever both simulators were compared, but they were not changed.
+- CI runs 32.5 minutes (1,949 s) on the 8-core machine with the pileup tests in, against
+  the half hour, and 36.6 minutes for release 1.2. Its CPU time fell from 218 to 195 minutes,
+  so a machine of two cores needs at least 98 minutes with both cores busy throughout, an
+  estimate from the run's CPU time and not a run. The test runner writes each target's wall,
+  user and system seconds to `logs/times.txt` under the build folder: the tests took 138.3
+  CPU minutes and the proofs 31.0, and the top-level Verilator build, lint, elaboration,
+  mutants and coverage the rest. The largest single costs are the regmap bench's Verilator
+  build (871 s wall, 393 s CPU), the tree bench's (542 s, 191 s), the top-level Verilator
+  build (559 s wall), `formal-crossing` (1,033 s CPU) and the simulator's ensemble tests.
+- The regmap and top-level benches still take longer to build than a few minutes of CPU.
+  Every unit is now compiled once for all its instances (`dv/mzg_top.vlt`), the regmap bench
+  queues its accesses for one bus process, and the top-level bench's common tasks are no
+  longer inlined, which cut their C++ from 118.8 to 78.3 MB and from 147.8 to 105.6 MB with
+  every check, cover point and coverage point unchanged. The regmap build went from 389 to
+  364 s of CPU when both were built side by side, because Verilator's own step and single
+  large units (the cluster finder about 17 MB, the model store 12.9 MB) dominate, and the
+  top-level build from about 1,250 to 790 s of CPU in its C++ compile. Verilator's
+  `--unroll-count 1` cut the regmap build to about 224 s of CPU but changed which loop bodies
+  coverage counts, so it is not used.
+- Top-level tests read the reference model after the predictor's step in every wait, the
+  monitor waits, `swap_soon`, the pileup tests' waits and the waits planned from the model's
+  cycle among them, because a read at the rising edge gave `top-mon_play` a different frame
+  count in the two simulators. In the CI run of the results table every one of the 61 top-level tests gave
+  the same check count in both simulators.
 - Model A's training settings (at least 200 candidates per leaf, learning rate 0.1) and the
   working-point placement rule (halfway between the score at the efficiency cut and the next
   lower score the ensemble produces) were chosen after a first agreement run missed the
@@ -391,7 +394,7 @@ Verification:
   with invariants on the two stores' swap state, each also a concurrent assertion of `make
   sva-crossing`. Both lists leaving together is not a joint swap property and is checked to
   a bound of 20 cycles only, because no invariant keeps the sorters in step. `make
-  formal-crossing` took 2,597 s on a loaded machine and runs in CI.
+  formal-crossing` took 1,650 s in the CI run of the results table and runs in CI.
 - The crossing proof's cover tasks (`make formal-crossing-cover`) are not part of `make
   formal`: each reached its first cover points at step 17 and then ran for more than 25
   minutes without reaching the rest, so they have no verdict. The other proofs' covers run in
@@ -439,4 +442,6 @@ Verification:
   went on from its placement (`make pnr-resume-mzg_feature`), 1,846 s of layout in all.
 - The reference stand-in (`make top-ref-<test>`) gives the counter window two wait states and
   the monitor window four, which the specification does not state in cycles, so those are
-  not compared with the block. Every top-level test passes on the stand-in.
+  not compared with the block. All 61 top-level tests passed on the stand-in in the run that
+  brought the cancel window, and `top-ref-ens_overflow` and `top-ref-jet_regs` were not run
+  again after their split-0 and JET_SEED_THR cases were added.
