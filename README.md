@@ -442,9 +442,8 @@ Verification:
   at eta 0 to 4 and 19 to 23 keep part of their pileup, because their outer strips lie outside
   the grid (`make jet-pileup`: +10 to +78 GeV under flat pileup at the edges). The
   specification states both with worked cases, and the rule is kept (review row J4).
-- The jet finder, the swap unit, the store stand-in, the register file and the monitoring
-  block were laid out once each for release 1.2, on a machine shared with other runs. The
-  feature builder's layout was stopped by the kernel for memory in clock-tree synthesis and
+- The units of release 1.3 were laid out once each, up to three at a time on a machine
+  shared with other runs. The feature builder's release 1.2 layout was stopped by the kernel for memory in clock-tree synthesis and
   went on from its placement (`make pnr-resume-mzg_feature`), 1,846 s of layout in all.
 - The reference stand-in (`make top-ref-<test>`) gives the counter window two wait states and
   the monitor window four, which the specification does not state in cycles, so those are
