@@ -143,10 +143,9 @@ monitoring block were laid out again for release 1.3, on a machine shared with o
 other rows are from earlier releases, whose units' RTL release 1.3 did not change. The full-size model store was laid out last, on the tree engine's die and pin layers.
 After their layouts the cluster finder and the pileup unit gained concurrent assertions,
 cover points and two registers that only those assertions read. With the assertions left
-out, the pileup unit's RTL before and after was proved equal by Yosys' equivalence passes
-(4,309 points, 56 s), so its layout stands for the new RTL. The same check of the cluster
-finder (86,430 points) had not finished at this release, and that its layout stands rests on
-the change adding no line outside its assertion section.
+out, each unit's RTL before and after was proved equal by Yosys' equivalence passes (the
+pileup unit 4,309 points in 56 s, the cluster finder 86,430 points in 75 minutes), in runs
+outside the make targets, so both layouts stand for the new RTL.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
