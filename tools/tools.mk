@@ -10,14 +10,18 @@ EQCHECK  ?= eqcheck
 # a run on one thread took less CPU time and less wall time than one on the default threads.
 POPPY_THREADS ?= 1
 
+# Build threads of one run. With six tests side by side on the loaded machine, two build threads
+# took less CPU time than the default threads, and the batch took no longer.
+POPPY_BUILD_THREADS ?= 2
+
 # $(1) file list, $(2) top module, $(3) seed, $(4) extra options
 define sim_run
-$(POPPY) sim --threads $(POPPY_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
+$(POPPY) sim --threads $(POPPY_THREADS) --build-threads $(POPPY_BUILD_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
 endef
 
 # $(1) file list, $(2) top, $(3) seed, $(4) module started from a random state
 define sim_run_random_state
-$(POPPY) sim --threads $(POPPY_THREADS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+$(POPPY) sim --threads $(POPPY_THREADS) --build-threads $(POPPY_BUILD_THREADS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 endef
 
 # $(1) file list, $(2) top, $(3) simulation models of memory macros, read as trusted, $(4) the
