@@ -7,6 +7,9 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 40
+# The cover traces are written by simulating each witness, because the solver's own VCD dump
+# took most of the task. Measured side by side, the task fell from 108 s to 44 s of CPU.
+cover: vcd_sim on
 
 [engines]
 smtbmc bitwuzla

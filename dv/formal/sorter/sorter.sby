@@ -7,6 +7,9 @@ cover: mode cover
 # The reset clears the mask history, so the first list with a passing candidate leaves after
 # about 14 steps
 cover: depth 16
+# The cover traces are written by simulating each witness, because the solver's own VCD dump
+# took much of the task. Measured side by side, the task fell from 39 s to 23 s of CPU.
+cover: vcd_sim on
 prove: mode prove
 prove: depth 4
 
