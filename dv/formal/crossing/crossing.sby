@@ -21,7 +21,10 @@ cover_tasks: mode cover
 cover_tasks: depth 30
 
 [engines]
-smtbmc bitwuzla
+# Yices ran the 20 steps of the list bound in 86 s of CPU for the whole task, where bitwuzla
+# took 204 s, measured side by side
+bmc_lists: smtbmc yices
+~bmc_lists: smtbmc bitwuzla
 
 [script]
 # Each ensemble's crossing properties, the joint swap and the lists are checked as tasks of
