@@ -48,10 +48,15 @@ def main():
             continue
         sby_file = prepare.prepare(stock_sby, work, {name: copy})
         # The verdict needs no waveform, and the crossing proof wrote its induction trace for
-        # more than 15 minutes after the failure was known, so traces stay off.
+        # more than 15 minutes after the failure was known, so traces stay off. An abc engine
+        # names the failed assertion only from a replayed trace, so those proofs keep the trace
+        # and have it written by simulating the witness, which takes seconds.
         sby_text = sby_file.read_text()
-        if not re.search(r"^vcd\s", sby_text, re.M):
-            sby_file.write_text(sby_text.replace("[options]\n", "[options]\nvcd off\n", 1))
+        engines = re.search(r"^\[engines\]\n(.*?)\n\n", sby_text, re.M | re.S)
+        uses_abc = engines and re.search(r"^(\S+:\s*)?abc\s", engines.group(1), re.M)
+        trace_option = "vcd_sim on" if uses_abc else "vcd off"
+        if not re.search(r"^vcd(_sim)?\s", sby_text, re.M):
+            sby_file.write_text(sby_text.replace("[options]\n", f"[options]\n{trace_option}\n", 1))
 
         # The first task that is not the cover run is the proof (prove, or bmc for a bound)
         tasks = re.search(r"^\[tasks\]\n(.*?)\n\n", sby_file.read_text(), re.M | re.S)

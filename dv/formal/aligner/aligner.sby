@@ -9,7 +9,11 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+# abc bmc3 checks the same 23 steps in 59 s of CPU for the whole task, where smtbmc with yices
+# took 204 s, measured side by side. It does not check that the assumptions can be met. The
+# cover task, still on smtbmc, makes that check to its depth of 20.
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
