@@ -89,7 +89,7 @@ package mzg_ref_pkg;
   endfunction
 
   // CHECK CODES
-  function automatic bit [15:0] crc16_bits(bit [15:0] crc, bit [31:0] value, int width);
+  function automatic bit [15:0] crc16_bits(bit [15:0] crc, bit [31:0] value, int width);  /*verilator no_inline_task*/
     bit [15:0] c;
     bit        feedback;
     c = crc;
@@ -102,7 +102,7 @@ package mzg_ref_pkg;
   endfunction
 
   // CRC-16 of a nine-word frame checked as crossing n
-  function automatic bit [15:0] frame_crc(int n, bit [31:0] words[9]);
+  function automatic bit [15:0] frame_crc(int n, bit [31:0] words[9]);  /*verilator no_inline_task*/
     bit [15:0] c;
     c = crc16_bits(16'hFFFF, {20'h0, n[11:0]}, 16);
     for (int j = 0; j < 8; j++) c = crc16_bits(c, words[j], 32);
@@ -268,7 +268,7 @@ package mzg_ref_pkg;
   endclass
 
   // Calibrated ET of one raw tower on eta ring r
-  function automatic int calibrate(mzg_ref_regs regs, int r, bit [9:0] et);
+  function automatic int calibrate(mzg_ref_regs regs, int r, bit [9:0] et);  /*verilator no_inline_task*/
     int bin;
     longint value;
     if (et == 10'd1023) return 4095;
@@ -282,7 +282,7 @@ package mzg_ref_pkg;
   // Towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, over the lanes
   // the gate keeps
   function automatic int pileup_count(mzg_ref_regs regs, bit [31:0] lane_words[REF_LANES][8],
-                                      bit lane_good[REF_LANES]);
+                                      bit lane_good[REF_LANES]);  /*verilator no_inline_task*/
     int count;
     count = 0;
     for (int l = 0; l < REF_LANES; l++) begin
@@ -430,7 +430,7 @@ package mzg_ref_pkg;
     function void build_grid(mzg_ref_regs regs);
       int lane;
       bit [15:0] raw;
-      for (int q = 0; q < REF_QUADS; q++) begin
+      for (int q = 0; q < REF_QUADS; q++) begin  /*verilator unroll_disable*/
         for (int p = 0; p < 12; p++) begin
           lane = 12 * q + p;
           for (int j = 0; j < 8; j++) begin

@@ -188,7 +188,7 @@ package mzg_tb_pkg;
 
   // Nine words of lane l for crossing tag n from a grid
   function automatic void lane_frame(int lane, int n, bit [15:0] grid[REF_ETA][REF_PHI],
-                                     bit [7:0] fe_status, output bit [31:0] w[9]);
+                                     bit [7:0] fe_status, output bit [31:0] w[9]);  /*verilator no_inline_task*/
     int q;
     int p;
     q = lane / 12;
@@ -335,7 +335,7 @@ package mzg_tb_pkg;
           lane_frame(lane, shifted, grids[k], 8'(rng.next()), w);
         end
         default: begin
-          if (hot_faults && f != FAULT_NONE && f != FAULT_WORD_SLIP && f != FAULT_EARLY_SLIP) begin
+          if (hot_faults && f != FAULT_NONE && f != FAULT_WORD_SLIP && f != FAULT_EARLY_SLIP) begin  /*verilator unroll_disable*/
             for (int e = 0; e < REF_ETA; e++)
               for (int p = 0; p < REF_PHI; p++) hot[e][p] = tower(1023, 7, 1, 0);
             lane_frame(lane, n, hot, 8'(rng.next()), w);
@@ -478,6 +478,13 @@ package mzg_tb_pkg;
     bank.wp[2] = {1'b0, 17'h0FFFF};
     bank.wp[3] = {1'b1, 17'h0FFFF};
     for (int t = 0; t < REF_TREES; t++) bank.node[t*31][20] = t[0];
+  endfunction
+
+  // Grid of every crossing with this tag. A whole-grid copy becomes one assignment per tower in
+  // the compiled bench, so the tests copy through this one function instead of inline.
+  function automatic void plan_grid(mzg_link_sources sources, int tag, bit [15:0] grid[REF_ETA][REF_PHI]);
+    /*verilator no_inline_task*/
+    sources.planned[tag] = grid;
   endfunction
 
 endpackage

@@ -853,7 +853,7 @@ module tb_top;
     if (diff == 0) return;
     for (int l = 0; l < REF_LANES; l++) begin
       int sum;
-      sum = 0;
+      sum = 0;  /*verilator unroll_disable*/
       for (int half = 0; half < 2; half++)
         for (int j = 0; j < 8; j++) begin
           int et;
@@ -891,7 +891,7 @@ module tb_top;
 
   // A test woken by a rising edge may run before the predictor steps for that edge, and the
   // simulators order the two differently. A test that reads the model there waits for the step.
-  task automatic wait_for_step();
+  task automatic wait_for_step();  /*verilator no_inline_task*/
     if (clk === 1'b1 && predictor_step_time != $time) @(predictor_stepped);
   endtask
 

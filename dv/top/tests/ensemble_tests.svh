@@ -54,7 +54,7 @@ function automatic void note_ensemble_cover(mzg_ref_out e);
   for (int l = 0; l < 2; l++) if (x.list_count[l] > 0) ens_list_frames[l]++;
   for (int en = 0; en < REF_ENSEMBLES; en++) begin
     mzg_ref_bank bank;
-    bank = predictor.stores[en].banks[x.bank_index[en]];
+    bank = predictor.stores[en].banks[x.bank_index[en]];  /*verilator unroll_disable*/
     for (int c = 0; c < REF_CANDS; c++) begin
       if (!x.cand_valid[c] || !x.bank_valid[en]) continue;
       if (x.score[en][c][1] != 0) cover_score1_used = 1'b1;

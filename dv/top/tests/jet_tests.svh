@@ -143,7 +143,7 @@ endfunction
 // The grid being planned, one crossing at a time
 bit [15:0] jet_grid[REF_ETA][REF_PHI];
 
-function automatic void grid_fill(int raw);
+function automatic void grid_fill(int raw);  /*verilator no_inline_task*/
   for (int eta = 0; eta < REF_ETA; eta++)
     for (int phi = 0; phi < REF_PHI; phi++) jet_grid[eta][phi] = tower(raw, 0, 0, 0);
 endfunction
@@ -154,13 +154,13 @@ function automatic void grid_put(int eta, int phi, int raw);
 endfunction
 
 // a centre tower with the eight around it, as in the specification's compact jets
-function automatic void grid_compact(int eta, int phi, int centre, int ring);
+function automatic void grid_compact(int eta, int phi, int centre, int ring);  /*verilator no_inline_task*/
   for (int de = -1; de <= 1; de++)
     for (int dp = -1; dp <= 1; dp++) grid_put(eta + de, phi + dp, (de == 0 && dp == 0) ? centre : ring);
 endfunction
 
 // a 9 by 9 window whose centre is the largest tower
-function automatic void grid_window(int eta, int phi, int centre, int rest);
+function automatic void grid_window(int eta, int phi, int centre, int rest);  /*verilator no_inline_task*/
   for (int de = -REF_JET_HALF; de <= REF_JET_HALF; de++)
     for (int dp = -REF_JET_HALF; dp <= REF_JET_HALF; dp++)
       grid_put(eta + de, phi + dp, (de == 0 && dp == 0) ? centre : rest);
@@ -339,7 +339,7 @@ task automatic test_jet_flat_below();
       grid_put(0, 4 * (tag - 24), 150 + tag + FLAT_K);
       grid_put(REF_ETA - 1, 4 * (tag - 24) + 16, 170 + tag + FLAT_K);
     end
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(4, 16, 1, 0);
   jet_collect();
@@ -372,7 +372,7 @@ task automatic test_jet_flat_above();
     with_jet[tag] = tag >= 10 && tag < 30;
     grid_fill(k[tag]);
     if (with_jet[tag]) grid_put(12, 16, 300 + k[tag]);
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(6, 4, 1, 0);
   for (int pass = 0; pass < 2; pass++) begin
@@ -438,7 +438,7 @@ task automatic test_jet_edges();
       11: grid_put(0, 0, 90);
       default: ;
     endcase
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(8, 10, 1, 0);
   jet_collect();
@@ -505,7 +505,7 @@ task automatic test_jet_lattice();
   for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     grid_lattice(40 + tag);
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(3, 1, 0, 0);
   for (int pass = 0; pass < 2; pass++) begin
@@ -545,7 +545,7 @@ task automatic test_jet_status_cycle();
   for (int tag = 0; tag < jet_crossings; tag++) begin
     grid_fill(0);
     grid_lattice(40 + tag);
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(4, 1, 1, 0);
   jet_status_cycle(JET_STATUS_DELAY + 1, 0);
@@ -565,7 +565,7 @@ task automatic test_jet_compact();
       2: for (int i = 0; i < 3; i++) grid_compact(5 + 5 * i, 12, 100, 20);
       default: for (int i = 0; i < 3; i++) grid_compact(8, 30 + 5 * i, 100, 20);
     endcase
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(2, 10, 1, 0);
   for (int pass = 0; pass < 2; pass++) begin
@@ -622,7 +622,7 @@ task automatic test_jet_saturate();
         grid_window(16, 20, 1023, 1022);
       end
     endcase
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   jet_start(5, 1, 1, 0);
   for (int pass = 0; pass < 2; pass++) begin
@@ -778,7 +778,7 @@ task automatic test_jet_masked();
         ring = ((de < 0 ? -de : de) > (dp < 0 ? -dp : dp)) ? (de < 0 ? -de : de) : (dp < 0 ? -dp : dp);
         grid_put(12 + de, 22 + dp, (ring == 0) ? 300 + tag : (ring == 1) ? 150 : 60);
       end
-    sources.planned[tag] = jet_grid;
+    plan_grid(sources, tag, jet_grid);
   end
   sources.hot_faults = 1;
   jet_start(4, 5, 1, 0);

@@ -71,7 +71,7 @@ task automatic pu_study_read_crossings(string path, output int count);
         grid[eta][phi] = value;
       end
     end
-    sources.planned[PU_STUDY_LEAD + n] = grid;
+    plan_grid(sources, PU_STUDY_LEAD + n, grid);
   end
   $fclose(fd);
 endtask

@@ -497,7 +497,7 @@ function automatic bit [31:0] pu_word(longint abs, int lane, int word);
   return pu_frames[abs][9 * lane + word];
 endfunction
 
-function automatic void pu_expect_estimate(longint abs, int count, int bin, string what);
+function automatic void pu_expect_estimate(longint abs, int count, int bin, string what);  /*verilator no_inline_task*/
   bit [31:0] flags;
   if (!pu_have_frame(abs, what)) return;
   flags = pu_word(abs, 1, 6);
@@ -506,7 +506,7 @@ function automatic void pu_expect_estimate(longint abs, int count, int bin, stri
                   what, abs, sources.tag_of(abs), flags, flags[31:22], flags[12:10], count, bin));
 endfunction
 
-function automatic void pu_expect_word(longint abs, int lane, int word, bit [31:0] expected, string what);
+function automatic void pu_expect_word(longint abs, int lane, int word, bit [31:0] expected, string what);  /*verilator no_inline_task*/
   bit [31:0] seen;
   if (!pu_have_frame(abs, what)) return;
   seen = pu_word(abs, lane, word);
@@ -554,7 +554,7 @@ function automatic void pu_ramp();
     for (int i = 0; i < pu_towers; i++) pu_lane_put(l, i, i + 1);
 endfunction
 
-function automatic int pu_ramp_count(int thr, bit [23:0] rings);
+function automatic int pu_ramp_count(int thr, bit [23:0] rings);  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int r = 0; r < pu_rings; r++)
@@ -564,7 +564,7 @@ function automatic int pu_ramp_count(int thr, bit [23:0] rings);
 endfunction
 
 // Total ET of the ramp with one offset per ring
-function automatic int pu_ramp_total(int offsets[REF_ETA]);
+function automatic int pu_ramp_total(int offsets[REF_ETA]);  /*verilator no_inline_task*/
   int total;
   total = 0;
   for (int r = 0; r < pu_rings; r++)
@@ -577,7 +577,7 @@ function automatic int pu_ramp_total(int offsets[REF_ETA]);
 endfunction
 
 function automatic void pu_plan_all();
-  for (int tag = 0; tag < pu_crossings; tag++) sources.planned[tag] = pu_grid;
+  for (int tag = 0; tag < pu_crossings; tag++) plan_grid(sources, tag, pu_grid);
 endfunction
 
 // HELPERS
@@ -842,7 +842,7 @@ task automatic test_pu_ring_offsets();
       for (int eta = 14; eta < pu_rings; eta++)
         for (int phi = 0; phi < pu_columns; phi++) pu_put(eta, phi, 3, 0);
     pu_cluster(pu_cluster_row(tag), pu_cluster_column(tag));
-    sources.planned[tag] = pu_grid;
+    plan_grid(sources, tag, pu_grid);
   end
   bank = new();
   pu_feature_model(bank);
@@ -931,7 +931,7 @@ task automatic test_pu_saturated();
   pu_begin();
   for (int tag = 0; tag < pu_crossings; tag++) begin
     pu_saturated_grid(tag % 2 == 1);
-    sources.planned[tag] = pu_grid;
+    plan_grid(sources, tag, pu_grid);
   end
   bank = new();
   pass_all_model(test_rng, bank);
@@ -1130,7 +1130,7 @@ task automatic test_pu_bins();
   pu_begin();
   for (int tag = 0; tag < pu_crossings; tag++) begin
     pu_counted_grid(pu_bin_counts[tag], 5, 4);
-    sources.planned[tag] = pu_grid;
+    plan_grid(sources, tag, pu_grid);
   end
   apb_write(PU_A_TOWER_THR, 32'd5);
   for (int r = 0; r < pu_rings; r++) begin
@@ -1186,7 +1186,7 @@ endtask
 // edge 0 is 90 from before the first marker.
 function automatic void pu_ramp_expect(longint abs, int thr, bit [23:0] rings, int edges[PU_NUM_EDGES],
                                        int bin7[REF_ETA], string what);
-  int count;
+  int count;  /*verilator no_inline_task*/
   int bin;
   int offsets[REF_ETA];
   count = pu_ramp_count(thr, rings);
@@ -1587,7 +1587,7 @@ task automatic test_pu_latency();
       for (int tag = 0; tag < pu_crossings; tag++) begin
         grid_fill(0);
         grid_lattice(40 + tag);
-        sources.planned[tag] = jet_grid;
+        plan_grid(sources, tag, jet_grid);
       end
       wait_cycles(PU_ORBIT_CYCLES);
       jet_status_cycle(PU_SPEC_L - 1, 0);

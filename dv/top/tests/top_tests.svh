@@ -1229,7 +1229,7 @@ function automatic void check_calib_chain(bit write[$], int unsigned addr[$], bi
                                           int access[$], bit [31:0] rdata[$], bit err[$],
                                           bit [31:0] start[int unsigned], bit running, longint p0, int depth,
                                           longint flush, int new_depth);
-  longint      pending;
+  longint      pending;  /*verilator no_inline_task*/
   int unsigned written_addr[$];
   bit [31:0]   written_value[$];
   longint      written_apply[$];
