@@ -305,6 +305,13 @@ Verification:
   top-level build from about 1,250 to 790 s of CPU in its C++ compile. Verilator's
   `--unroll-count 1` cut the regmap build to about 224 s of CPU but changed which loop bodies
   coverage counts, so it is not used.
+  The top-level bench's own loops and helpers were reshaped as well (`dv/top/README.rst`),
+  which cut its C++ from 105.6 to 90.0 MB (the top scope and the bench packages from 31.0 to
+  15.3 MB) with the block's units unchanged. `make vl-top-build` with NPROC=2 took 990 s of
+  CPU before and 642 and 693 s in two builds after. They ran one after the other on a shared
+  machine at a load of 20 to 39, not side by side, so the figures carry that load. Eleven
+  top-level tests (`make vl-top-<name>`) gave the same check counts and coverage data as
+  before and took 5 to 7% less CPU, run side by side with the old bench.
 - Top-level tests read the reference model after the predictor's step in every wait, the
   monitor waits, `swap_soon`, the pileup tests' waits and the waits planned from the model's
   cycle among them, because a read at the rising edge gave `top-mon_play` a different frame
