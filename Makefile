@@ -42,6 +42,7 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
 VL_CONFIG_regmap := $(VL_BLOCK_CONFIG) dv/unit/regmap/tb_regmap.vlt
+VL_CONFIG_cluster := dv/unit/cluster/tb_cluster.vlt
 VL_TOP_CONFIG   := $(VL_BLOCK_CONFIG) dv/top/tb_top.vlt
 COV_DIR        := $(BUILD)/coverage
 # model_selftest checks only the reference model, so its data is not merged

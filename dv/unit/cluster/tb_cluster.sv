@@ -203,6 +203,7 @@ module tb_cluster;
   int failed = 0;
 
   task automatic fail(string message);
+    /*verilator no_inline_task*/
     failed++;
     $error("cycle %0d: %s", cycle, message);
   endtask
@@ -286,6 +287,7 @@ module tb_cluster;
   int next_tag = 0;
 
   function automatic mzg_cal_word_t crossing_word(crossing_t x, int word);
+    /*verilator no_inline_task*/
     mzg_cal_word_t w = '0;
     w.valid = 1'b1;
     w.word  = WORD_IDX_W'(word);
@@ -432,6 +434,7 @@ module tb_cluster;
 
   // Queues stim and returns at once.
   task automatic queue_crossing();
+    /*verilator no_inline_task*/
     pending.push_back(stim);
     queued++;
   endtask
@@ -470,6 +473,7 @@ module tb_cluster;
   // Compares the reference's seeds of quadrant q with a list worked out by hand.
   task automatic expect_seeds(string name, result_t r, int q, int positions[$],
                               bit overflow = 1'b0);
+    /*verilator no_inline_task*/
     bit ok = (r.overflow[q] == overflow);
     for (int n = 0; n < MAX_SEEDS; n++) begin
       if (n < positions.size() / 2) begin
@@ -485,6 +489,7 @@ module tb_cluster;
   endtask
 
   task automatic expect_no_seeds(string name, result_t r, int q);
+    /*verilator no_inline_task*/
     int none[$];
     expect_seeds(name, r, q, none);
   endtask
