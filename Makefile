@@ -39,6 +39,12 @@ VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1
 VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench gets a faster model because its tests run longest
 VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The tree bench spent most of its CPU time in the run, in the four engines' logic. At -O1 its
+# run took a fifth of the time at -O0, for about 30 s more of compilation.
+VL_OPT_tree    := $(VL_TOP_OPT)
+# The DFG passes took half of Verilator's own step on the cluster bench, and without them its C++
+# is smaller and its coverage the same
+VL_FLAGS_cluster := -fno-dfg
 # Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
 VL_CONFIG_regmap := $(VL_BLOCK_CONFIG) dv/unit/regmap/tb_regmap.vlt
@@ -132,7 +138,7 @@ unit-%:
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(or $(VL_OPT_$*),$(VL_UNIT_OPT)) $(VL_FLAGS_$*) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
 	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
 top-random-%:
