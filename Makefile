@@ -45,10 +45,12 @@ VL_OPT_tree    := $(VL_TOP_OPT)
 # The DFG passes took half of Verilator's own step on the cluster bench, and without them its C++
 # is smaller and its coverage the same
 VL_FLAGS_cluster := -fno-dfg
-# Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
+# Benches of the whole block, and the feature bench with its four lanes, compile each unit once
+# (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
 VL_CONFIG_regmap := $(VL_BLOCK_CONFIG) dv/unit/regmap/tb_regmap.vlt
 VL_CONFIG_cluster := dv/unit/cluster/tb_cluster.vlt
+VL_CONFIG_feature := $(VL_BLOCK_CONFIG)
 VL_TOP_CONFIG   := $(VL_BLOCK_CONFIG) dv/top/tb_top.vlt
 COV_DIR        := $(BUILD)/coverage
 # model_selftest checks only the reference model, so its data is not merged
