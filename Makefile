@@ -46,8 +46,7 @@ VL_OPT_tree    := $(VL_TOP_OPT)
 # is smaller and its coverage the same
 VL_FLAGS_cluster := -fno-dfg
 # The reorder pass took 60 % of Verilator's own step on the jet bench, and without it the C++ is
-# as large and the coverage the same. It stays on for the cluster bench, whose random crossings
-# change with the order of its inlined $urandom calls.
+# as large and the coverage the same
 VL_FLAGS_jet := -fno-reorder
 # Benches of the whole block, and the feature bench with its four lanes, compile each unit once
 # (dv/mzg_top.vlt)

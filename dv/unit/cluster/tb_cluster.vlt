@@ -5,7 +5,8 @@
 // update the bench's tallies and queues, which Verilator reports as an error in a task that is
 // not inlined.
 //
-// The stimulus functions (clear_stim, put, random_stim, random_offsets) stay inlined. Verilator
-// reorders the inlined statements of an unrolled call, and with them the $urandom draws, so a
-// call compiled once draws the numbers in another order and the random crossings change.
+// The stimulus functions (clear_stim, put, random_stim, random_offsets) stay inlined. In the
+// inlined copies of an unrolled loop Verilator moves some $urandom draws out of source order
+// (the random tower fields of test_pileup among them). Compiled once, the calls keep the source
+// order, which changes every random crossing after that test and the check count.
 lint_off -rule IMPURE -file "*dv/unit/cluster/tb_cluster.sv"
