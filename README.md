@@ -305,6 +305,22 @@ Verification:
   top-level build from about 1,250 to 790 s of CPU in its C++ compile. Verilator's
   `--unroll-count 1` cut the regmap build to about 224 s of CPU but changed which loop bodies
   coverage counts, so it is not used.
+- The tree, cluster, feature and jet benches now take 115, 87, 60 and 84 s of CPU against 172,
+  152, 78 and 103 s before (`make vl-unit-tree`, `make vl-unit-cluster`, `make
+  vl-unit-feature`, `make vl-unit-jet`, each built beside its former version with one compile
+  job). Their check counts are unchanged, and so is their coverage data, apart from line
+  numbers in the cluster bench's own records, which moved with its added lines. The tree bench
+  spent most of its time in the run, in the four engines' logic, and is compiled at -O1, which
+  took its run from 108 to 20 s. The cluster bench's unrolled test loops held a copy of every
+  task they call, so its checking helpers, the driver's word builder and the queueing task are
+  compiled once, and Verilator's DFG passes are left out. Its C++ went from 39 to 24 MB, and
+  most of what remains is the cluster finder itself. The feature bench compiles each unit once
+  for its four lanes (28 to 14 MB of C++), and the jet bench is verilated without the reorder
+  pass, which took most of the time of its Verilator step.
+- The cluster bench's random crossings depend on how Verilator inlines its stimulus functions.
+  In the inlined copies of an unrolled loop some `$urandom` draws leave source order, and with
+  the stimulus functions compiled once the bench drew other crossings and counted 763 checks
+  instead of 773. Those functions therefore stay inlined (`dv/unit/cluster/tb_cluster.vlt`).
 - Top-level tests read the reference model after the predictor's step in every wait, the
   monitor waits, `swap_soon`, the pileup tests' waits and the waits planned from the model's
   cycle among them, because a read at the rising edge gave `top-mon_play` a different frame
