@@ -34,10 +34,23 @@ SLANG_FLAGS    := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion -W
 # coverage measurement. --skip-identical leaves an unchanged build alone.
 VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
                   --coverage-line --coverage-user --skip-identical
+# Verilator's DFG and reorder passes are left out of the bench builds, because they took most of
+# its own step, which runs on one core. Built both ways side by side, the cluster and jet benches
+# took 129 and 59 s of CPU instead of 166 and 74 s (make vl-unit-cluster, make vl-unit-jet),
+# with the same check counts and the same coverage points hit, and the other unit benches about
+# as long as before. The top-level bench took 820 s of CPU instead of 1,046 s (make vl-top-build)
+# and six of its tests about 2% longer to run, with the same check counts and coverage points hit.
+# -fno-dfg-peephole alone saved less of Verilator's own step.
+VL_PASS_FLAGS  := -fno-dfg -fno-reorder
+# The pileup bench keeps both passes. Its check count follows the random stimulus, and without
+# them it made 12,132 checks instead of 12,166 (make vl-unit-pileup).
+VL_PASS_KEEP   := pileup
 # The C++ of the unit benches is compiled without optimization: the builds take minutes at -Os,
 # far longer than the short runs they speed up.
 VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# The top-level bench gets a faster model because its tests run longest
+# The top-level bench gets a faster model because its tests run longest. At -O0 its build took
+# about 500 s less CPU (make vl-top-build), but make vl-top-pu_random ran 94 s instead of 14 s
+# and make vl-top-ens_swap over three times as long, so its 61 tests would take back far more.
 VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # Benches of the whole block compile each of its units once (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
@@ -131,7 +144,7 @@ unit-%:
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_UNIT_OPT) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(if $(filter $*,$(VL_PASS_KEEP)),,$(VL_PASS_FLAGS)) $(VL_UNIT_OPT) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
 	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
 
 top-random-%:
@@ -155,7 +168,7 @@ vl-top-%: $(BUILD)/vl_top/Vtb_top
 # build leaves no binary, so each waiting test tries once more and fails.
 $(BUILD)/vl_top/Vtb_top: $(shell cat $(RTL_F) 2>/dev/null) $(wildcard dv/top/*.sv) $(wildcard dv/top/tests/*.svh) dv/top/tb.f $(VL_TOP_CONFIG)
 	@mkdir -p $(BUILD)/vl_top
-	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_OPT) -j $(NPROC) $(VL_TOP_CONFIG) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
+	flock $(BUILD)/vl_top/build.lock bash -c '$(VERILATOR) $(VL_SIM_FLAGS) $(VL_PASS_FLAGS) $(VL_TOP_OPT) -j $(NPROC) $(VL_TOP_CONFIG) -f dv/top/tb.f --top-module tb_top -Mdir $(BUILD)/vl_top >$(BUILD)/vl_top/build.log 2>&1' || (tail -n 40 $(BUILD)/vl_top/build.log; exit 1)
 
 # COVERAGE
 # Merges and reports the data the vl-unit-* and vl-top-* runs wrote, and fails when one of
