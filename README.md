@@ -305,6 +305,15 @@ Verification:
   top-level build from about 1,250 to 790 s of CPU in its C++ compile. Verilator's
   `--unroll-count 1` cut the regmap build to about 224 s of CPU but changed which loop bodies
   coverage counts, so it is not used.
+- The Verilator benches are built without Verilator's DFG and reorder passes (the Makefile
+  gives the measured reasons). The pileup and tree benches draw their stimulus from `$urandom`
+  in more than one process, and their stimulus changed with the passes at the same seed, most
+  likely because the order in which Verilator runs those processes decides which gets which
+  value. The pileup bench's check count also varies with the seed. The tree bench kept its
+  check count, but the pileup bench made 12,132 checks instead of 12,166 (`make vl-unit-pileup`),
+  so it keeps both passes. A combinational block of the jet energy stage also ran a few more
+  times a run without them (`make vl-unit-jet`, `make vl-top-reset`), which changes hit counts
+  in the coverage data but no point's hit or miss.
 - Top-level tests read the reference model after the predictor's step in every wait, the
   monitor waits, `swap_soon`, the pileup tests' waits and the waits planned from the model's
   cycle among them, because a read at the rising edge gave `top-mon_play` a different frame
