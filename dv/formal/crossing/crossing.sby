@@ -14,15 +14,16 @@ proof: depth 20
 prove_joint: mode prove
 prove_joint: depth 6
 # Both lists leaving together is checked to a bound: it rests on the two sorters and sixteen
-# engines staying in step, for which no invariant is written
+# engines staying in step, for which no invariant is written. The first lists leave at step 21
+# from reset, so a bound of 20 saw only invalid lists, and 40 takes in the lists after them.
 bmc_lists: mode bmc
-bmc_lists: depth 20
+bmc_lists: depth 40
 cover_tasks: mode cover
 cover_tasks: depth 30
 
 [engines]
-# Yices ran the 20 steps of the list bound in 86 s of CPU for the whole task, where bitwuzla
-# took 204 s, measured side by side
+# Yices ran the 40 steps of the list bound in 158 s of CPU, where bitwuzla took 204 s for 20
+# steps. A copy of the checker that also asserted that no list is valid failed at step 21.
 bmc_lists: smtbmc yices
 ~bmc_lists: smtbmc bitwuzla
 
