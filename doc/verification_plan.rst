@@ -423,9 +423,9 @@ The crossing proof runs as four tasks. Each ensemble's properties are proved by 
 at depth 20. The joint swap properties (a store armed or cancelled only when it is ready,
 equal pending flag and target while a joint swap waits, both stores firing in the same
 cycle) are proved by k-induction at depth 6 (``prove_joint``). The property that both lists
-of a crossing leave in the same cycle is checked to a bound of 20 cycles from reset
+of a crossing leave in the same cycle is checked to a bound of 40 cycles from reset
 (``bmc_lists``), because no invariant holds the two sorters and their engines in step. The
-first list leaves at step 21 from reset, so this bound sees no list leave yet. The proof's
+first list leaves at step 21 from reset, so the bound is set well past it. The proof's
 cover tasks run alone in ``make formal-crossing-cover``, outside CI, because they did not
 finish in 25 minutes.
 

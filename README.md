@@ -127,7 +127,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutation table | 30 faults, at most two waived | 72 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, less 11 whose lines changed): 63 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 8, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
-| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 20 cycles (2,592 s), within which no list leaves yet (see Known issues), each time from release 1.2 on a loaded machine, and the whole target 1,650 s in this release's CI run; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues), each time from release 1.2 on a loaded machine, and the whole target 1,650 s in this release's CI run; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 32.5 minutes (1,949 s), 195 CPU minutes (184.5 user, 10.7 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 559 s of it | `.ci/run` |
 
@@ -430,13 +430,13 @@ Verification:
   k-induction at depth 20. The joint swap properties are now proved by k-induction at depth 6
   with invariants on the two stores' swap state, each also a concurrent assertion of `make
   sva-crossing`. Both lists leaving together is not a joint swap property and is checked to
-  a bound of 20 cycles only, because no invariant keeps the sorters in step. `make
+  a bound of 40 cycles only, because no invariant keeps the sorters in step. `make
   formal-crossing` took 1,650 s in the CI run of the results table and runs in CI.
-- The bound of 20 cycles on both lists leaving together (task `bmc_lists` of `make
-  formal-crossing`) ends before any list leaves. From reset the first list leaves at step 21,
-  so within the bound the property sees only two invalid lists. A copy of the checker that
-  asserts that no list is valid still passed at this bound and failed at step 21 with a bound
-  of 40. The bound is unchanged in this release.
+- The bound on both lists leaving together (task `bmc_lists` of `make formal-crossing`) was
+  20 cycles until this release, and it ended before any list left. From reset the first list
+  leaves at step 21, so within that bound the property saw only two invalid lists. A copy of
+  the checker that also asserts that no list is valid passed at 20 and failed at step 21 with
+  a bound of 40, so the bound is now 40 cycles (158 s of CPU on yices, run alone).
 - The crossing proof's cover tasks (`make formal-crossing-cover`) are not part of `make
   formal`: each reached its first cover points at step 17 and then ran for more than 25
   minutes without reaching the rest, so they have no verdict. The other proofs' covers run in
