@@ -127,9 +127,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutation table | 30 faults, at most two waived | 72 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, less 11 whose lines changed): 63 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 8, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
-| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s); both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues), each time from release 1.2 on a loaded machine, and the whole target 1,650 s in this release's CI run; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 32.5 minutes (1,949 s), 195 CPU minutes (184.5 user, 10.7 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 559 s of it | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 20.7 minutes (1,242 s), 145 CPU minutes (137.6 user, 7.4 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 224 s of it | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -286,57 +286,64 @@ Timing closure and layout:
 
 Verification:
 
-- CI runs 32.5 minutes (1,949 s) on the 8-core machine with the pileup tests in, against
-  the half hour, and 36.6 minutes for release 1.2. Its CPU time fell from 218 to 195 minutes,
-  so a machine of two cores needs at least 98 minutes with both cores busy throughout, an
-  estimate from the run's CPU time and not a run. The test runner writes each target's wall,
-  user and system seconds to `logs/times.txt` under the build folder: the tests took 138.3
-  CPU minutes and the proofs 31.0, and the top-level Verilator build, lint, elaboration,
-  mutants and coverage the rest. The largest single costs are the regmap bench's Verilator
-  build (871 s wall, 393 s CPU), the tree bench's (542 s, 191 s), the top-level Verilator
-  build (559 s wall), `formal-crossing` (1,033 s CPU) and the simulator's ensemble tests.
-- The regmap and top-level benches still take longer to build than a few minutes of CPU.
-  Every unit is now compiled once for all its instances (`dv/mzg_top.vlt`), the regmap bench
-  queues its accesses for one bus process, and the top-level bench's common tasks are no
-  longer inlined, which cut their C++ from 118.8 to 78.3 MB and from 147.8 to 105.6 MB with
-  every check, cover point and coverage point unchanged. The regmap build went from 389 to
-  364 s of CPU when both were built side by side, because Verilator's own step and single
-  large units (the cluster finder about 17 MB, the model store 12.9 MB) dominate, and the
-  top-level build from about 1,250 to 790 s of CPU in its C++ compile. Verilator's
-  `--unroll-count 1` cut the regmap build to about 224 s of CPU but changed which loop bodies
-  coverage counts, so it is not used.
-  The top-level bench's own loops and helpers were reshaped as well (`dv/top/README.rst`),
-  which cut its C++ from 105.6 to 90.0 MB (the top scope and the bench packages from 31.0 to
-  15.3 MB) with the block's units unchanged. `make vl-top-build` with NPROC=2 took 990 s of
-  CPU before and 642 and 693 s in two builds after. They ran one after the other on a shared
-  machine at a load of 20 to 39, not side by side, so the figures carry that load. Eleven
-  top-level tests (`make vl-top-<name>`) gave the same check counts and coverage data as
-  before and took 5 to 7% less CPU, run side by side with the old bench.
-- The tree, cluster, feature and jet benches now take 115, 87, 60 and 84 s of CPU against 172,
-  152, 78 and 103 s before (`make vl-unit-tree`, `make vl-unit-cluster`, `make
-  vl-unit-feature`, `make vl-unit-jet`, each built beside its former version with one compile
-  job). Their check counts are unchanged, and so is their coverage data, apart from line
-  numbers in the cluster bench's own records, which moved with its added lines. The tree bench
-  spent most of its time in the run, in the four engines' logic, and is compiled at -O1, which
-  took its run from 108 to 20 s. The cluster bench's unrolled test loops held a copy of every
-  task they call, so its checking helpers, the driver's word builder and the queueing task are
-  compiled once, and Verilator's DFG passes are left out. Its C++ went from 39 to 24 MB, and
-  most of what remains is the cluster finder itself. The feature bench compiles each unit once
-  for its four lanes (28 to 14 MB of C++), and the jet bench is verilated without the reorder
-  pass, which took most of the time of its Verilator step.
-- The cluster bench's random crossings depend on how Verilator inlines its stimulus functions.
-  In the inlined copies of an unrolled loop some `$urandom` draws leave source order, and with
-  the stimulus functions compiled once the bench drew other crossings and counted 763 checks
-  instead of 773. Those functions therefore stay inlined (`dv/unit/cluster/tb_cluster.vlt`).
-- The Verilator benches are built without Verilator's DFG and reorder passes (the Makefile
-  gives the measured reasons). The pileup and tree benches draw their stimulus from `$urandom`
-  in more than one process, and their stimulus changed with the passes at the same seed, most
-  likely because the order in which Verilator runs those processes decides which gets which
-  value. The pileup bench's check count also varies with the seed. The tree bench kept its
-  check count, but the pileup bench made 12,132 checks instead of 12,166 (`make vl-unit-pileup`),
-  so it keeps both passes. A combinational block of the jet energy stage also ran a few more
-  times a run without them (`make vl-unit-jet`, `make vl-top-reset`), which changes hit counts
-  in the coverage data but no point's hit or miss.
+- CI runs 20.7 minutes (1,242 s) on the 8-core machine and 145 CPU minutes (137.6 user, 7.4
+  system), against 32.5 minutes and 195 CPU minutes in release 1.3's first run, with the same
+  175 test targets, the same check count in every run log, the same coverage and 179 of 179
+  cover points. A machine of two cores therefore needs at least 73 minutes with both cores
+  busy throughout, an estimate from the run's CPU time and not a run. The test runner writes
+  each target's wall, user and system seconds to `logs/times.txt` under the build folder:
+  the simulator's top-level tests took 58.8 CPU minutes, the Verilator top-level tests 20.7,
+  the Verilator unit benches 20.4 (builds included), the proofs 19.6, the agreement runs 6.6,
+  the simulator's unit tests and property runs 1.9, and the top-level Verilator build, lint,
+  elaboration and mutants the remaining 17.
+- Bench builds. The generated C++ of the regmap and top-level benches is mostly the block's
+  own units (the cluster finder 18 MB, the model store 13 MB and the jet stream 11 MB of about
+  77 MB for the regmap bench), and Verilator's own step, which runs on one core, spent half
+  its time in its DFG and reorder passes (28 s and 18 s of 99 s for the regmap bench on an
+  idle machine, from `verilator --stats`). Every bench but the pileup bench is now built
+  without those passes, which halved that step. The top-level bench's own C++ came mostly from
+  helpers inlined into every caller with their loops unrolled (the CRC functions about 67
+  times, whole-grid copies as 768 assignments at 14 places, the calibration of each tower in
+  the grid builder), which are now compiled once (`dv/top/README.rst`); its C++ files fell
+  from 105.6 to 87.1 MB between the two CI runs. The tree bench spent most of its CPU in the
+  run at -O0 and is now compiled at -O1, the cluster bench's checking helpers are compiled
+  once, and the feature bench compiles each unit once for its four lanes. In the CI runs of
+  release 1.3 and of the results table, the regmap bench took 871 and 357 s wall and 393 and
+  222 s of CPU (build and run, `make vl-unit-regmap`), the tree bench 542 and 192 s wall and
+  191 and 105 s of CPU, the cluster bench 562 and 176 s wall and 206 and 97 s of CPU, and the
+  top-level build 559 and 224 s wall (`make vl-top-build`; its CPU is not counted per target).
+  Built one after the other on the shared machine at loads of 17 to 44, the top-level bench
+  took 1,046 s of CPU with the passes and 820 s without, and 990 s before its helpers were
+  compiled once against 642 and 693 s after; the two changes were not measured together apart
+  from CI. Check counts are unchanged in every bench (regmap 246, tree 442,237, cluster 773,
+  and every top-level test), and so is every coverage point and whether it was hit, in all 78
+  coverage runs. Hit counts differ in 11 runs: the cluster bench's own points moved with five
+  added lines, one combinational block of the jet energy stage runs a few more times a run
+  without the passes (eight top-level tests and the jet bench), and the tree bench drew other
+  random values (below).
+- The regmap bench still builds the whole block, about four CPU minutes of the run. One
+  build serving both the regmap and top-level benches (both as tops of one model, each idle
+  in the other's runs) was tried and not kept: Verilator wrote every unit's code once per
+  copy of the block, so the C++ grew from 101.5 to 168.1 MB and the shared build took
+  1,309 s of CPU against 1,251 s for the two builds apart, and the idle copy added 1 to 14%
+  to each top-level run.
+- The cluster, pileup and tree benches draw stimulus from `$urandom` in more than one process
+  or in inlined copies of their helpers, so the values a run draws at a given seed follow
+  the order in which Verilator evaluates those processes. In the cluster bench some draws
+  leave source order in the inlined copies of an unrolled loop, and with its stimulus
+  functions compiled once it drew other crossings and made 763 checks instead of 773, so
+  those functions stay inlined (`dv/unit/cluster/tb_cluster.vlt`). Without the DFG and
+  reorder passes the tree bench drew other values with the same check count, and the pileup
+  bench made 12,132 checks instead of 12,166 (`make vl-unit-pileup`), so the pileup bench
+  keeps both passes. A change of Verilator version or options can therefore change what
+  these benches test at a fixed seed.
+- The simulator's runs are capped at two build threads (`tools/README.rst`), which took 11%
+  less CPU over twelve top-level tests run six at a time. Sharing one simulator compile
+  between the top-level tests was not tried.
+- The aligner's bounded proof runs on abc's bit-level BMC, which does not check that the
+  assumptions can be met; the aligner's cover task, still on yices, does so up to step 20.
+  The cover tasks of the pileup, model store and sorter proofs write their traces by
+  simulating the solver's witness, which reached the same covers at the same steps.
 - Top-level tests read the reference model after the predictor's step in every wait, the
   monitor waits, `swap_soon`, the pileup tests' waits and the waits planned from the model's
   cycle among them, because a read at the rising edge gave `top-mon_play` a different frame
@@ -431,7 +438,7 @@ Verification:
   with invariants on the two stores' swap state, each also a concurrent assertion of `make
   sva-crossing`. Both lists leaving together is not a joint swap property and is checked to
   a bound of 40 cycles only, because no invariant keeps the sorters in step. `make
-  formal-crossing` took 1,650 s in the CI run of the results table and runs in CI.
+  formal-crossing` took 975 s in the CI run of the results table and runs in CI.
 - The bound on both lists leaving together (task `bmc_lists` of `make formal-crossing`) was
   20 cycles until this release, and it ended before any list left. From reset the first list
   leaves at step 21, so within that bound the property saw only two invalid lists. A copy of
