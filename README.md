@@ -289,8 +289,10 @@ Verification:
 - CI runs 20.7 minutes (1,242 s) on the 8-core machine and 145 CPU minutes (137.6 user, 7.4
   system), against 32.5 minutes and 195 CPU minutes in release 1.3's first run, with the same
   175 test targets, the same check count in every run log, the same coverage and 179 of 179
-  cover points. A machine of two cores therefore needs at least 73 minutes with both cores
-  busy throughout, an estimate from the run's CPU time and not a run. The test runner writes
+  cover points. From its CPU time a machine of two cores needs at least 73 minutes with both
+  cores busy throughout. The same run on a clean clone held to two cores of this machine
+  (`taskset -c 0,1`, so that the build and test jobs follow `nproc`) passed in 63.0 minutes
+  (3,778 s, 125 CPU minutes), with the same 175 targets, proofs, mutation table and coverage. The test runner writes
   each target's wall, user and system seconds to `logs/times.txt` under the build folder:
   the simulator's top-level tests took 58.8 CPU minutes, the Verilator top-level tests 20.7,
   the Verilator unit benches 20.4 (builds included), the proofs 19.6, the agreement runs 6.6,
