@@ -11,7 +11,9 @@ EQCHECK  ?= eqcheck
 POPPY_THREADS ?= 1
 
 # Build threads of one run. With six tests side by side on the loaded machine, two build threads
-# took less CPU time than the default threads, and the batch took no longer.
+# took 11% less CPU time than the default threads. Their tests' wall times added up to 23% more
+# in a pool shared with the default, and each of their batches ended sooner than the default
+# batch before it while the load fell (README.rst).
 POPPY_BUILD_THREADS ?= 2
 
 # $(1) file list, $(2) top module, $(3) seed, $(4) extra options
