@@ -427,3 +427,69 @@ Pileup estimate feeding calibration
        the reference model predicts the fields in every frame.
      - every top-level test, which compares lane 1 word 6 with the model's N and bin, and
        ``make top-pu_bins``
+
+Triplicated model registers with a scrubber
+-------------------------------------------
+
+Reviewed from the requirements, the plan and the specification of the built block before
+the triplication's RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - S1
+     - The scrub enable and the scrub pointer were single flops. An upset that clears the
+       enable stops the scrubber for good with the count and STATUS quiet, so two upsets in
+       one bit build up over hours instead of one pass of 11.2 us, and an upset of pointer
+       bit 11 skips 2,048 words.
+     - high
+     - The enable and the pointer are triplicated store state, corrected every cycle from
+       the vote, injectable by state code and counted like the other state.
+     - ``make top-tmr_state_upsets`` (each bit of the enable and the pointer upset in
+       traffic, the pass going on as predicted), ``make unit-model_store``
+   * - S2
+     - Arm and fire hang on single-copy registers: an upset swap decision arms a swap with
+       no seal check, so a half-loaded shadow becomes active, and an upset of the entering
+       crossing's tag moves a fire.
+     - medium
+     - Each store arms only when its own voted sealed bit is set and its voted pending bit
+       clear in the arm cycle. The tag compare and the swap unit's request registers stay
+       single copies, and the specification lists them with their exposure.
+     - ``make formal-model_store`` and ``make sva-model_store`` (no arm without the voted
+       seal), ``make unit-model_store`` (arm with the shadow unsealed ignored), ``make
+       top-tmr_swap_state`` (state injections around accept, fire and cancel)
+   * - S3
+     - A correction landing some cycles after its visit is either written into all copies
+       when an upset falls between the visit and the load, or changes a voted bit, and a
+       skipped word carries an upset for two passes.
+     - medium
+     - The visit is the cycle the registered word select reaches the word, and the compare
+       and the load act on the live copies in that cycle. Only the select is registered.
+     - ``make formal-model_store`` (one upset per bit between visits keeps every voted
+       bit, every word visited in a pass), ``make top-tmr_visit_collide`` (a write and an
+       injection each landing in the visit cycle)
+   * - S4
+     - A layout that minimizes wire puts the three copies of a bit side by side, where one
+       particle flips two, and a copy distance reported with no limit lets it pass.
+     - medium
+     - Each copy array is its own instance, placed in a region of its own at a pitch the
+       layout configuration names. The layout report gives the smallest distance between
+       two copies of one bit and fails below that pitch.
+     - the copy-distance report of ``make pnr-mzg_model_store_reduced``
+   * - S5
+     - The count and the last record were ambiguous when a word and a state correction meet
+       in one cycle, and when a state injection meets a state change. An injection and a
+       host write in one cycle cannot be driven through one APB port.
+     - low
+     - One next-value rule for every copy (write, else visit, else next state, else hold,
+       and an injection complements the named copy's next value). The count steps by the
+       number of events in a cycle, and the last record keeps the word and flags the second
+       event.
+     - ``make top-tmr_shared_cycle`` (a word and a state correction in one cycle), ``make
+       top-tmr_visit_collide``, ``make unit-model_store``

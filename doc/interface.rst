@@ -915,6 +915,205 @@ words in address order (992 node words, 4 working points, 1024 leaves), each wor
 its zero-extended 32-bit register value in little-endian byte order, so the class bits and
 score selects are covered. The CRC of an all-zero image is 0x26AA27F3.
 
+Model triplication and scrubbing
+--------------------------------
+
+Every stored model bit is held in three copies, so that a single-event upset in one copy
+changes no decision, no read-back and no check. A scrubber in each store visits the image
+words one a cycle and repairs a word whose copies differ, so upsets do not build up into two
+in one bit. Each store has its own scrubber, counters and registers (MODEL_SCRUB,
+MODEL_SCRUB_COUNT, MODEL_SCRUB_LAST and MODEL_INJECT for ensemble 0, MODEL1_* for ensemble 1).
+
+What is triplicated
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Copies
+   * - every image bit of both banks: node thresholds, feature indices and class bits,
+       working points and their score selects, leaves (32,232 bits a bank)
+     - three copy arrays, each its own instance, copy 0 to 2
+   * - store state: active bank, active bank valid, shadow sealed, swap pending, pending
+       target (12 bits), scrub enable, scrub pointer (12 bits)
+     - three copies of each bit
+
+Every reader sees the bitwise majority of the three copies: the tree engines, the host
+read-back of the bank words, the CRC-32 check scan, MODEL_STATUS, MODEL_SCRUB and the swap
+decisions. The vote is combinational and no register holds a voted bit. One upset in one
+copy of any bit therefore changes no output, read or check in any bank state.
+
+The items below are held once. Their exposure is the time an upset in them can act.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Exposure
+   * - check scan, its address, CRC and expected and computed CRC registers, check status
+       bits
+     - while a check runs (2,026 cycles) a wrong result can seal a shadow whose CRC does not
+       match, or fail a good one. MODEL_EXPECTED_CRC can be upset at any time before a check
+   * - drain count
+     - the 17 cycles after a swap fires: the old bank can unlock early or late
+   * - MODEL_SCRUB_COUNT, MODEL_SCRUB_LAST and the event pipeline behind them
+     - diagnostics only, a wrong count or record
+   * - the swap unit's request, named-store, target and decision registers
+     - a few cycles per request. An arm reaches a store only when that store's voted
+       sealed bit is set and its voted pending bit is clear, so no upset there makes an
+       unsealed shadow active. An upset of a registered cancel can cancel a pending swap
+   * - the crossing tag and first-candidate flag that a pending swap compares at the
+       engines' entry
+     - the entry cycle of every crossing: an upset can move a fire to another crossing,
+       with the same sealed bank, or to an orbit later
+   * - the shadow write and injection request registers
+     - the cycle between the store taking a request and acting on it
+   * - the scrubber's registered word select
+     - one cycle per visit. A wrong select loads a word with its own majority, which
+       changes no voted bit
+   * - every other pipeline register, the bank selects in the engines
+     - the crossings in flight
+   * - the calibration, pileup and other register tables
+     - until rewritten
+
+Next value of a copy
+~~~~~~~~~~~~~~~~~~~~
+
+In every cycle each copy of each bit loads one next value:
+
+#. the write data, in the cycle a shadow write lands on its word (all three copies),
+#. else the majority of the three live copies, in the cycle the scrubber visits its word,
+#. else, for a state bit, the next state computed from the voted state (all three copies),
+#. else its own value.
+
+An injection complements the next value of the one copy and bit it names, in the cycle it
+takes effect, on top of whatever that cycle loads. This rule settles every meeting of
+writes, visits, injections, swaps and cancels. A shadow write lands in the cycle the store
+answers the write, which is the cycle the write takes effect.
+
+Scrubber
+~~~~~~~~
+
+The scrub pointer names a bank and a word address. While the voted scrub enable is 1 the
+pointer moves one image word a cycle: node words 0x000 to 0x3DF, working points 0x3E0 to
+0x3E3, leaves 0x400 to 0x7FF, in address order, first of bank 0 and then of bank 1, and from
+bank 1's last leaf back to bank 0's word 0. A pass takes 4,040 cycles (11.2 us at 360 MHz).
+From an address outside the image, which only two upsets in one pointer bit can make, the
+pointer moves to the next image word of the same bank, or to word 0 of the other bank after
+0x7FF. After reset the pointer is bank 0, word 0, and the enable is 1.
+
+The word the voted pointer names in cycle t, with the voted enable 1 in cycle t, is visited
+in cycle t+2. The select is decoded in two registered steps and only the select is
+registered. In the visit cycle the three copies of the word are compared and all three load
+their majority, which leaves every voted bit as it was. While the voted enable is 0 the
+pointer holds its place and no word is visited, but the state is still corrected every
+cycle. A visit is not a shadow write: it neither unseals nor waits for the drain, and it
+runs in the active bank, the shadow and during a check alike.
+
+A word is visited every 4,040 cycles while the scrubber runs. Between two visits of a word
+one upset per bit is masked and then repaired. Two upsets in two copies of one bit between
+two visits change the voted bit, and the visit then loads the wrong value into all three
+copies. Nothing in the block detects that, and the CRC is checked only when a bank is
+sealed. This is the limit of the scheme.
+
+Corrections, count and last record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A store has a correction event:
+
+- in a visit cycle in which the visited word's copies differ in any bit and no shadow
+  write lands on that word (a write landing on the visited word wins and nothing is
+  counted),
+- in a cycle in which the copies of any triplicated state bit differ.
+
+So a cycle has 0, 1 or 2 events. An event in cycle t is counted in MODEL_SCRUB_COUNT and
+recorded in MODEL_SCRUB_LAST at the end of cycle t+2, and sets STATUS bit 16 (ensemble 0) or
+17 (ensemble 1) at the end of cycle t+3. The count is 16 bits and saturates at 0xFFFF. A
+write to MODEL_SCRUB_COUNT clears it in the cycle the write takes effect, and the events
+counted at the end of that cycle count after the clear.
+
+MODEL_SCRUB_LAST records one event: the word event when the cycle has both. For a word
+event it holds the bank and the word address, for a state event the state code below, and
+in both cases the copies whose value differs from the majority in any bit of the recorded
+word or state item (for a state event, the lowest-coded item that differed). Bit 30 is set
+by every recorded event and bit 31 by an event recorded while bit 30 was already set, and by
+the second event of a shared cycle. A read of MODEL_SCRUB_LAST clears bits 31 and 30 in the
+cycle it samples the register, and the events recorded at the end of that cycle are recorded
+after the clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 15
+
+   * - State code
+     - Item
+     - Bits
+   * - 0
+     - active bank
+     - 0
+   * - 1
+     - active bank valid
+     - 0
+   * - 2
+     - shadow sealed
+     - 0
+   * - 3
+     - swap pending
+     - 0
+   * - 4
+     - pending target
+     - 11:0
+   * - 5
+     - scrub enable
+     - 0
+   * - 6
+     - scrub pointer (10:0 word address, 11 bank)
+     - 11:0
+
+An upset of a state bit in copy c in cycle t is found in cycle t+1, in which all three
+copies load the next state from the vote, so a state injection taking effect in cycle t
+makes an event in cycle t+1.
+
+Injection
+~~~~~~~~~
+
+A MODEL_INJECT write names either a bank, an image word, a bit and a copy, or a state code,
+a bit and a copy. It complements that copy's next value in the cycle the write takes effect
+(the cycle the store answers, one cycle before the write completes), in either bank, in any
+store state, and also during a check, a pending swap or the drain. An injection is not a
+shadow write: it does not unseal the shadow and is never refused for a locked shadow. It is
+the in-system test of the triplication and the tests' model of an upset. It is refused with
+PSLVERR, with no effect, for:
+
+- copy 3,
+- a word address that is not an image word (0x3E4 to 0x3FF),
+- a bit that the word does not hold: above 19 in a node word that is not a tree's root
+  (node n with n mod 31 not 0), above 20 in a root node word, above 17 in a working point,
+  above 11 in a leaf,
+- a state code above 6, or a bit above the item's width in the table above.
+
+Reads and writes of the scrub registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to MODEL_SCRUB, MODEL_SCRUB_COUNT or MODEL_INJECT takes effect in the cycle the
+store answers, one cycle before ``pready_o`` is high. A MODEL_SCRUB write loads its bit 0
+into the three copies of the scrub enable (the write data wins over the state's next value),
+so the pointer moves from the cycle after with the new enable. A read of MODEL_SCRUB,
+MODEL_SCRUB_COUNT or MODEL_SCRUB_LAST samples the register two cycles before the read
+completes, the cycle before the store answers. The word a MODEL_SCRUB read returns, with the
+enable read as 1, is visited in the cycle the read completes.
+
+Swap guard
+~~~~~~~~~~
+
+A store takes an arm from the swap unit only when its own voted sealed bit is set and its
+voted pending bit is clear in the arm cycle, whatever the swap unit decided. The swap unit
+decides from the same voted bits, so in the absence of upsets the guard never refuses an
+arm. A pending swap fires on the crossing tag that the pipeline carries into the engines.
+
 Outcomes where requests meet
 ----------------------------
 
@@ -955,6 +1154,27 @@ Outcomes where requests meet
      - the swap is cancelled and does not fire
    * - check or shadow write of a store whose swap is pending
      - refused with PSLVERR, as for each store alone
+   * - shadow write landing on a word in the cycle the scrubber visits it
+     - the write data loads all three copies, no event is counted
+   * - injection taking effect in the cycle its word is visited
+     - the copies load their majority, then the named copy its complement, so one copy
+       differs until the next visit. An event is counted if the copies differed before
+   * - injection into a sealed shadow, during a check, a pending swap or the drain
+     - accepted, the shadow stays sealed, the check and the swap go on
+   * - state injection taking effect in the cycle a swap fires, or around an accepted swap
+       or cancel
+     - the swap fires, arms or is cancelled by the voted state, the copy is corrected in the
+       next cycle and one event is counted
+   * - word event and state event in one cycle
+     - the count steps by 2, MODEL_SCRUB_LAST records the word with bit 31 set
+   * - MODEL_SCRUB_COUNT write in the cycle events are counted
+     - the events count after the clear
+   * - MODEL_SCRUB_LAST read in the cycle an event is recorded
+     - the read returns the record before the event, and the event is recorded after the
+       clear of bits 31 and 30
+   * - arm from the swap unit while the store's voted sealed bit is clear or its voted
+       pending bit set
+     - ignored by that store
    * - PU_EDGE or PU_OFFSET write while the pileup holding register is full
      - waits with ``pready_o`` low until the entry is applied, then takes effect in the
        next cycle
@@ -1071,8 +1291,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010003
-     - 31:16 major and 15:0 minor release number, 0x00010003 is release 1.3
+     - 0x00010004
+     - 31:16 major and 15:0 minor release number, 0x00010004 is release 1.4
    * - 0x008
      - LATENCY
      - RO
@@ -1168,12 +1388,13 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
        ensemble-0 swap fired, 9 capture ended, 10 playback ended, 11 test enable ignored,
        12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow (also
        while S is 0, when list 1 holds a candidate that the frame does not show), 15 jet
-       overflow (a crossing counted more than seven jets)
+       overflow (a crossing counted more than seven jets), 16 ensemble-0 model corrected, 17
+       ensemble-1 model corrected (a correction event of that store)
    * - 0x084
      - IRQ_ENABLE
      - RW
      - 0
-     - 15:0 enables for the STATUS bits
+     - 17:0 enables for the STATUS bits
    * - 0x088
      - TAG_ERR_COUNT
      - RO
@@ -1317,6 +1538,30 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - 
      - cancel of the pending swaps of the stores named in 17:16 (0 names ensemble 0), as a
        MODEL_SWAP write with bit 31 set
+   * - 0x6020
+     - MODEL_SCRUB
+     - RW
+     - 0x00000001
+     - 0 scrub enable (written to all three copies), 26:16 pointer word address and 27
+       pointer bank (read only, the voted pointer)
+   * - 0x6024
+     - MODEL_SCRUB_COUNT
+     - RW
+     - 0
+     - 15:0 correction events, saturating, any write clears
+   * - 0x6028
+     - MODEL_SCRUB_LAST
+     - RO
+     - 0
+     - last correction event: 10:0 word address or state code, 11 bank, 12 state event, 18:16
+       copies that differed (bit 16+c for copy c), 30 an event since the last read, 31 more
+       than one event since the last read. A read clears bits 31 and 30
+   * - 0x602C
+     - MODEL_INJECT
+     - WO
+     - 
+     - 10:0 word address or state code, 11 bank, 20:16 bit, 25:24 copy (3 refused), 31
+       state code instead of word
    * - 0x7000
      - MODEL1_STATUS
      - RO
@@ -1337,6 +1582,11 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RO
      - 0
      - CRC-32 of the last ensemble-1 check
+   * - 0x7020 to 0x702C
+     - MODEL1_SCRUB, MODEL1_SCRUB_COUNT, MODEL1_SCRUB_LAST, MODEL1_INJECT
+     - as MODEL_*
+     - as MODEL_*
+     - as MODEL_SCRUB to MODEL_INJECT, for the ensemble-1 store
    * - 0x8000
      - MON_MODE
      - RW
