@@ -908,7 +908,13 @@ is accepted, and it stops a swap that would fire in the cycle the cancel takes e
 After reset bank 0 of each store is active and bank 1 is the shadow, and both are invalid,
 so MODEL_STATUS and MODEL1_STATUS read 0. Starting a check clears the sealed state, and the
 check compares against the expected CRC held when the last word is scanned. Host reads of
-the shadow bank are allowed during a check. A check is accepted during the drain.
+the shadow bank are allowed during a check. A read takes the store's read port for one cycle
+and the scan waits that cycle, so each bank read during a check makes it one cycle longer.
+A check is accepted during the drain.
+
+An accepted shadow write or MODEL_CHECK write clears the sealed state from the cycle the store
+accepts it, one cycle before its answer, so the swap unit sees the shadow unsealed from that
+cycle on. The copies of the sealed bit load the cleared value at the end of the accept cycle.
 
 The CRC-32 is the Ethernet CRC (as computed by zlib.crc32) over the bank image: the 2020
 words in address order (992 node words, 4 working points, 1024 leaves), each word taken as
@@ -1553,7 +1559,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - MODEL_SCRUB_LAST
      - RO
      - 0
-     - last correction event: 10:0 word address or state code, 11 bank, 12 state event, 18:16
+     - last correction event: 10:0 word address or state code, 11 bank (0 for a state
+       event), 12 state event, 18:16
        copies that differed (bit 16+c for copy c), 30 an event since the last read, 31 more
        than one event since the last read. A read clears bits 31 and 30
    * - 0x602C
@@ -1561,7 +1568,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - WO
      - 
      - 10:0 word address or state code, 11 bank, 20:16 bit, 25:24 copy (3 refused), 31
-       state code instead of word
+       state code instead of word (bit 11 is then ignored)
    * - 0x7000
      - MODEL1_STATUS
      - RO
