@@ -1009,7 +1009,8 @@ pointer moves one image word a cycle: node words 0x000 to 0x3DF, working points 
 bank 1's last leaf back to bank 0's word 0. A pass takes 4,040 cycles (11.2 us at 360 MHz).
 From an address outside the image, which only two upsets in one pointer bit can make, the
 pointer moves to the next image word of the same bank, or to word 0 of the other bank after
-0x7FF. After reset the pointer is bank 0, word 0, and the enable is 1.
+0x7FF. After reset the pointer is bank 0, word 0, and the enable is 1, so in the first cycle
+after the synchronized reset is released the pointer names word 0 and it moves from there.
 
 The word the voted pointer names in cycle t, with the voted enable 1 in cycle t, is visited
 in cycle t+2. The select is decoded in two registered steps and only the select is
@@ -1549,7 +1550,7 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RW
      - 0x00000001
      - 0 scrub enable (written to all three copies), 26:16 pointer word address and 27
-       pointer bank (read only, the voted pointer)
+       pointer bank (read only, the voted pointer, ignored on write)
    * - 0x6024
      - MODEL_SCRUB_COUNT
      - RW
