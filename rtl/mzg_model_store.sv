@@ -1,4 +1,4 @@
-// Two flop banks of one tree ensemble with the host window, CRC-32 seal check and swap state.
+// Two triplicated banks of one tree ensemble with the host window, CRC-32 seal check, swap state and scrubber.
 module mzg_model_store
   import mzg_pkg::*;
 #(
@@ -33,7 +33,8 @@ module mzg_model_store
     output logic        [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_o,
     output logic        [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_o,
     output logic                                                        check_fail_o,
-    output logic                                                        swap_fired_o
+    output logic                                                        swap_fired_o,
+    output logic                                                        scrub_event_o
 );
 
   // WINDOW LAYOUT
@@ -43,21 +44,46 @@ module mzg_model_store
   localparam int unsigned BANK_WORDS = 1 << BANK_ADDR_W;
   localparam int unsigned WP_BASE = 'h3E0;
   localparam int unsigned LEAF_BASE = 'h400;
-  localparam int unsigned WP_INDEX_W = $clog2(NUM_WP);
   localparam int unsigned TREE_NODES = (1 << CFG.tree_depth) - 1;
   localparam int unsigned CLASS_BIT = THRESH_W + FEAT_IDX_W;  // root node words only
   localparam int unsigned SELECT_BIT = SCORE_W;
-  localparam int unsigned NODE_WORD_W = CLASS_BIT + 1;
-  localparam int unsigned WP_WORD_W = SELECT_BIT + 1;
-  localparam int unsigned WIDEST_FIELD_W = (WP_WORD_W > LEAF_W) ? WP_WORD_W : LEAF_W;
-  localparam int unsigned WRITE_DATA_W = (NODE_WORD_W > WIDEST_FIELD_W) ? NODE_WORD_W : WIDEST_FIELD_W;
+  localparam int unsigned WORD_BITS = CLASS_BIT + 1;  // widest image word
   localparam int unsigned DRAIN = drain_cycles(CFG);
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
+  localparam int unsigned NUM_COPIES = 3;
+  localparam int unsigned COPY_W = $clog2(NUM_COPIES + 1);
+  localparam int unsigned POINTER_W = BANK_ADDR_W + 1;
+  localparam int unsigned BIT_W = 5;
+  localparam int unsigned COUNT_W = 16;
 
   localparam logic [13:0] REG_STATUS = 14'h800;
   localparam logic [13:0] REG_EXPECTED = 14'h801;
   localparam logic [13:0] REG_CHECK = 14'h802;
   localparam logic [13:0] REG_COMPUTED = 14'h803;
+  localparam logic [13:0] REG_SCRUB = 14'h808;
+  localparam logic [13:0] REG_SCRUB_COUNT = 14'h809;
+  localparam logic [13:0] REG_SCRUB_LAST = 14'h80A;
+  localparam logic [13:0] REG_INJECT = 14'h80B;
+
+  // MODEL_INJECT fields
+  localparam int unsigned INJECT_BANK_BIT = 11;
+  localparam int unsigned INJECT_BIT_LSB = 16;
+  localparam int unsigned INJECT_COPY_LSB = 24;
+  localparam int unsigned INJECT_STATE_BIT = 31;
+
+  // Store state held in three copies, one item per state code
+  localparam int unsigned NUM_ITEMS = 7;
+  localparam int unsigned ITEM_ACTIVE = 0;
+  localparam int unsigned ITEM_VALID = 1;
+  localparam int unsigned ITEM_SEALED = 2;
+  localparam int unsigned ITEM_PENDING = 3;
+  localparam int unsigned ITEM_TARGET = 4;
+  localparam int unsigned ITEM_ENABLE = 5;
+  localparam int unsigned ITEM_POINTER = 6;
+  localparam int unsigned ITEM_WIDTH[NUM_ITEMS] = '{1, 1, 1, 1, TAG_W, 1, POINTER_W};
+  localparam int unsigned ITEM_LSB[NUM_ITEMS] = '{0, 1, 2, 3, 4, 4 + TAG_W, 5 + TAG_W};
+  localparam int unsigned STATE_W = 5 + TAG_W + POINTER_W;
+  localparam logic [STATE_W-1:0] STATE_RESET = STATE_W'(1) << ITEM_LSB[ITEM_ENABLE];
 
   // Bank read mux in registered steps: a decoded select per word and bank, one word of every
   // group, one group of every section, then the section
@@ -86,66 +112,155 @@ module mzg_model_store
     BUS_DONE
   } bus_state_e;
 
-  // STATE
-  logic [NUM_BANKS-1:0][NUM_NODES-1:0][FEAT_IDX_W-1:0] node_feature_q;
-  logic [NUM_BANKS-1:0][NUM_NODES-1:0][THRESH_W-1:0] node_threshold_q;
-  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][LEAF_W-1:0] leaf_q;
-  logic [NUM_BANKS-1:0][NUM_WP-1:0][SCORE_W-1:0] wp_q;
-  logic [NUM_BANKS-1:0][NUM_TREES-1:0] tree_class_q;
-  logic [NUM_BANKS-1:0][NUM_WP-1:0] wp_select_q;
+  // COPIES
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] copy_feature;
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] copy_threshold;
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] copy_leaf;
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] copy_wp;
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][ NUM_TREES-1:0]                 copy_class;
+  logic [NUM_COPIES-1:0][NUM_BANKS-1:0][    NUM_WP-1:0]                 copy_select;
+  logic [NUM_COPIES-1:0][  STATE_W-1:0]                                 copy_state;
 
-  logic active_q;  // bank that classifies entering crossings
-  logic active_valid_q;
-  logic sealed_q;
-  logic pending_q;
-  logic [TAG_W-1:0] target_q;
-  logic [DRAIN_W-1:0] drain_q;
-  logic check_busy_q;
-  logic check_passed_q;
-  logic check_failed_q;
-  logic [CRC_W-1:0] expected_q;
-  logic [CRC_W-1:0] computed_q;
-  logic [CRC_W-1:0] crc_q;
-  logic scan_issue_q;  // words of the image still to be issued
+  logic [NUM_COPIES-1:0]                                                copy_inject;
+  logic [NUM_COPIES-1:0][  STATE_W-1:0]                                 state_flip;
+  logic [   STATE_W-1:0]                                                state_next;
+
+  logic                                                                 write_valid_q;
+  logic                                                                 write_bank_q;
+  logic [BANK_ADDR_W-1:0]                                               write_addr_q;
+  logic [  WORD_BITS-1:0]                                               write_data_q;
+  logic                                                                 inject_bank_q;
+  logic [BANK_ADDR_W-1:0]                                               inject_index_q;
+  logic [  WORD_BITS-1:0]                                               inject_mask;
+  logic [NUM_BANKS-1:0][ NUM_GROUPS-1:0]                                visit_group;
+  logic [GROUP_WORDS-1:0]                                               visit_word;
+
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
+    mzg_model_copy #(
+        .CFG        (CFG),
+        .STATE_W    (STATE_W),
+        .STATE_RESET(STATE_RESET)
+    ) u_copy (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .write_valid_i   (write_valid_q),
+        .write_bank_i    (write_bank_q),
+        .write_addr_i    (write_addr_q),
+        .write_data_i    (write_data_q),
+        .visit_group_i   (visit_group),
+        .visit_word_i    (visit_word),
+        .feature_vote_i  (node_feature_o),
+        .threshold_vote_i(node_threshold_o),
+        .leaf_vote_i     (leaf_o),
+        .wp_vote_i       (wp_o),
+        .class_vote_i    (tree_class_o),
+        .select_vote_i   (wp_select_o),
+        .inject_valid_i  (copy_inject[c]),
+        .inject_bank_i   (inject_bank_q),
+        .inject_addr_i   (inject_index_q),
+        .inject_mask_i   (inject_mask),
+        .state_next_i    (state_next),
+        .state_flip_i    (state_flip[c]),
+        .feature_o       (copy_feature[c]),
+        .threshold_o     (copy_threshold[c]),
+        .leaf_o          (copy_leaf[c]),
+        .wp_o            (copy_wp[c]),
+        .class_o         (copy_class[c]),
+        .select_o        (copy_select[c]),
+        .state_o         (copy_state[c])
+    );
+  end
+
+  // VOTE
+  // Every reader takes the bitwise majority of the three copies, and no register holds it
+  assign node_feature_o = (copy_feature[0] & copy_feature[1]) |
+      (copy_feature[0] & copy_feature[2]) | (copy_feature[1] & copy_feature[2]);
+  assign node_threshold_o = (copy_threshold[0] & copy_threshold[1]) |
+      (copy_threshold[0] & copy_threshold[2]) | (copy_threshold[1] & copy_threshold[2]);
+  assign leaf_o = (copy_leaf[0] & copy_leaf[1]) | (copy_leaf[0] & copy_leaf[2]) |
+      (copy_leaf[1] & copy_leaf[2]);
+  assign wp_o = (copy_wp[0] & copy_wp[1]) | (copy_wp[0] & copy_wp[2]) | (copy_wp[1] & copy_wp[2]);
+  assign tree_class_o = (copy_class[0] & copy_class[1]) | (copy_class[0] & copy_class[2]) |
+      (copy_class[1] & copy_class[2]);
+  assign wp_select_o = (copy_select[0] & copy_select[1]) | (copy_select[0] & copy_select[2]) |
+      (copy_select[1] & copy_select[2]);
+
+  logic [  STATE_W-1:0] state;
+  logic                 active;  // bank that classifies entering crossings
+  logic                 active_valid;
+  logic                 sealed;
+  logic                 pending;
+  logic [    TAG_W-1:0] target;
+  logic                 scrub_enable;
+  logic [POINTER_W-1:0] scrub_pointer;
+
+  assign state = (copy_state[0] & copy_state[1]) | (copy_state[0] & copy_state[2]) |
+      (copy_state[1] & copy_state[2]);
+  assign active = state[ITEM_LSB[ITEM_ACTIVE]];
+  assign active_valid = state[ITEM_LSB[ITEM_VALID]];
+  assign sealed = state[ITEM_LSB[ITEM_SEALED]];
+  assign pending = state[ITEM_LSB[ITEM_PENDING]];
+  assign target = state[ITEM_LSB[ITEM_TARGET]+:TAG_W];
+  assign scrub_enable = state[ITEM_LSB[ITEM_ENABLE]];
+  assign scrub_pointer = state[ITEM_LSB[ITEM_POINTER]+:POINTER_W];
+
+  // Copies of each state item that differ from its vote
+  logic [NUM_ITEMS-1:0][NUM_COPIES-1:0] state_differ;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ITEMS; i++) begin
+      for (int unsigned c = 0; c < NUM_COPIES; c++) begin
+        state_differ[i][c] = 1'b0;
+        for (int unsigned s = ITEM_LSB[i]; s < ITEM_LSB[i] + ITEM_WIDTH[i]; s++) begin
+          state_differ[i][c] = state_differ[i][c] | (copy_state[c][s] ^ state[s]);
+        end
+      end
+    end
+  end
+
+  // SINGLE-COPY STATE
+  logic [  DRAIN_W-1:0] drain_q;
+  logic                 check_busy_q;
+  logic                 check_passed_q;
+  logic                 check_failed_q;
+  logic [    CRC_W-1:0] expected_q;
+  logic [    CRC_W-1:0] computed_q;
+  logic [    CRC_W-1:0] crc_q;
+  logic                 scan_issue_q;  // words of the image still to be issued
   logic [BANK_ADDR_W-1:0] scan_addr_q;
 
-  bus_state_e bus_state_q;
-  logic rsp_ready_q;
-  logic rsp_err_q;
-  logic [WORD_W-1:0] rsp_rdata_q;
+  bus_state_e           bus_state_q;
+  logic                 rsp_ready_q;
+  logic                 rsp_err_q;
+  logic [   WORD_W-1:0] rsp_rdata_q;
 
   // SWAP FIRE
   // The swap unit's pulses act in the cycle they arrive: an arm already fires for a crossing
-  // entering in that cycle, and a cancel stops a fire of that cycle.
+  // entering in that cycle, and a cancel stops a fire of that cycle. An arm is taken only with
+  // the voted seal and no swap pending, whatever the swap unit decided.
+  logic arm_taken;
   logic pending_fire;
   logic armed_fire;
   logic fire;
   logic shadow;
   logic locked;
 
-  assign pending_fire = pending_q && !swap_cancel_i && (xing_tag_i == target_q);
-  assign armed_fire = swap_arm_i && (xing_tag_i == swap_target_i);
+  assign arm_taken = swap_arm_i && sealed && !pending;
+  assign pending_fire = pending && !swap_cancel_i && (xing_tag_i == target);
+  assign armed_fire = arm_taken && (xing_tag_i == swap_target_i);
   assign fire = xing_enter_i && (pending_fire || armed_fire);
-  assign shadow = ~active_q;
-  assign locked = check_busy_q || pending_q || (drain_q != '0);
+  assign shadow = ~active;
+  assign locked = check_busy_q || pending || (drain_q != '0);
 
-  // Readiness leaves from flops. The swap unit finds a fire of its deciding cycle from the
-  // pending target itself.
-  assign swap_ready_o = sealed_q && !pending_q;
-  assign cancel_ready_o = pending_q;
-  assign pending_target_o = target_q;
+  // The swap unit finds a fire of its deciding cycle from the pending target itself
+  assign swap_ready_o = sealed && !pending;
+  assign cancel_ready_o = pending;
+  assign pending_target_o = target;
 
   // The engines read the select one cycle after a crossing's first candidate, when a swap that
-  // fired on it has already turned the active bank, so the select leaves from that register.
-  assign bank_sel_o = active_q;
-  assign bank_valid_o = active_valid_q;
-
-  assign node_feature_o = node_feature_q;
-  assign node_threshold_o = node_threshold_q;
-  assign leaf_o = leaf_q;
-  assign wp_o = wp_q;
-  assign tree_class_o = tree_class_q;
-  assign wp_select_o = wp_select_q;
+  // fired on it has already turned the active bank
+  assign bank_sel_o = active;
+  assign bank_valid_o = active_valid;
 
   // ADDRESS DECODE
   logic [           13:0] addr;
@@ -165,20 +280,65 @@ module mzg_model_store
       (32'(bank_addr) < LEAF_BASE + NUM_LEAVES);
   assign is_bank_word = is_node || is_wp || is_leaf;
 
+  // INJECTION FIELDS
+  // A word injection names an image word and a bit it holds, a state injection a state code
+  // and a bit of its item. Copy 3 does not exist.
+  logic [BANK_ADDR_W-1:0] inject_index;
+  logic [      BIT_W-1:0] inject_bit;
+  logic [     COPY_W-1:0] inject_copy;
+  logic                   inject_state;
+  logic                   inject_refused;
+
+  assign inject_index = rbus_req_i.wdata[BANK_ADDR_W-1:0];
+  assign inject_bit   = rbus_req_i.wdata[INJECT_BIT_LSB+:BIT_W];
+  assign inject_copy  = rbus_req_i.wdata[INJECT_COPY_LSB+:COPY_W];
+  assign inject_state = rbus_req_i.wdata[INJECT_STATE_BIT];
+
+  always_comb begin
+    inject_refused = 1'b1;
+    if (inject_state) begin
+      for (int unsigned i = 0; i < NUM_ITEMS; i++) begin
+        if ((32'(inject_index) == i) && (32'(inject_bit) < ITEM_WIDTH[i])) begin
+          inject_refused = 1'b0;
+        end
+      end
+    end else if (32'(inject_index) < NUM_NODES) begin
+      inject_refused = (32'(inject_index) % TREE_NODES == 0) ? (32'(inject_bit) > CLASS_BIT) :
+          (32'(inject_bit) >= CLASS_BIT);
+    end else if ((32'(inject_index) >= WP_BASE) && (32'(inject_index) < WP_BASE + NUM_WP)) begin
+      inject_refused = (32'(inject_bit) > SELECT_BIT);
+    end else if ((32'(inject_index) >= LEAF_BASE) &&
+                 (32'(inject_index) < LEAF_BASE + NUM_LEAVES)) begin
+      inject_refused = (32'(inject_bit) >= LEAF_W);
+    end
+    if (32'(inject_copy) >= NUM_COPIES) begin
+      inject_refused = 1'b1;
+    end
+  end
+
   // BUS REQUESTS
   logic accept;
+  logic reg_write;
   logic bank_write;
   logic bank_read;
   logic reg_write_err;
   logic check_start;
   logic expected_write;
+  logic scrub_write;
+  logic count_write;
+  logic inject_write;
+  logic last_read;
 
   assign accept = (bus_state_q == BUS_IDLE) && rbus_req_i.valid;
+  assign reg_write = accept && rbus_req_i.write;
   assign bank_read = accept && !rbus_req_i.write && is_bank_word;
-  assign bank_write = accept && rbus_req_i.write && is_bank_word && !locked;
-  assign expected_write = accept && rbus_req_i.write && (addr == REG_EXPECTED);
-  assign check_start = accept && rbus_req_i.write && (addr == REG_CHECK) && !check_busy_q &&
-      !pending_q;
+  assign bank_write = reg_write && is_bank_word && !locked;
+  assign expected_write = reg_write && (addr == REG_EXPECTED);
+  assign check_start = reg_write && (addr == REG_CHECK) && !check_busy_q && !pending;
+  assign scrub_write = reg_write && (addr == REG_SCRUB);
+  assign count_write = reg_write && (addr == REG_SCRUB_COUNT);
+  assign inject_write = reg_write && (addr == REG_INJECT) && !inject_refused;
+  assign last_read = accept && !rbus_req_i.write && (addr == REG_SCRUB_LAST);
 
   always_comb begin
     reg_write_err = 1'b1;
@@ -186,133 +346,104 @@ module mzg_model_store
       reg_write_err = locked;
     end else begin
       case (addr)
-        REG_EXPECTED: reg_write_err = 1'b0;
-        REG_CHECK:    reg_write_err = check_busy_q || pending_q;
-        default:      reg_write_err = 1'b1;
+        REG_EXPECTED:    reg_write_err = 1'b0;
+        REG_CHECK:       reg_write_err = check_busy_q || pending;
+        REG_SCRUB:       reg_write_err = 1'b0;
+        REG_SCRUB_COUNT: reg_write_err = 1'b0;
+        REG_INJECT:      reg_write_err = inject_refused;
+        default:         reg_write_err = 1'b1;
       endcase
     end
   end
 
-  logic [WORD_W-1:0] status_word;
-
-  always_comb begin
-    status_word = '0;
-    status_word[0] = active_q;
-    status_word[1] = active_valid_q;
-    status_word[2] = sealed_q;
-    status_word[3] = check_busy_q;
-    status_word[4] = check_passed_q;
-    status_word[5] = check_failed_q;
-    status_word[6] = pending_q;
-    status_word[7] = locked;
-    status_word[16+:TAG_W] = target_q;
-  end
-
-  // SHADOW BANK WRITES
-  // A taken write lands one cycle later from registers, which keeps the bank decode off the bus
-  // inputs. Nothing can read or swap the shadow in that cycle because the bus is still busy.
-  logic [   NUM_BANKS-1:0] write_bank_q;
-  logic                    write_node_q;
-  logic                    write_wp_q;
-  logic                    write_leaf_q;
-  logic [ BANK_ADDR_W-1:0] write_addr_q;
-  logic [WRITE_DATA_W-1:0] write_data_q;
-  logic [ BANK_ADDR_W-1:0] leaf_index;
-  logic [  WP_INDEX_W-1:0] wp_index;
+  // WRITES TAKING EFFECT
+  // A taken write or injection acts one cycle later from registers, in the cycle the store
+  // answers, which keeps the word decode off the bus inputs. Nothing can read or swap the shadow
+  // in that cycle because the bus is still busy.
+  logic                   scrub_write_q;
+  logic                   scrub_data_q;
+  logic                   count_clear_q;
+  logic                   inject_word_q;
+  logic                   inject_state_q;
+  logic [     COPY_W-1:0] inject_copy_q;
+  logic [      BIT_W-1:0] inject_bit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_bank_q <= '0;
-      write_node_q <= 1'b0;
-      write_wp_q   <= 1'b0;
-      write_leaf_q <= 1'b0;
+      write_valid_q  <= 1'b0;
+      scrub_write_q  <= 1'b0;
+      count_clear_q  <= 1'b0;
+      inject_word_q  <= 1'b0;
+      inject_state_q <= 1'b0;
     end else begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        write_bank_q[b] <= bank_write && (32'(shadow) == b);
-      end
-      write_node_q <= is_node;
-      write_wp_q   <= is_wp;
-      write_leaf_q <= is_leaf;
+      write_valid_q  <= bank_write;
+      scrub_write_q  <= scrub_write;
+      count_clear_q  <= count_write;
+      inject_word_q  <= inject_write && !inject_state;
+      inject_state_q <= inject_write && inject_state;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_addr_q <= bank_addr;
-    write_data_q <= rbus_req_i.wdata[WRITE_DATA_W-1:0];
+    write_bank_q   <= shadow;
+    write_addr_q   <= bank_addr;
+    write_data_q   <= rbus_req_i.wdata[WORD_BITS-1:0];
+    scrub_data_q   <= rbus_req_i.wdata[0];
+    inject_bank_q  <= rbus_req_i.wdata[INJECT_BANK_BIT];
+    inject_index_q <= inject_index;
+    inject_copy_q  <= inject_copy;
+    inject_bit_q   <= inject_bit;
   end
 
-  assign leaf_index = write_addr_q - BANK_ADDR_W'(LEAF_BASE);
-  assign wp_index   = write_addr_q[WP_INDEX_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        for (int unsigned n = 0; n < NUM_NODES; n++) begin
-          node_feature_q[b][n]   <= '0;
-          node_threshold_q[b][n] <= '0;
-        end
-        for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-          leaf_q[b][l] <= '0;
-        end
-        for (int unsigned k = 0; k < NUM_WP; k++) begin
-          wp_q[b][k] <= '0;
-          wp_select_q[b][k] <= 1'b0;
-        end
-        for (int unsigned t = 0; t < NUM_TREES; t++) begin
-          tree_class_q[b][t] <= 1'b0;
-        end
-      end
-    end else begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (write_bank_q[b]) begin
-          for (int unsigned n = 0; n < NUM_NODES; n++) begin
-            if (write_node_q && (32'(write_addr_q) == n)) begin
-              node_threshold_q[b][n] <= write_data_q[THRESH_W-1:0];
-              node_feature_q[b][n]   <= write_data_q[THRESH_W+:FEAT_IDX_W];
-            end
-          end
-          for (int unsigned t = 0; t < NUM_TREES; t++) begin
-            if (write_node_q && (32'(write_addr_q) == t * TREE_NODES)) begin
-              tree_class_q[b][t] <= write_data_q[CLASS_BIT];
-            end
-          end
-          for (int unsigned k = 0; k < NUM_WP; k++) begin
-            if (write_wp_q && (32'(wp_index) == k)) begin
-              wp_q[b][k] <= write_data_q[SCORE_W-1:0];
-              wp_select_q[b][k] <= write_data_q[SELECT_BIT];
-            end
-          end
-          for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-            if (write_leaf_q && (32'(leaf_index) == l)) begin
-              leaf_q[b][l] <= write_data_q[LEAF_W-1:0];
-            end
-          end
+  always_comb begin
+    inject_mask = '0;
+    for (int unsigned i = 0; i < WORD_BITS; i++) begin
+      inject_mask[i] = (32'(inject_bit_q) == i);
+    end
+    for (int unsigned c = 0; c < NUM_COPIES; c++) begin
+      copy_inject[c] = inject_word_q && (32'(inject_copy_q) == c);
+      state_flip[c]  = '0;
+      for (int unsigned i = 0; i < NUM_ITEMS; i++) begin
+        for (int unsigned s = 0; s < ITEM_WIDTH[i]; s++) begin
+          state_flip[c][ITEM_LSB[i]+s] = inject_state_q && (32'(inject_copy_q) == c) &&
+              (32'(inject_index_q) == i) && (32'(inject_bit_q) == s);
         end
       end
     end
   end
 
-  // BANK VIEW
-  // Every mapped word of both banks as its zero-extended register value, unmapped words read zero.
-  logic [WORD_W-1:0] bank_word[NUM_BANKS][BANK_WORDS];
+  // SCRUBBER
+  logic [POINTER_W-1:0] pointer_next;
+  logic [  COUNT_W-1:0] scrub_count;
+  logic [   WORD_W-1:0] scrub_last;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_view
-    for (genvar a = 0; a < BANK_WORDS; a++) begin : g_word
-      if ((a < NUM_NODES) && (a % TREE_NODES == 0)) begin : g_root
-        assign bank_word[b][a] = WORD_W'({
-          tree_class_q[b][a/TREE_NODES], node_feature_q[b][a], node_threshold_q[b][a]
-        });
-      end else if (a < NUM_NODES) begin : g_node
-        assign bank_word[b][a] = WORD_W'({node_feature_q[b][a], node_threshold_q[b][a]});
-      end else if ((a >= WP_BASE) && (a < WP_BASE + NUM_WP)) begin : g_wp
-        assign bank_word[b][a] = WORD_W'({wp_select_q[b][a-WP_BASE], wp_q[b][a-WP_BASE]});
-      end else if ((a >= LEAF_BASE) && (a < LEAF_BASE + NUM_LEAVES)) begin : g_leaf
-        assign bank_word[b][a] = WORD_W'(leaf_q[b][a-LEAF_BASE]);
-      end else begin : g_unmapped
-        assign bank_word[b][a] = '0;
-      end
-    end
-  end
+  mzg_model_scrub #(
+      .CFG      (CFG),
+      .NUM_ITEMS(NUM_ITEMS)
+  ) u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable_i      (scrub_enable),
+      .pointer_i     (scrub_pointer),
+      .pointer_next_o(pointer_next),
+      .visit_group_o (visit_group),
+      .visit_word_o  (visit_word),
+      .feature_i     (copy_feature),
+      .threshold_i   (copy_threshold),
+      .leaf_i        (copy_leaf),
+      .wp_i          (copy_wp),
+      .class_i       (copy_class),
+      .select_i      (copy_select),
+      .write_valid_i (write_valid_q),
+      .write_bank_i  (write_bank_q),
+      .write_addr_i  (write_addr_q),
+      .state_differ_i(state_differ),
+      .count_clear_i (count_clear_q),
+      .last_read_i   (last_read),
+      .count_o       (scrub_count),
+      .last_o        (scrub_last),
+      .event_o       (scrub_event_o)
+  );
 
   // READ PORT
   // A host read takes the port in the cycle it is accepted and the scan waits one cycle.
@@ -364,58 +495,90 @@ module mzg_model_store
 
   // READ MUX
   // The address and the bank reach every word as a registered one-hot select, so no step after
-  // the select carries a decode across the die. The bank is the shadow of the cycle after the
-  // read was accepted. It comes from a register of its own, which keeps the load of the select
-  // decode off the active bank register and bank_sel_o.
+  // the select carries a decode across the die. Each step loads only when a read is in it. The
+  // bank is the shadow of the cycle after the read was accepted, from a register of its own, which
+  // keeps the select decode off the vote of the active bank and bank_sel_o.
   logic                                 read_bank_q;
-  logic [NUM_BANKS-1:0][BANK_WORDS-1:0] word_sel;
   logic [NUM_BANKS-1:0][BANK_WORDS-1:0] word_sel_q;
-  logic [   WORD_W-1:0]                 group_word    [  NUM_GROUPS];
   logic [   WORD_W-1:0]                 group_word_q  [  NUM_GROUPS];
-  logic [   WORD_W-1:0]                 section_word  [NUM_SECTIONS];
   logic [   WORD_W-1:0]                 section_word_q[NUM_SECTIONS];
-  logic [   WORD_W-1:0]                 read_word;
   logic [   WORD_W-1:0]                 read_word_q;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_select
-    for (genvar a = 0; a < BANK_WORDS; a++) begin : g_word
-      assign word_sel[b][a] = (read_bank_q == 1'(b)) && (port_addr_q == BANK_ADDR_W'(a));
+  // Voted register value of word a of bank b, zero-extended. Unmapped words read zero.
+  function automatic logic [WORD_W-1:0] vote_word(int unsigned b, int unsigned a);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    if (a < NUM_NODES) begin
+      word = WORD_W'({node_feature_o[b][a], node_threshold_o[b][a]});
+      if (a % TREE_NODES == 0) begin
+        word[CLASS_BIT] = tree_class_o[b][a/TREE_NODES];
+      end
     end
-  end
+    if ((a >= WP_BASE) && (a < WP_BASE + NUM_WP)) begin
+      word = WORD_W'({wp_select_o[b][a-WP_BASE], wp_o[b][a-WP_BASE]});
+    end
+    if ((a >= LEAF_BASE) && (a < LEAF_BASE + NUM_LEAVES)) begin
+      word = WORD_W'(leaf_o[b][a-LEAF_BASE]);
+    end
+    return word;
+  endfunction
 
-  // Every step after the select is an OR, because at most one word carries a select
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    always_comb begin
-      group_word[g] = '0;
-      for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-          group_word[g] = group_word[g] | (bank_word[b][g*GROUP_WORDS+w] &
-              {WORD_W{word_sel_q[b][g*GROUP_WORDS+w]}});
+  logic [NUM_BANKS-1:0][BANK_WORDS-1:0] word_sel_next;
+  logic [   WORD_W-1:0]                 group_word_next  [  NUM_GROUPS];
+  logic [   WORD_W-1:0]                 section_word_next[NUM_SECTIONS];
+  logic [   WORD_W-1:0]                 read_word_next;
+
+  always_comb begin
+    word_sel_next = word_sel_q;
+    if (step_valid_q[0]) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        for (int unsigned a = 0; a < BANK_WORDS; a++) begin
+          word_sel_next[b][a] = (read_bank_q == 1'(b)) && (port_addr_q == BANK_ADDR_W'(a));
         end
       end
     end
-  end
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
-      section_word[s] = '0;
-      for (int unsigned i = 0; i < SECTION_GROUPS; i++) begin
-        section_word[s] = section_word[s] | group_word_q[s*SECTION_GROUPS+i];
+    // Every step after the select is an OR, because at most one word carries a select
+    group_word_next = group_word_q;
+    if (step_valid_q[1]) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        group_word_next[g] = '0;
+        for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+          for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+            if (word_sel_q[b][g*GROUP_WORDS+w]) begin
+              group_word_next[g] = group_word_next[g] | vote_word(b, g * GROUP_WORDS + w);
+            end
+          end
+        end
       end
     end
-    read_word = '0;
-    for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
-      read_word = read_word | section_word_q[s];
+
+    section_word_next = section_word_q;
+    if (step_valid_q[2]) begin
+      for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
+        section_word_next[s] = '0;
+        for (int unsigned i = 0; i < SECTION_GROUPS; i++) begin
+          section_word_next[s] = section_word_next[s] | group_word_q[s*SECTION_GROUPS+i];
+        end
+      end
+    end
+
+    read_word_next = read_word_q;
+    if (step_valid_q[3]) begin
+      read_word_next = '0;
+      for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
+        read_word_next = read_word_next | section_word_q[s];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    read_bank_q    <= fire ? active_q : shadow;
+    read_bank_q    <= fire ? active : shadow;
     port_addr_q    <= port_addr;
-    word_sel_q     <= word_sel;
-    group_word_q   <= group_word;
-    section_word_q <= section_word;
-    read_word_q    <= read_word;
+    word_sel_q     <= word_sel_next;
+    group_word_q   <= group_word_next;
+    section_word_q <= section_word_next;
+    read_word_q    <= read_word_next;
   end
 
   // SEAL CHECK
@@ -476,45 +639,98 @@ module mzg_model_store
     end
   end
 
-  // SEAL, SWAP AND DRAIN
+  // NEXT STORE STATE
+  // Computed from the vote and loaded into all three copies every cycle, which corrects an
+  // upset copy in the cycle after it happened
+  logic sealed_next;
+  logic pending_next;
+
+  always_comb begin
+    sealed_next = sealed;
+    if (bank_write || check_start) begin
+      sealed_next = 1'b0;
+    end
+    if (check_done) begin
+      sealed_next = check_pass;
+    end
+    if (fire) begin
+      sealed_next = 1'b0;
+    end
+
+    pending_next = pending;
+    if (arm_taken) begin
+      pending_next = 1'b1;
+    end
+    if (swap_cancel_i || fire) begin
+      pending_next = 1'b0;
+    end
+
+    state_next = state;
+    state_next[ITEM_LSB[ITEM_ACTIVE]] = fire ? shadow : active;
+    state_next[ITEM_LSB[ITEM_VALID]] = active_valid || fire;
+    state_next[ITEM_LSB[ITEM_SEALED]] = sealed_next;
+    state_next[ITEM_LSB[ITEM_PENDING]] = pending_next;
+    state_next[ITEM_LSB[ITEM_TARGET]+:TAG_W] = arm_taken ? swap_target_i : target;
+    state_next[ITEM_LSB[ITEM_ENABLE]] = scrub_write_q ? scrub_data_q : scrub_enable;
+    state_next[ITEM_LSB[ITEM_POINTER]+:POINTER_W] = pointer_next;
+  end
+
+  // DRAIN
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      active_valid_q <= 1'b0;
-      sealed_q <= 1'b0;
-      pending_q <= 1'b0;
-      target_q <= '0;
       drain_q <= '0;
       swap_fired_o <= 1'b0;
     end else begin
       swap_fired_o <= fire;
-      if (drain_q != '0) begin
-        drain_q <= drain_q - 1'b1;
-      end
-      if (bank_write || check_start) begin
-        sealed_q <= 1'b0;
-      end
-      if (check_done) begin
-        sealed_q <= check_pass;
-      end
-      if (swap_arm_i) begin
-        pending_q <= 1'b1;
-        target_q  <= swap_target_i;
-      end
-      if (swap_cancel_i) begin
-        pending_q <= 1'b0;
-      end
       if (fire) begin
-        active_q <= shadow;
-        active_valid_q <= 1'b1;
-        sealed_q <= 1'b0;
-        pending_q <= 1'b0;
         drain_q <= DRAIN_W'(DRAIN);
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
       end
     end
   end
 
+  // REGISTER READS
+  // A register read samples its value in the cycle it is accepted
+  logic [WORD_W-1:0] status_word;
+  logic [WORD_W-1:0] scrub_word;
+  logic [WORD_W-1:0] reg_rdata;
+  logic              reg_read_err;
+
+  always_comb begin
+    status_word = '0;
+    status_word[0] = active;
+    status_word[1] = active_valid;
+    status_word[2] = sealed;
+    status_word[3] = check_busy_q;
+    status_word[4] = check_passed_q;
+    status_word[5] = check_failed_q;
+    status_word[6] = pending;
+    status_word[7] = locked;
+    status_word[16+:TAG_W] = target;
+
+    scrub_word = '0;
+    scrub_word[0] = scrub_enable;
+    scrub_word[16+:POINTER_W] = scrub_pointer;
+
+    reg_rdata = '0;
+    reg_read_err = 1'b0;
+    case (addr)
+      REG_STATUS:      reg_rdata = status_word;
+      REG_EXPECTED:    reg_rdata = expected_q;
+      REG_COMPUTED:    reg_rdata = computed_q;
+      REG_CHECK:       reg_rdata = '0;
+      REG_SCRUB:       reg_rdata = scrub_word;
+      REG_SCRUB_COUNT: reg_rdata = WORD_W'(scrub_count);
+      REG_SCRUB_LAST:  reg_rdata = scrub_last;
+      REG_INJECT:      reg_rdata = '0;
+      default:         reg_read_err = 1'b1;
+    endcase
+  end
+
   // BUS RESPONSE
+  // The response flops drive the port alone and load zero outside an answer, so no hold path
+  // or other load sits on the read data on its way to the swap unit and the register file.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_state_q <= BUS_IDLE;
@@ -524,6 +740,7 @@ module mzg_model_store
     end else begin
       rsp_ready_q <= 1'b0;
       rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
       unique case (bus_state_q)
         BUS_IDLE: begin
           if (bank_read) begin
@@ -531,18 +748,11 @@ module mzg_model_store
           end else if (accept) begin
             bus_state_q <= BUS_DONE;
             rsp_ready_q <= 1'b1;
-            rsp_rdata_q <= '0;
             if (rbus_req_i.write) begin
               rsp_err_q <= reg_write_err;
             end else begin
-              rsp_err_q <= 1'b0;
-              case (addr)
-                REG_STATUS:   rsp_rdata_q <= status_word;
-                REG_EXPECTED: rsp_rdata_q <= expected_q;
-                REG_COMPUTED: rsp_rdata_q <= computed_q;
-                REG_CHECK:    rsp_rdata_q <= '0;
-                default:      rsp_err_q <= 1'b1;
-              endcase
+              rsp_err_q   <= reg_read_err;
+              rsp_rdata_q <= reg_read_err ? '0 : reg_rdata;
             end
           end
         end
@@ -550,7 +760,6 @@ module mzg_model_store
           if (read_valid && !read_scan) begin
             bus_state_q <= BUS_DONE;
             rsp_ready_q <= 1'b1;
-            rsp_err_q   <= 1'b0;
             rsp_rdata_q <= read_word_q;
           end
         end
@@ -582,11 +791,14 @@ module mzg_model_store
   if (BANK_WORDS != NUM_SECTIONS * SECTION_GROUPS * GROUP_WORDS) begin : g_read_mux_size
     $error("mzg_model_store: read mux steps do not cover %0d words", BANK_WORDS);
   end
-  if (WRITE_DATA_W > WORD_W) begin : g_field_width
-    $error("mzg_model_store: a field at bit %0d lies outside a register", WRITE_DATA_W - 1);
+  if (WORD_BITS > WORD_W || SELECT_BIT >= WORD_BITS || LEAF_W > WORD_BITS) begin : g_field_width
+    $error("mzg_model_store: a field lies outside the %0d image word bits", WORD_BITS);
   end
-  if (LEAF_W > WORD_W) begin : g_leaf_width
-    $error("mzg_model_store: leaf width %0d exceeds a register", LEAF_W);
+  if (WORD_BITS > (1 << BIT_W)) begin : g_inject_bit
+    $error("mzg_model_store: MODEL_INJECT cannot name bit %0d", WORD_BITS - 1);
+  end
+  if (ITEM_LSB[NUM_ITEMS-1] + ITEM_WIDTH[NUM_ITEMS-1] != STATE_W) begin : g_state_layout
+    $error("mzg_model_store: state items do not fill %0d bits", STATE_W);
   end
 
   // ASSERTIONS
@@ -599,17 +811,20 @@ module mzg_model_store
   a_err_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.err |-> rbus_rsp_o.ready);
 
+  a_rdata_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !rbus_rsp_o.ready |-> rbus_rsp_o.rdata == '0);
+
   a_no_write_while_locked :
   assert property (@(posedge clk) disable iff (!rst_n) bank_write |-> !locked);
 
   a_no_check_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> !check_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> !check_busy_q);
 
   a_active_stays_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) active_valid_q |=> active_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) active_valid |=> active_valid);
 
   a_bank_flips_only_on_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) !fire |=> $stable(active_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !fire |=> $stable(active));
 
   a_fired_bank_selected :
   assert property (@(posedge clk) disable iff (!rst_n) fire |=> bank_sel_o == $past(shadow) && bank_valid_o);
@@ -623,8 +838,12 @@ module mzg_model_store
   a_one_word_selected :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_sel_q));
 
-  a_arm_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_arm_i |-> swap_ready_o);
+  // The guard takes an arm only with the voted seal and no swap pending
+  a_arm_needs_seal :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending ##1 pending |-> $past(sealed));
+
+  a_fire_needs_seal :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && !pending |-> swap_arm_i && sealed);
 
   a_cancel_only_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> cancel_ready_o);
@@ -636,12 +855,39 @@ module mzg_model_store
       swap_arm_i || swap_cancel_i |-> !rbus_req_i.valid);
 
   a_fire_needs_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> pending_q || swap_arm_i);
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> pending || arm_taken);
 
   a_cancel_stops_fire :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> !fire);
 
   a_scan_port_single_use :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && scan_issue));
+
+  // A state correction loads the next state into every copy, and an injection flips one copy,
+  // so the vote always moves to the next state
+  a_state_vote_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> state == $past(state_next));
+
+  // Visits and injections of one copy leave every voted image bit as it was, so only a landing
+  // shadow write changes the vote
+  a_image_vote_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !write_valid_q && (copy_inject == '0) |=>
+      $stable(node_feature_o) && $stable(node_threshold_o) && $stable(leaf_o) && $stable(wp_o) &&
+      $stable(tree_class_o) && $stable(wp_select_o));
+
+  a_one_copy_injected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({copy_inject, inject_state_q}) && $onehot0(state_flip));
+
+  c_refused_injection :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rbus_rsp_o.err && rbus_req_i.write && (addr == REG_INJECT));
+
+  c_state_injection :
+  cover property (@(posedge clk) disable iff (!rst_n) inject_state_q);
+
+  c_arm_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) swap_arm_i && !arm_taken);
 
 endmodule

@@ -43,6 +43,7 @@ module tb_agreement;
   logic                                                           bank_valid;
   logic                                                           check_fail;
   logic                                                           swap_fired;
+  logic                                                           scrub_event;
   logic                                                           swap_arm;
   logic                                                           swap_cancel;
   logic         [      TAG_W-1:0]                                 swap_target;
@@ -84,7 +85,8 @@ module tb_agreement;
       .cancel_ready_o  (cancel_ready),
       .pending_target_o(pending_target),
       .check_fail_o    (check_fail),
-      .swap_fired_o    (swap_fired)
+      .swap_fired_o    (swap_fired),
+      .scrub_event_o   (scrub_event)
   );
 
   for (genvar q = 0; q < NUM_ENGINES; q++) begin : g_engine

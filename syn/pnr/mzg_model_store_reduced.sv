@@ -30,7 +30,8 @@ module mzg_model_store_reduced
     output logic        [NUM_BANKS-1:0][ NUM_TREES-1:0]                 tree_class_o,
     output logic        [NUM_BANKS-1:0][    NUM_WP-1:0]                 wp_select_o,
     output logic                                                        check_fail_o,
-    output logic                                                        swap_fired_o
+    output logic                                                        swap_fired_o,
+    output logic                                                        scrub_event_o
 );
 
   // Every field but the tree count stays as configured
@@ -68,7 +69,8 @@ module mzg_model_store_reduced
       .tree_class_o    (tree_class_o),
       .wp_select_o     (wp_select_o),
       .check_fail_o    (check_fail_o),
-      .swap_fired_o    (swap_fired_o)
+      .swap_fired_o    (swap_fired_o),
+      .scrub_event_o   (scrub_event_o)
   );
 
 endmodule

@@ -44,6 +44,7 @@ module tb_crossing_sva
   logic          [        TAG_W-1:0]     swap_target;
   logic          [NUM_ENSEMBLES-1:0]     seal_fail;
   logic          [NUM_ENSEMBLES-1:0]     swap_fired;
+  logic          [NUM_ENSEMBLES-1:0]     scrub_event;
   logic          [NUM_ENSEMBLES-1:0]     bank_sel;
   mzg_score_t                            score         [NUM_ENSEMBLES][NUM_QUADS];
   mzg_sorted_t                           sorted        [NUM_ENSEMBLES];
@@ -121,7 +122,8 @@ module tb_crossing_sva
         .tree_class_o    (tree_class),
         .wp_select_o     (wp_select),
         .check_fail_o    (seal_fail[ensemble]),
-        .swap_fired_o    (swap_fired[ensemble])
+        .swap_fired_o    (swap_fired[ensemble]),
+        .scrub_event_o   (scrub_event[ensemble])
     );
 
     for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
@@ -185,10 +187,10 @@ module tb_crossing_sva
   logic [NUM_ENSEMBLES-1:0] swap_pending;
   logic [        TAG_W-1:0] swap_target_held[NUM_ENSEMBLES];
 
-  assign swap_pending[0] = g_ensemble[0].u_model_store.pending_q;
-  assign swap_pending[1] = g_ensemble[1].u_model_store.pending_q;
-  assign swap_target_held[0] = g_ensemble[0].u_model_store.target_q;
-  assign swap_target_held[1] = g_ensemble[1].u_model_store.target_q;
+  assign swap_pending[0] = g_ensemble[0].u_model_store.pending;
+  assign swap_pending[1] = g_ensemble[1].u_model_store.pending;
+  assign swap_target_held[0] = g_ensemble[0].u_model_store.target;
+  assign swap_target_held[1] = g_ensemble[1].u_model_store.target;
 
   logic [NUM_ENSEMBLES-1:0] store_check_busy;
   logic [NUM_ENSEMBLES-1:0] store_sealed;
@@ -200,8 +202,8 @@ module tb_crossing_sva
 
   assign store_check_busy[0]  = g_ensemble[0].u_model_store.check_busy_q;
   assign store_check_busy[1]  = g_ensemble[1].u_model_store.check_busy_q;
-  assign store_sealed[0]      = g_ensemble[0].u_model_store.sealed_q;
-  assign store_sealed[1]      = g_ensemble[1].u_model_store.sealed_q;
+  assign store_sealed[0]      = g_ensemble[0].u_model_store.sealed;
+  assign store_sealed[1]      = g_ensemble[1].u_model_store.sealed;
   assign store_scan_issue[0] = g_ensemble[0].u_model_store.scan_issue_q;
   assign store_scan_issue[1] = g_ensemble[1].u_model_store.scan_issue_q;
   assign store_step_last[0] = g_ensemble[0].u_model_store.step_last_q;

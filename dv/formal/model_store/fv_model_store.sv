@@ -43,6 +43,7 @@ module fv_model_store
   logic                          [TAG_W-1:0]           pending_target;
   logic                                                check_fail;
   logic                                                swap_fired;
+  logic                                                scrub_event;
 
   mzg_model_store #(
       .CFG(CFG)
@@ -69,7 +70,8 @@ module fv_model_store
       .tree_class_o    (tree_class),
       .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
-      .swap_fired_o    (swap_fired)
+      .swap_fired_o    (swap_fired),
+      .scrub_event_o   (scrub_event)
   );
 
   mzg_model_store_sva #(
@@ -98,11 +100,11 @@ module fv_model_store
       .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
-      .active_i        (dut.active_q),
-      .pending_i       (dut.pending_q),
-      .target_i        (dut.target_q),
+      .active_i        (dut.active),
+      .pending_i       (dut.pending),
+      .target_i        (dut.target),
       .check_busy_i    (dut.check_busy_q),
-      .sealed_i        (dut.sealed_q),
+      .sealed_i        (dut.sealed),
       .drain_i         (dut.drain_q),
       .read_accept_i   (dut.bank_read),
       .watch_bit_i     (watch_bit)
@@ -192,13 +194,13 @@ module fv_model_store
 
   assign host_steps = dut.step_valid_q & ~dut.step_scan_q;
 
-  assign gap = (dut.target_q > last_tag_q) ? dut.target_q - last_tag_q - 1'b1 :
-      dut.target_q + timing.orbit_len - last_tag_q - 1'b1;
+  assign gap = (dut.target > last_tag_q) ? dut.target - last_tag_q - 1'b1 :
+      dut.target + timing.orbit_len - last_tag_q - 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (!dut.check_busy_q || !dut.pending_q);
-      assert (!dut.check_busy_q || !dut.sealed_q);
+      assert (!dut.check_busy_q || !dut.pending);
+      assert (!dut.check_busy_q || !dut.sealed);
       assert (!dut.scan_issue_q || dut.check_busy_q);
       assert ((dut.step_last_q & ~(dut.step_valid_q & dut.step_scan_q)) == '0);
       if (dut.check_busy_q && !dut.scan_issue_q) begin
@@ -216,21 +218,21 @@ module fv_model_store
       assert (u_sva.read_accept_q == host_steps[0]);
       assert (32'(dut.drain_q) <= DRAIN);
       if (dut.drain_q != '0) begin
-        assert (!dut.sealed_q && !dut.pending_q);
+        assert (!dut.sealed && !dut.pending);
         assert (dut.step_last_q == '0);
         assert (!dut.check_busy_q ||
                 (dut.scan_issue_q && (32'(dut.scan_addr_q) + 32'(dut.drain_q) < DRAIN)));
       end
-      if (dut.pending_q && (u_sva.misses_q != '0)) begin
+      if (dut.pending && (u_sva.misses_q != '0)) begin
         assert (entered_q);
-        assert (dut.target_q != last_tag_q);
+        assert (dut.target != last_tag_q);
         assert (32'(u_sva.misses_q) + 32'(gap) < 32'(timing.orbit_len));
       end
       if (entered_q) begin
         assert (last_tag_q < timing.orbit_len);
       end
-      if (dut.pending_q) begin
-        assert (dut.target_q < timing.orbit_len);
+      if (dut.pending) begin
+        assert (dut.target < timing.orbit_len);
       end
     end
   end

@@ -53,6 +53,7 @@ module tb_model_store_sva
   logic          [TAG_W-1:0]                                 pending_target;
   logic                                                      check_fail;
   logic                                                      swap_fired;
+  logic                                                      scrub_event;
 
   mzg_model_store #(
       .CFG(CFG)
@@ -79,7 +80,8 @@ module tb_model_store_sva
       .tree_class_o    (tree_class),
       .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
-      .swap_fired_o    (swap_fired)
+      .swap_fired_o    (swap_fired),
+      .scrub_event_o   (scrub_event)
   );
 
   mzg_model_store_sva #(
@@ -108,11 +110,11 @@ module tb_model_store_sva
       .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
       .fire_i          (dut.fire),
-      .active_i        (dut.active_q),
-      .pending_i       (dut.pending_q),
-      .target_i        (dut.target_q),
+      .active_i        (dut.active),
+      .pending_i       (dut.pending),
+      .target_i        (dut.target),
       .check_busy_i    (dut.check_busy_q),
-      .sealed_i        (dut.sealed_q),
+      .sealed_i        (dut.sealed),
       .drain_i         (dut.drain_q),
       .read_accept_i   (dut.bank_read),
       .watch_bit_i     ('0)
@@ -194,7 +196,7 @@ module tb_model_store_sva
     rdata = rbus_rsp.rdata;
     err   = rbus_rsp.err;
     if (write && !err && (field_mask(addr) != '0)) begin
-      mirror[!dut.active_q][addr[10:0]] = wdata & field_mask(addr);
+      mirror[!dut.active][addr[10:0]] = wdata & field_mask(addr);
     end
     rbus_req.valid <= 1'b0;
     rbus_req.write <= $urandom_range(1);
@@ -233,10 +235,10 @@ module tb_model_store_sva
     access (1'b0, REG_COMPUTED, '0, rdata, err);
     if (started) begin
       crc_checks++;
-      if (rdata != mirror_crc(32'(!dut.active_q))) begin
+      if (rdata != mirror_crc(32'(!dut.active))) begin
         crc_errors++;
-        $error("computed CRC %08h, mirror of bank %0d gives %08h", rdata, !dut.active_q,
-               mirror_crc(32'(!dut.active_q)));
+        $error("computed CRC %08h, mirror of bank %0d gives %08h", rdata, !dut.active,
+               mirror_crc(32'(!dut.active)));
       end
     end
     access (1'b1, REG_EXPECTED, rdata, rdata, err);
@@ -285,11 +287,11 @@ module tb_model_store_sva
     int unsigned waited;
     waited = 0;
     @(negedge clk);
-    while (dut.pending_q && !dut.fire && (waited < (ORBIT + 1) * CROSSING_CYCLES)) begin
+    while (dut.pending && !dut.fire && (waited < (ORBIT + 1) * CROSSING_CYCLES)) begin
       @(negedge clk);
       waited++;
     end
-    if (dut.pending_q) begin
+    if (dut.pending) begin
       cancel_now();
     end
   endtask

@@ -61,6 +61,7 @@ module tb_tree;
   logic                                                            noise_bank_valid;
   logic                                                            check_fail;
   logic                                                            swap_fired;
+  logic                                                            scrub_event;
   mzg_cand_t     [NUM_ENGINES-1:0]                                 cand;
   mzg_score_t    [NUM_ENGINES-1:0]                                 score;
 
@@ -135,7 +136,8 @@ module tb_tree;
       .tree_class_o    (tree_class),
       .wp_select_o     (wp_select),
       .check_fail_o    (check_fail),
-      .swap_fired_o    (swap_fired)
+      .swap_fired_o    (swap_fired),
+      .scrub_event_o   (scrub_event)
   );
 
   // Only ensemble 0 has a store here. Ensemble 1's range is never addressed, and a swap or
@@ -1306,20 +1308,20 @@ module tb_tree;
   cp_model_refused_write_checking: cover property (@(posedge clk) cover_accept_write &&
       u_store.is_bank_word && u_store.check_busy_q ##1 bus_rsp.err);
   cp_model_refused_write_pending: cover property (@(posedge clk) cover_accept_write &&
-      u_store.is_bank_word && u_store.pending_q ##1 bus_rsp.err);
+      u_store.is_bank_word && u_store.pending ##1 bus_rsp.err);
   cp_model_refused_write_drain: cover property (@(posedge clk) cover_accept_write &&
       u_store.is_bank_word && u_store.drain_q != '0 ##1 bus_rsp.err);
   cp_model_refused_check_busy: cover property (@(posedge clk) cover_accept_write &&
       bus_addr == REG_CHECK && u_store.check_busy_q ##1 bus_rsp.err);
   cp_model_refused_check_pending: cover property (@(posedge clk) cover_accept_write &&
-      bus_addr == REG_CHECK && u_store.pending_q ##1 bus_rsp.err);
+      bus_addr == REG_CHECK && u_store.pending ##1 bus_rsp.err);
   cp_model_refused_swap_unsealed: cover property (@(posedge clk) cover_accept_write &&
-      bus_addr == REG_SWAP && !u_store.sealed_q ##1 bus_rsp.err);
+      bus_addr == REG_SWAP && !u_store.sealed ##1 bus_rsp.err);
   cp_model_refused_swap_target: cover property (@(posedge clk) cover_accept_write &&
-      bus_addr == REG_SWAP && u_store.sealed_q && !u_store.pending_q &&
+      bus_addr == REG_SWAP && u_store.sealed && !u_store.pending &&
       bus_req.wdata[TAG_W-1:0] >= timing.orbit_len ##1 bus_rsp.err);
   cp_model_refused_swap_pending: cover property (@(posedge clk) cover_accept_write &&
-      bus_addr == REG_SWAP && u_store.pending_q ##1 bus_rsp.err);
+      bus_addr == REG_SWAP && u_store.pending ##1 bus_rsp.err);
   cp_model_invalid_bank: cover property (@(posedge clk) cover_invalid_bank);
 
   // BUS HOST PROCESS
