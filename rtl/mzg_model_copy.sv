@@ -13,13 +13,14 @@ module mzg_model_copy
     localparam int unsigned BANK_ADDR_W = 11,
     localparam int unsigned GROUP_WORDS = 16,
     localparam int unsigned NUM_GROUPS = (1 << BANK_ADDR_W) / GROUP_WORDS,
-    localparam int unsigned WORD_BITS = THRESH_W + FEAT_IDX_W + 1
+    localparam int unsigned WORD_BITS = THRESH_W + FEAT_IDX_W + 1,
+    localparam int unsigned BIT_W = $clog2(WORD_BITS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Shadow write landing in this cycle, the same for every copy
-    input logic                   write_valid_i,
+    // Shadow write taken from the bus in this cycle, the same for every copy
+    input logic                   write_i,
     input logic                   write_bank_i,
     input logic [BANK_ADDR_W-1:0] write_addr_i,
     input logic [  WORD_BITS-1:0] write_data_i,
@@ -34,11 +35,11 @@ module mzg_model_copy
     input logic [NUM_BANKS-1:0][  NUM_TREES-1:0]                 class_vote_i,
     input logic [NUM_BANKS-1:0][     NUM_WP-1:0]                 select_vote_i,
 
-    // Injection into this copy: the bits of one word to complement
-    input logic                   inject_valid_i,
+    // Injection into this copy taken in this cycle: bank, word and bit to complement
+    input logic                   inject_i,
     input logic                   inject_bank_i,
     input logic [BANK_ADDR_W-1:0] inject_addr_i,
-    input logic [  WORD_BITS-1:0] inject_mask_i,
+    input logic [      BIT_W-1:0] inject_bit_i,
 
     // Store state: the next value from the vote, and this copy's injected bits
     input logic [STATE_W-1:0] state_next_i,
@@ -74,6 +75,40 @@ module mzg_model_copy
   logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_next;
   logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 class_next;
   logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 select_next;
+
+  // REQUESTS
+  // Every copy registers the shadow write and its injection itself. The write registers of the
+  // three copies are equal, so they carry keep: one register of each would drive every word of
+  // all three copies, and an upset in it would reach all three.
+  (* keep *)logic                   write_valid_q;
+  (* keep *)logic                   write_bank_q;
+  (* keep *)logic [BANK_ADDR_W-1:0] write_addr_q;
+  (* keep *)logic [  WORD_BITS-1:0] write_data_q;
+  logic                             inject_valid_q;
+  logic                             inject_bank_q;
+  logic           [BANK_ADDR_W-1:0] inject_addr_q;
+  logic           [  WORD_BITS-1:0] inject_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q  <= 1'b0;
+      inject_valid_q <= 1'b0;
+    end else begin
+      write_valid_q  <= write_i;
+      inject_valid_q <= inject_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_bank_q  <= write_bank_i;
+    write_addr_q  <= write_addr_i;
+    write_data_q  <= write_data_i;
+    inject_bank_q <= inject_bank_i;
+    inject_addr_q <= inject_addr_i;
+    for (int unsigned i = 0; i < WORD_BITS; i++) begin
+      inject_mask_q[i] <= (32'(inject_bit_i) == i);
+    end
+  end
 
   // NEXT VALUE
   // Write, else the vote at a visit, else hold, and then the injected bits flip. Each step
@@ -115,29 +150,29 @@ module mzg_model_copy
     end
 
     // shadow write
-    if (write_valid_i) begin
+    if (write_valid_q) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (32'(write_bank_i) == b) begin
+        if (32'(write_bank_q) == b) begin
           for (int unsigned n = 0; n < NUM_NODES; n++) begin
-            if (32'(write_addr_i) == n) begin
-              threshold_next[b][n] = write_data_i[THRESH_W-1:0];
-              feature_next[b][n]   = write_data_i[THRESH_W+:FEAT_IDX_W];
+            if (32'(write_addr_q) == n) begin
+              threshold_next[b][n] = write_data_q[THRESH_W-1:0];
+              feature_next[b][n]   = write_data_q[THRESH_W+:FEAT_IDX_W];
             end
           end
           for (int unsigned t = 0; t < NUM_TREES; t++) begin
-            if (32'(write_addr_i) == t * TREE_NODES) begin
-              class_next[b][t] = write_data_i[CLASS_BIT];
+            if (32'(write_addr_q) == t * TREE_NODES) begin
+              class_next[b][t] = write_data_q[CLASS_BIT];
             end
           end
           for (int unsigned k = 0; k < NUM_WP; k++) begin
-            if (32'(write_addr_i) == WP_BASE + k) begin
-              wp_next[b][k]     = write_data_i[SCORE_W-1:0];
-              select_next[b][k] = write_data_i[SELECT_BIT];
+            if (32'(write_addr_q) == WP_BASE + k) begin
+              wp_next[b][k]     = write_data_q[SCORE_W-1:0];
+              select_next[b][k] = write_data_q[SELECT_BIT];
             end
           end
           for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-            if (32'(write_addr_i) == LEAF_BASE + l) begin
-              leaf_next[b][l] = write_data_i[LEAF_W-1:0];
+            if (32'(write_addr_q) == LEAF_BASE + l) begin
+              leaf_next[b][l] = write_data_q[LEAF_W-1:0];
             end
           end
         end
@@ -145,29 +180,29 @@ module mzg_model_copy
     end
 
     // injection
-    if (inject_valid_i) begin
+    if (inject_valid_q) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (32'(inject_bank_i) == b) begin
+        if (32'(inject_bank_q) == b) begin
           for (int unsigned n = 0; n < NUM_NODES; n++) begin
-            if (32'(inject_addr_i) == n) begin
-              threshold_next[b][n] = threshold_next[b][n] ^ inject_mask_i[THRESH_W-1:0];
-              feature_next[b][n]   = feature_next[b][n] ^ inject_mask_i[THRESH_W+:FEAT_IDX_W];
+            if (32'(inject_addr_q) == n) begin
+              threshold_next[b][n] = threshold_next[b][n] ^ inject_mask_q[THRESH_W-1:0];
+              feature_next[b][n]   = feature_next[b][n] ^ inject_mask_q[THRESH_W+:FEAT_IDX_W];
             end
           end
           for (int unsigned t = 0; t < NUM_TREES; t++) begin
-            if (32'(inject_addr_i) == t * TREE_NODES) begin
-              class_next[b][t] = class_next[b][t] ^ inject_mask_i[CLASS_BIT];
+            if (32'(inject_addr_q) == t * TREE_NODES) begin
+              class_next[b][t] = class_next[b][t] ^ inject_mask_q[CLASS_BIT];
             end
           end
           for (int unsigned k = 0; k < NUM_WP; k++) begin
-            if (32'(inject_addr_i) == WP_BASE + k) begin
-              wp_next[b][k]     = wp_next[b][k] ^ inject_mask_i[SCORE_W-1:0];
-              select_next[b][k] = select_next[b][k] ^ inject_mask_i[SELECT_BIT];
+            if (32'(inject_addr_q) == WP_BASE + k) begin
+              wp_next[b][k]     = wp_next[b][k] ^ inject_mask_q[SCORE_W-1:0];
+              select_next[b][k] = select_next[b][k] ^ inject_mask_q[SELECT_BIT];
             end
           end
           for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-            if (32'(inject_addr_i) == LEAF_BASE + l) begin
-              leaf_next[b][l] = leaf_next[b][l] ^ inject_mask_i[LEAF_W-1:0];
+            if (32'(inject_addr_q) == LEAF_BASE + l) begin
+              leaf_next[b][l] = leaf_next[b][l] ^ inject_mask_q[LEAF_W-1:0];
             end
           end
         end

@@ -106,6 +106,27 @@ module mzg_model_store
     return c;
   endfunction
 
+  // The step is linear in the CRC and the word, so bit j of the next CRC is the parity of the
+  // input bits in mask j. Written this way each bit is one balanced XOR tree instead of the
+  // 32 chained steps of the loop above.
+  function automatic logic [CRC_W-1:0][CRC_W+WORD_W-1:0] crc32_masks();
+    logic [CRC_W-1:0][CRC_W+WORD_W-1:0] masks;
+    logic [CRC_W+WORD_W-1:0]            unit;
+    logic [       CRC_W-1:0]            column;
+    masks = '0;
+    for (int unsigned k = 0; k < CRC_W + WORD_W; k++) begin
+      unit = '0;
+      unit[k] = 1'b1;
+      column = crc32_word(unit[CRC_W-1:0], unit[CRC_W+:WORD_W]);
+      for (int unsigned j = 0; j < CRC_W; j++) begin
+        masks[j][k] = column[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [CRC_W-1:0][CRC_W+WORD_W-1:0] CRC_MASKS = crc32_masks();
+
   typedef enum logic [1:0] {
     BUS_IDLE,
     BUS_READ,
@@ -121,55 +142,12 @@ module mzg_model_store
   logic [NUM_COPIES-1:0][NUM_BANKS-1:0][    NUM_WP-1:0]                 copy_select;
   logic [NUM_COPIES-1:0][  STATE_W-1:0]                                 copy_state;
 
-  logic [NUM_COPIES-1:0]                                                copy_inject;
+  logic [NUM_COPIES-1:0]                                                copy_inject;  // taken this cycle
   logic [NUM_COPIES-1:0][  STATE_W-1:0]                                 state_flip;
   logic [   STATE_W-1:0]                                                state_next;
 
-  logic                                                                 write_valid_q;
-  logic                                                                 write_bank_q;
-  logic [BANK_ADDR_W-1:0]                                               write_addr_q;
-  logic [  WORD_BITS-1:0]                                               write_data_q;
-  logic                                                                 inject_bank_q;
-  logic [BANK_ADDR_W-1:0]                                               inject_index_q;
-  logic [  WORD_BITS-1:0]                                               inject_mask;
   logic [NUM_BANKS-1:0][ NUM_GROUPS-1:0]                                visit_group;
   logic [GROUP_WORDS-1:0]                                               visit_word;
-
-  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
-    mzg_model_copy #(
-        .CFG        (CFG),
-        .STATE_W    (STATE_W),
-        .STATE_RESET(STATE_RESET)
-    ) u_copy (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .write_valid_i   (write_valid_q),
-        .write_bank_i    (write_bank_q),
-        .write_addr_i    (write_addr_q),
-        .write_data_i    (write_data_q),
-        .visit_group_i   (visit_group),
-        .visit_word_i    (visit_word),
-        .feature_vote_i  (node_feature_o),
-        .threshold_vote_i(node_threshold_o),
-        .leaf_vote_i     (leaf_o),
-        .wp_vote_i       (wp_o),
-        .class_vote_i    (tree_class_o),
-        .select_vote_i   (wp_select_o),
-        .inject_valid_i  (copy_inject[c]),
-        .inject_bank_i   (inject_bank_q),
-        .inject_addr_i   (inject_index_q),
-        .inject_mask_i   (inject_mask),
-        .state_next_i    (state_next),
-        .state_flip_i    (state_flip[c]),
-        .feature_o       (copy_feature[c]),
-        .threshold_o     (copy_threshold[c]),
-        .leaf_o          (copy_leaf[c]),
-        .wp_o            (copy_wp[c]),
-        .class_o         (copy_class[c]),
-        .select_o        (copy_select[c]),
-        .state_o         (copy_state[c])
-    );
-  end
 
   // VOTE
   // Every reader takes the bitwise majority of the three copies, and no register holds it
@@ -359,14 +337,25 @@ module mzg_model_store
   // WRITES TAKING EFFECT
   // A taken write or injection acts one cycle later from registers, in the cycle the store
   // answers, which keeps the word decode off the bus inputs. Nothing can read or swap the shadow
-  // in that cycle because the bus is still busy.
+  // in that cycle because the bus is still busy. Each copy registers its own shadow write and
+  // word injection, and the store keeps the write's word for the scrubber.
+  logic                   write_valid_q;
+  logic                   write_bank_q;
+  logic [BANK_ADDR_W-1:0] write_addr_q;
   logic                   scrub_write_q;
   logic                   scrub_data_q;
   logic                   count_clear_q;
   logic                   inject_word_q;
   logic                   inject_state_q;
+  logic [BANK_ADDR_W-1:0] inject_index_q;
   logic [     COPY_W-1:0] inject_copy_q;
   logic [      BIT_W-1:0] inject_bit_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_COPIES; c++) begin
+      copy_inject[c] = inject_write && !inject_state && (32'(inject_copy) == c);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,22 +376,15 @@ module mzg_model_store
   always_ff @(posedge clk) begin
     write_bank_q   <= shadow;
     write_addr_q   <= bank_addr;
-    write_data_q   <= rbus_req_i.wdata[WORD_BITS-1:0];
     scrub_data_q   <= rbus_req_i.wdata[0];
-    inject_bank_q  <= rbus_req_i.wdata[INJECT_BANK_BIT];
     inject_index_q <= inject_index;
     inject_copy_q  <= inject_copy;
     inject_bit_q   <= inject_bit;
   end
 
   always_comb begin
-    inject_mask = '0;
-    for (int unsigned i = 0; i < WORD_BITS; i++) begin
-      inject_mask[i] = (32'(inject_bit_q) == i);
-    end
     for (int unsigned c = 0; c < NUM_COPIES; c++) begin
-      copy_inject[c] = inject_word_q && (32'(inject_copy_q) == c);
-      state_flip[c]  = '0;
+      state_flip[c] = '0;
       for (int unsigned i = 0; i < NUM_ITEMS; i++) begin
         for (int unsigned s = 0; s < ITEM_WIDTH[i]; s++) begin
           state_flip[c][ITEM_LSB[i]+s] = inject_state_q && (32'(inject_copy_q) == c) &&
@@ -410,6 +392,43 @@ module mzg_model_store
         end
       end
     end
+  end
+
+  // COPY ARRAYS
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
+    mzg_model_copy #(
+        .CFG        (CFG),
+        .STATE_W    (STATE_W),
+        .STATE_RESET(STATE_RESET)
+    ) u_copy (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .write_i         (bank_write),
+        .write_bank_i    (shadow),
+        .write_addr_i    (bank_addr),
+        .write_data_i    (rbus_req_i.wdata[WORD_BITS-1:0]),
+        .visit_group_i   (visit_group),
+        .visit_word_i    (visit_word),
+        .feature_vote_i  (node_feature_o),
+        .threshold_vote_i(node_threshold_o),
+        .leaf_vote_i     (leaf_o),
+        .wp_vote_i       (wp_o),
+        .class_vote_i    (tree_class_o),
+        .select_vote_i   (wp_select_o),
+        .inject_i        (copy_inject[c]),
+        .inject_bank_i   (rbus_req_i.wdata[INJECT_BANK_BIT]),
+        .inject_addr_i   (inject_index),
+        .inject_bit_i    (inject_bit),
+        .state_next_i    (state_next),
+        .state_flip_i    (state_flip[c]),
+        .feature_o       (copy_feature[c]),
+        .threshold_o     (copy_threshold[c]),
+        .leaf_o          (copy_leaf[c]),
+        .wp_o            (copy_wp[c]),
+        .class_o         (copy_class[c]),
+        .select_o        (copy_select[c]),
+        .state_o         (copy_state[c])
+    );
   end
 
   // SCRUBBER
@@ -591,7 +610,12 @@ module mzg_model_store
 
   assign scan_word  = read_valid && read_scan;
   assign check_done = scan_word && read_last;
-  assign crc_next   = crc32_word(crc_q, read_word_q);
+  always_comb begin
+    for (int unsigned j = 0; j < CRC_W; j++) begin
+      crc_next[j] = ^(CRC_MASKS[j] & {read_word_q, crc_q});
+    end
+  end
+
   assign crc_final  = ~crc_next;
   assign check_pass = (crc_final == expected_q);
 
@@ -860,6 +884,10 @@ module mzg_model_store
   a_cancel_stops_fire :
   assert property (@(posedge clk) disable iff (!rst_n) swap_cancel_i |-> !fire);
 
+  a_crc_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_word |-> crc_next == crc32_word(crc_q, read_word_q));
+
   a_scan_port_single_use :
   assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && scan_issue));
 
@@ -872,13 +900,13 @@ module mzg_model_store
   // shadow write changes the vote
   a_image_vote_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !write_valid_q && (copy_inject == '0) |=>
+      rst_n && !write_valid_q && !inject_word_q |=>
       $stable(node_feature_o) && $stable(node_threshold_o) && $stable(leaf_o) && $stable(wp_o) &&
       $stable(tree_class_o) && $stable(wp_select_o));
 
   a_one_copy_injected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({copy_inject, inject_state_q}) && $onehot0(state_flip));
+      $onehot0(copy_inject) && $onehot0({inject_word_q, inject_state_q}) && $onehot0(state_flip));
 
   c_refused_injection :
   cover property (@(posedge clk) disable iff (!rst_n)
