@@ -27,7 +27,8 @@ module mzg_model_swap
   localparam int unsigned ADDR_W = 14;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned BANK_ADDR_W = 11;
-  localparam int unsigned REG_ADDR_W = 2;
+  localparam int unsigned REG_ADDR_W = 4;
+  localparam int unsigned LOCAL_OFFSET_BIT = 2;  // register page offsets 4 to 7 and 12 to 15
   localparam int unsigned MASK_LSB = 16;
   localparam int unsigned CANCEL_BIT = 31;
 
@@ -35,9 +36,9 @@ module mzg_model_swap
   localparam logic [ADDR_W-1:0] REG_SWAP = 14'h1804;
   localparam logic [ADDR_W-1:0] REG_CANCEL = 14'h1805;
 
-  // Upper address bits of each store's bank and register range, per ensemble
+  // Upper address bits of each store's bank and register page, per ensemble
   localparam logic [ADDR_W-BANK_ADDR_W-1:0] BANK_PAGE[NUM_ENSEMBLES] = '{3'b010, 3'b101};
-  localparam logic [ADDR_W-REG_ADDR_W-1:0] REG_PAGE[NUM_ENSEMBLES] = '{12'h600, 12'h700};
+  localparam logic [ADDR_W-REG_ADDR_W-1:0] REG_PAGE[NUM_ENSEMBLES] = '{10'h180, 10'h1C0};
 
   typedef enum logic [1:0] {
     WINDOW_IDLE,
@@ -58,9 +59,12 @@ module mzg_model_swap
 
   assign addr = rbus_req_i.addr;
 
+  // A register page offset keeps its value in the store, so offsets 0 to 3 reach the check
+  // registers at 0x800 and offsets 8 to 11 the scrub registers at 0x808. Offsets with bit 2 set
+  // are MODEL_SWAP, MODEL_CANCEL or unmapped, and stay here.
   for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_decode
     assign to_bank[e]  = (addr[ADDR_W-1:BANK_ADDR_W] == BANK_PAGE[e]);
-    assign to_regs[e]  = (addr[ADDR_W-1:REG_ADDR_W] == REG_PAGE[e]);
+    assign to_regs[e]  = (addr[ADDR_W-1:REG_ADDR_W] == REG_PAGE[e]) && !addr[LOCAL_OFFSET_BIT];
     assign to_store[e] = to_bank[e] || to_regs[e];
   end
 
@@ -249,6 +253,21 @@ module mzg_model_swap
   assert property (@(posedge clk) disable iff (!rst_n)
       (swap_arm_o != '0) || (swap_cancel_o != '0) |-> store_valid_q == '0);
 
+  a_store_register_in_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (store_valid_q != '0) && store_addr_q[BANK_ADDR_W] |->
+      (store_addr_q[ADDR_W-1:REG_ADDR_W] == STORE_REG_BASE[ADDR_W-1:REG_ADDR_W])
+      && !store_addr_q[LOCAL_OFFSET_BIT]);
+
+  a_register_page_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == WINDOW_IDLE) && rbus_req_i.valid && (|to_regs) |=>
+      (store_valid_q == $past(
+      to_regs
+  )) && (store_addr_q == (STORE_REG_BASE | ADDR_W'($past(
+      addr[REG_ADDR_W-1:0]
+  )))));
+
   a_one_store_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_valid_q));
 
@@ -269,6 +288,10 @@ module mzg_model_swap
 
   a_store_answers_own_request :
   assert property (@(posedge clk) disable iff (!rst_n) (store_ready & ~store_valid_q) == '0);
+
+  a_unmapped_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready && !local_reg_q |->
+      rbus_rsp_o.err);
 
   a_ready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rbus_rsp_o.ready |=> !rbus_rsp_o.ready);

@@ -158,6 +158,8 @@ module fv_model_swap
       cover (u_sva.decide_q && u_sva.cancel_form && (cancel_ready == 2'b11) && (u_sva.fires == 2'b10)
              && (rbus_req.wdata[17:16] == 2'b11));
       cover (store_rsp_1.ready && (store_req[1].addr == 14'h803));
+      cover (store_rsp_0.ready && (store_req[0].addr == 14'h808));
+      cover (store_rsp_1.ready && (store_req[1].addr == 14'h80B));
     end
   end
 

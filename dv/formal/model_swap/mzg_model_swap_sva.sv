@@ -25,7 +25,8 @@ module mzg_model_swap_sva
   localparam logic [13:0] BANK_BASE[NUM_ENSEMBLES] = '{14'h1000, 14'h2800};
   localparam logic [13:0] REG_BASE[NUM_ENSEMBLES] = '{14'h1800, 14'h1C00};
   localparam int unsigned BANK_WORDS = 'h800;
-  localparam int unsigned STORE_REGS = 4;
+  localparam int unsigned STORE_REGS = 4;  // each of the check and the scrub groups
+  localparam int unsigned SCRUB_REGS = 8;  // offset of the scrub group
 
   // WINDOW DECODE
   logic [         13:0] addr;
@@ -42,7 +43,9 @@ module mzg_model_swap_sva
   always_comb begin
     for (int e = 0; e < NUM_ENSEMBLES; e++) begin
       in_bank[e] = (addr >= BANK_BASE[e]) && (32'(addr) < 32'(BANK_BASE[e]) + BANK_WORDS);
-      in_regs[e] = (addr >= REG_BASE[e]) && (32'(addr) < 32'(REG_BASE[e]) + STORE_REGS);
+      in_regs[e] = ((addr >= REG_BASE[e]) && (32'(addr) < 32'(REG_BASE[e]) + STORE_REGS)) ||
+          ((32'(addr) >= 32'(REG_BASE[e]) + SCRUB_REGS) &&
+           (32'(addr) < 32'(REG_BASE[e]) + SCRUB_REGS + STORE_REGS));
       in_store[e] = in_bank[e] || in_regs[e];
       store_addr[e] = in_regs[e] ? STORE_REG_BASE + (addr - REG_BASE[e]) : addr - BANK_BASE[e];
     end
@@ -207,6 +210,7 @@ module mzg_model_swap_sva
   int unsigned cancel_fire_refused_count = 0;
   int unsigned unmapped_count = 0;
   int unsigned store_count = 0;
+  int unsigned scrub_count = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -224,6 +228,7 @@ module mzg_model_swap_sva
               ((cancel_ready_i & named) == named) && ((fires & named) != '0));
       unmapped_count <= unmapped_count + 32'(rbus_rsp_i.ready && !swap_word && !cancel_word);
       store_count <= store_count + 32'(|store_ready);
+      scrub_count <= scrub_count + 32'((|store_ready) && (|in_regs) && addr[3]);
     end
   end
 `endif

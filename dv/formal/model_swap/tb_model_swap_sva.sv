@@ -154,12 +154,14 @@ module tb_model_swap_sva
   endfunction
 
   function automatic logic [13:0] random_address();
-    unique case ($urandom_range(5))
+    unique case ($urandom_range(7))
       0: return 14'('h1000 + $urandom_range('h7FF));
       1: return 14'('h1800 + $urandom_range(3));
       2: return 14'('h1C00 + $urandom_range(3));
       3: return 14'('h2800 + $urandom_range('h7FF));
       4: return 14'('h1806 + $urandom_range('h3F9));
+      5: return 14'('h1808 + $urandom_range(3));
+      6: return 14'('h1C04 + $urandom_range('hB));
       default: return 14'($urandom);
     endcase
   endfunction
@@ -204,13 +206,14 @@ module tb_model_swap_sva
     $display("cancels of one store %0d, of both %0d, cancels refused %0d (%0d for a fire)",
              u_sva.cancel_one_count, u_sva.cancel_both_count, u_sva.cancel_refused_count,
              u_sva.cancel_fire_refused_count);
-    $display("unmapped words %0d, store answers %0d", u_sva.unmapped_count, u_sva.store_count);
+    $display("unmapped words %0d, store answers %0d (%0d of scrub registers)",
+             u_sva.unmapped_count, u_sva.store_count, u_sva.scrub_count);
 
     // A property that never had an event to check is a failure of the bench
     if (u_sva.arm_one_count == 0 || u_sva.arm_both_count == 0 || u_sva.swap_refused_count == 0 ||
         u_sva.cancel_one_count == 0 || u_sva.cancel_both_count == 0 ||
         u_sva.cancel_refused_count == 0 || u_sva.cancel_fire_refused_count == 0 ||
-        u_sva.unmapped_count == 0 || u_sva.store_count == 0) begin
+        u_sva.unmapped_count == 0 || u_sva.store_count == 0 || u_sva.scrub_count == 0) begin
       $error("stimulus left a property without events");
       failed++;
     end
