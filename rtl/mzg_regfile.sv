@@ -67,6 +67,7 @@ module mzg_regfile
     input logic                     playback_done_i,
     input logic                     test_enable_ignored_i,
     input logic                     jet_overflow_i,
+    input logic [NUM_ENSEMBLES-1:0] model_corrected_i,      // store 0, store 1
 
     // Engine outputs for the rate counters
     input score_t score_i[NUM_ENSEMBLES][NUM_QUADS],
@@ -86,7 +87,7 @@ module mzg_regfile
 
   localparam int unsigned OWN_ADDR_W = 12;
   localparam int unsigned BUS_ADDR_W = $bits(calib_req_o.addr);
-  localparam int unsigned STATUS_W = 16;
+  localparam int unsigned STATUS_W = 18;
   localparam int unsigned EVENT_COUNT_W = 16;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned CLEAR_W = 3;
@@ -98,7 +99,7 @@ module mzg_regfile
   localparam int unsigned NUM_RATES = NUM_ENSEMBLES * NUM_WP;
   localparam int unsigned LATENCY_W = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D5A_4742;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0004;
   localparam logic [LATENCY_W-1:0] LATENCY_VALUE = LATENCY_W'(latency(CFG));
   localparam logic [LATENCY_W-1:0] ANCHOR_BASE = LATENCY_W'(latency(CFG) + FRAME_WORDS - 1);
   localparam logic [TAG_W-1:0] ORBIT_LEN_INIT = TAG_W'(ORBIT_LEN_RESET);
@@ -157,6 +158,7 @@ module mzg_regfile
   localparam int unsigned DEPTH_LSB = 4;  // TIMING_STATUS
   localparam int unsigned ORBIT_LSB = 16;  // TIMING_STATUS
   localparam int unsigned PHASE_LSB = 16;  // CROSSING
+  localparam int unsigned CORRECTED_LSB = 16;  // STATUS, one bit a store
 
   // COUNTER_CLEAR bits
   localparam int unsigned CLEAR_LANE = 0;
@@ -401,57 +403,44 @@ module mzg_regfile
 
   assign access = psel_i && penable_i;
 
-  // MODEL WINDOW ANSWERS
-  // The stores and the swap unit each answer from their own flops, and only the addressed one
-  // answers, so their answers are ORed here in front of the answer register.
-  logic [MODEL_RESPONDERS-1:0] model_answers;
-  logic                        model_ready;
-  logic                        model_err;
-  logic [      APB_DATA_W-1:0] model_rdata;
+  // WINDOW ANSWERS
+  // Every unit answers from its own flops, and only the unit holding the request answers, so
+  // the answers are gated by their ready and the window select and then ORed. The model
+  // stores' read data comes from across the block, so no multiplexer on a unit's ready sits
+  // between it and the answer register.
+  localparam int unsigned MODEL_ANSWER = 4;  // first model responder
+  localparam int unsigned NUM_ANSWERS = MODEL_ANSWER + MODEL_RESPONDERS;
+
+  bus_rsp_t                        answer_rsp    [NUM_ANSWERS];
+  logic     [     NUM_ANSWERS-1:0] answer_on;
+  logic     [     NUM_ANSWERS-1:0] answer_taken;
+  logic     [MODEL_RESPONDERS-1:0] model_answers;
+
+  assign answer_rsp[0] = calib_rsp_i;
+  assign answer_rsp[1] = counters_rsp_i;
+  assign answer_rsp[2] = monitor_rsp_i;
+  assign answer_rsp[3] = pileup_rsp_i;
+  assign answer_on[0]  = window_q == WIN_CALIB;
+  assign answer_on[1]  = window_q == WIN_COUNTERS;
+  assign answer_on[2]  = window_q == WIN_MONITOR;
+  assign answer_on[3]  = window_q == WIN_PILEUP;
 
   for (genvar r = 0; r < MODEL_RESPONDERS; r++) begin : g_model_answers
-    assign model_answers[r] = model_rsp_i[r].ready;
+    assign answer_rsp[MODEL_ANSWER+r] = model_rsp_i[r];
+    assign answer_on[MODEL_ANSWER+r]  = window_q == WIN_MODEL;
+    assign model_answers[r]           = model_rsp_i[r].ready;
   end
 
   always_comb begin
-    model_ready = 1'b0;
-    model_err   = 1'b0;
-    model_rdata = '0;
-    for (int unsigned r = 0; r < MODEL_RESPONDERS; r++) begin
-      model_ready = model_ready | model_rsp_i[r].ready;
-      model_err   = model_err | (model_rsp_i[r].ready & model_rsp_i[r].err);
-      model_rdata = model_rdata | (model_rsp_i[r].rdata & {APB_DATA_W{model_rsp_i[r].ready}});
+    rsp_ready = 1'b0;
+    rsp_err   = 1'b0;
+    rsp_rdata = '0;
+    for (int unsigned a = 0; a < NUM_ANSWERS; a++) begin
+      answer_taken[a] = answer_on[a] && answer_rsp[a].ready;
+      rsp_ready = rsp_ready | answer_taken[a];
+      rsp_err = rsp_err | (answer_taken[a] & answer_rsp[a].err);
+      rsp_rdata = rsp_rdata | (answer_rsp[a].rdata & {APB_DATA_W{answer_taken[a]}});
     end
-  end
-
-  always_comb begin
-    rsp_ready = calib_rsp_i.ready;
-    rsp_err   = calib_rsp_i.err;
-    rsp_rdata = calib_rsp_i.rdata;
-    case (window_q)
-      WIN_CALIB: ;
-      WIN_COUNTERS: begin
-        rsp_ready = counters_rsp_i.ready;
-        rsp_err   = counters_rsp_i.err;
-        rsp_rdata = counters_rsp_i.rdata;
-      end
-      WIN_MODEL: begin
-        rsp_ready = model_ready;
-        rsp_err   = model_err;
-        rsp_rdata = model_rdata;
-      end
-      WIN_MONITOR: begin
-        rsp_ready = monitor_rsp_i.ready;
-        rsp_err   = monitor_rsp_i.err;
-        rsp_rdata = monitor_rsp_i.rdata;
-      end
-      WIN_PILEUP: begin
-        rsp_ready = pileup_rsp_i.ready;
-        rsp_err   = pileup_rsp_i.err;
-        rsp_rdata = pileup_rsp_i.rdata;
-      end
-      default:   ;
-    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -493,13 +482,14 @@ module mzg_regfile
             end
           end
         end
+        // The answer is zero until the unit answers, so it is taken in every waiting cycle
         ST_WINDOW: begin
+          err_q   <= rsp_err;
+          rdata_q <= rsp_rdata;
           if (rsp_ready) begin
             state_q <= ST_ANSWER;
             ready_q <= 1'b1;
             req_valid_q <= 1'b0;
-            err_q <= rsp_err;
-            rdata_q <= rsp_rdata;
           end
         end
         ST_OWN, ST_ANSWER: begin
@@ -590,6 +580,8 @@ module mzg_regfile
   logic [STATUS_W-1:0] status_clear;
 
   assign status_event = {
+    model_corrected_i[1],
+    model_corrected_i[0],
     jet_overflow_i,
     sorter_overflow_i[1],
     swap_fired_i[1],
@@ -742,6 +734,10 @@ module mzg_regfile
       rsp_rdata
   )));
 
+  a_window_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == ST_WINDOW) |-> (rdata_q == '0) && !err_q);
+
   a_window_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {
@@ -777,7 +773,7 @@ module mzg_regfile
       counters_rsp_i.ready |-> counters_req_o.valid);
 
   a_model_no_unsolicited :
-  assert property (@(posedge clk) disable iff (!rst_n) model_ready |-> model_req_o.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (|model_answers) |-> model_req_o.valid);
 
   a_model_one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(model_answers));
@@ -787,6 +783,18 @@ module mzg_regfile
 
   a_pileup_no_unsolicited :
   assert property (@(posedge clk) disable iff (!rst_n) pileup_rsp_i.ready |-> pileup_req_o.valid);
+
+  // The sampled reset is in the antecedent, because an event in the cycle reset is released
+  // is lost and the disable condition is seen after the release.
+  for (genvar e = 0; e < NUM_ENSEMBLES; e++) begin : g_corrected_checks
+    a_model_corrected_sets_status :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && model_corrected_i[e] |=> status_q[CORRECTED_LSB+e]);
+  end
+
+  a_model_corrected_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_event[CORRECTED_LSB+:NUM_ENSEMBLES] == model_corrected_i);
 
   a_refused_write_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)

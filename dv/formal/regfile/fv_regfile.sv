@@ -19,7 +19,7 @@ module fv_regfile
     input logic          [  NUM_LANES-1:0]              lane_lock,
     input logic          [  NUM_LANES-1:0][PHASE_W-1:0] lane_skew,
     input logic          [  NUM_LANES-1:0]              lane_skew_err,
-    input logic          [           15:0]              events,
+    input logic          [           17:0]              events,
     input mzg_score_t    [  NUM_QUADS-1:0]              score,
     input mzg_score_t    [  NUM_QUADS-1:0]              score1,
     input mzg_rbus_rsp_t                                calib_rsp,
@@ -117,6 +117,7 @@ module fv_regfile
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
       .jet_overflow_i       (events[15]),
+      .model_corrected_i    (events[17:16]),
       .score_i              (score_in),
       .calib_req_o          (calib_req),
       .calib_rsp_i          (calib_rsp),
@@ -232,6 +233,7 @@ module fv_regfile
         assert (dut.err_q == !(dut.own_hit && dut.own_ok));
       end
       if (dut.state_q == STATE_WINDOW) begin
+        assert ((dut.rdata_q == '0) && !dut.err_q);
         assert (dut.window_hit && (dut.window_q == dut.window_sel));
         assert (dut.req_valid_q);
         assert ((paddr[1:0] == '0) && (!pwrite || (pstrb == '1)));

@@ -3,7 +3,7 @@ module mzg_regfile_sva
   import mzg_pkg::*;
 #(
     localparam int unsigned WP_SEL_W = $clog2(NUM_WP),
-    localparam int unsigned STATUS_W = 16
+    localparam int unsigned STATUS_W = 18
 ) (
     input logic                  clk,
     input logic                  rst_n,

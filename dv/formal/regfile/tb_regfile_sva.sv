@@ -8,7 +8,7 @@ module tb_regfile_sva
   localparam int unsigned WP_SEL_W = $clog2(NUM_WP);
   localparam int unsigned WATCHDOG_CYCLES = TRANSFERS * 20 + 1000;
   localparam int unsigned NUM_WINDOWS = 5;
-  localparam int unsigned NUM_EVENTS = 16;
+  localparam int unsigned NUM_EVENTS = 18;
 
   logic                            clk;
   logic                            rst_n;
@@ -113,6 +113,7 @@ module tb_regfile_sva
       .playback_done_i      (events[10]),
       .test_enable_ignored_i(events[11]),
       .jet_overflow_i       (events[15]),
+      .model_corrected_i    (events[17:16]),
       .score_i              (score),
       .calib_req_o          (window_req[0]),
       .calib_rsp_i          (window_rsp[0]),

@@ -46,7 +46,8 @@ module tb_regfile;
   localparam int MODEL_BASE = 'h4000;
   localparam int MODEL1_BASE = 'hA000;
   localparam int MONITOR_BASE = 'h8000;
-  localparam int NUM_EVENTS = 16;
+  localparam int NUM_EVENTS = 18;
+  localparam bit [31:0] STATUS_ALL = 32'h0003_FFFF;
   localparam int NUM_RATES = NUM_ENSEMBLES * NUM_WP;
 
   logic clk;
@@ -157,6 +158,7 @@ module tb_regfile;
       .playback_done_i(events[10]),
       .test_enable_ignored_i(events[11]),
       .jet_overflow_i(events[15]),
+      .model_corrected_i(events[17:16]),
       .score_i(score),
       .calib_req_o(calib_req),
       .calib_rsp_i(calib_rsp),
@@ -577,7 +579,7 @@ module tb_regfile;
 
   task automatic check_reset_values(string when);
     read_expect(ID, 32'h4D5A4742);
-    read_expect(VERSION, 32'h00010003);
+    read_expect(VERSION, 32'h00010004);
     read_expect(ORBIT_LEN, 3564);
     read_expect(ALIGN_DEPTH, 8);
     read_expect(LANE_MASK0, 0);
@@ -989,7 +991,7 @@ module tb_regfile;
 
     // Sticky status, write one to clear, interrupt
     write_ok(IRQ_ENABLE, 32'hFFFF_FFFF);
-    read_expect(IRQ_ENABLE, 32'hFFFF);
+    read_expect(IRQ_ENABLE, STATUS_ALL);
     write_ok(IRQ_ENABLE, 0);
     for (int b = 0; b < NUM_EVENTS; b++) begin
       @(negedge clk);
@@ -1008,19 +1010,28 @@ module tb_regfile;
       read_expect(STATUS, 0);
       write_ok(IRQ_ENABLE, 0);
     end
-    write_ok(IRQ_ENABLE, 32'hFFFF);
+    write_ok(IRQ_ENABLE, STATUS_ALL);
     @(negedge clk);
     events = '1;
     @(negedge clk);
     events = '0;
     check(irq, "irq with all bits");
-    read_expect(STATUS, 32'hFFFF);
-    // Clear all while bits 2, 7, 10, 13 and 15 fire in the ACCESS cycle of the clear
-    access_events = 16'hA484;
-    write_ok(STATUS, 32'hFFFF);
-    read_expect(STATUS, 32'hA484);
+    read_expect(STATUS, STATUS_ALL);
+    // Clear all while bits 2, 7, 10, 13, 15 and 17 fire in the ACCESS cycle of the clear
+    access_events = 18'h2_A484;
+    write_ok(STATUS, STATUS_ALL);
+    read_expect(STATUS, 32'h2_A484);
     check(irq, "irq after clear with new events");
-    write_ok(STATUS, 32'hA484);
+    write_ok(STATUS, 32'h2_A484);
+    // Store 0 corrects in the ACCESS cycle of the clear of its bit, store 1 in the cycle after
+    access_events = 18'h1_0000;
+    write_ok(STATUS, 32'h1_0000);
+    @(negedge clk);
+    events = 18'h2_0000;
+    @(negedge clk);
+    events = '0;
+    read_expect(STATUS, 32'h3_0000);
+    write_ok(STATUS, 32'h3_0000);
     read_expect(STATUS, 0);
     check(!irq, "irq after full clear");
     write_ok(IRQ_ENABLE, 0);
@@ -1054,7 +1065,7 @@ module tb_regfile;
     read_expect(TAG_ERR_COUNT, 16'hFFFF);
     read_expect(MISPLACED_MARKER_COUNT, 16'hFFFF);
     write_ok(COUNTER_CLEAR, 32'h2);
-    write_ok(STATUS, 32'hFFFF);
+    write_ok(STATUS, STATUS_ALL);
 
     // Lane error counters
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -1119,7 +1130,7 @@ module tb_regfile;
     read_expect(COUNTER_BASE + 4 * (8 * 40 + 1), 0);
     read_expect(TAG_ERR_COUNT, 1);
     read_expect(MISPLACED_MARKER_COUNT, 1);
-    write_ok(STATUS, 32'hFFFF);
+    write_ok(STATUS, STATUS_ALL);
 
     // Rate counters latch at crossing 0 and restart there, both ensembles alike
     rate_crossing(0, passes);
