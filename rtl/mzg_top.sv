@@ -301,6 +301,7 @@ module mzg_top
   logic          [        TAG_W-1:0]   pending_target  [NUM_ENSEMBLES];
   logic          [NUM_ENSEMBLES-1:0]   seal_fail;
   logic          [NUM_ENSEMBLES-1:0]   swap_fired;
+  logic          [NUM_ENSEMBLES-1:0]   model_corrected;
 
   // Every lane starts a crossing on the same cycle, so lane 0 names the entry
   assign crossing_enter = candidate[0].active && (candidate[0].slot == '0);
@@ -370,7 +371,8 @@ module mzg_top
         .tree_class_o    (tree_class),
         .wp_select_o     (wp_select),
         .check_fail_o    (seal_fail[ensemble]),
-        .swap_fired_o    (swap_fired[ensemble])
+        .swap_fired_o    (swap_fired[ensemble]),
+        .scrub_event_o   (model_corrected[ensemble])
     );
 
     for (genvar engine = 0; engine < NUM_QUADS; engine++) begin : g_engine
@@ -555,6 +557,7 @@ module mzg_top
       .playback_done_i     (playback_done),
       .test_enable_ignored_i(test_enable_ignored),
       .jet_overflow_i      (flag_jet_overflow),
+      .model_corrected_i   (model_corrected),
       .score_i             (score),
       .calib_req_o         (calib_bus_req),
       .calib_rsp_i         (calib_bus_rsp),
@@ -594,6 +597,9 @@ module mzg_top
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       sorted_list[0].valid == sorted_list[1].valid &&
       (!sorted_list[0].valid || sorted_list[0].tag == sorted_list[1].tag));
+
+  a_corrected_known :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !$isunknown(model_corrected));
 
   a_split_shared :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
