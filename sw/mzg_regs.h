@@ -8,7 +8,7 @@
 #define MZG_ID                      0x0000u
 #define MZG_ID_VALUE                0x4D5A4742u
 #define MZG_VERSION                 0x0004u
-#define MZG_VERSION_VALUE           0x00010003u
+#define MZG_VERSION_VALUE           0x00010004u
 #define MZG_VERSION_MAJOR_SHIFT     16u
 #define MZG_VERSION_MINOR_MASK      0x0000FFFFu
 #define MZG_LATENCY                 0x0008u
@@ -91,7 +91,9 @@
 #define MZG_STATUS_SWAP_FIRED1      (1u << 13)
 #define MZG_STATUS_SORTER_OVERFLOW1 (1u << 14)
 #define MZG_STATUS_JET_OVERFLOW     (1u << 15)
-#define MZG_STATUS_ALL              0x0000FFFFu
+#define MZG_STATUS_MODEL_CORRECTED  (1u << 16)
+#define MZG_STATUS_MODEL_CORRECTED1 (1u << 17)
+#define MZG_STATUS_ALL              0x0003FFFFu
 #define MZG_TAG_ERR_COUNT           0x0088u
 #define MZG_MISPLACED_MARKER_COUNT  0x008Cu
 #define MZG_COUNTER_CLEAR           0x0090u
@@ -159,9 +161,50 @@
 #define MZG_MODEL_SWAP_ENSEMBLE1      (1u << 17)
 #define MZG_MODEL_SWAP_CANCEL         (1u << 31)
 #define MZG_MODEL_CANCEL            0x6014u
+#define MZG_MODEL_SCRUB             0x6020u
+#define MZG_MODEL_SCRUB_ENABLE        (1u << 0)
+#define MZG_MODEL_SCRUB_WORD_SHIFT    16u
+#define MZG_MODEL_SCRUB_WORD_MASK     0x07FF0000u
+#define MZG_MODEL_SCRUB_BANK          (1u << 27)
+#define MZG_MODEL_SCRUB_RESET         0x00000001u
+#define MZG_MODEL_SCRUB_COUNT       0x6024u
+#define MZG_MODEL_SCRUB_COUNT_MASK    0x0000FFFFu
+#define MZG_MODEL_SCRUB_LAST        0x6028u
+#define MZG_MODEL_SCRUB_LAST_ITEM_MASK    0x000007FFu
+#define MZG_MODEL_SCRUB_LAST_BANK         (1u << 11)
+#define MZG_MODEL_SCRUB_LAST_STATE        (1u << 12)
+#define MZG_MODEL_SCRUB_LAST_COPIES_SHIFT 16u
+#define MZG_MODEL_SCRUB_LAST_COPIES_MASK  0x00070000u
+#define MZG_MODEL_SCRUB_LAST_EVENT        (1u << 30)
+#define MZG_MODEL_SCRUB_LAST_MORE         (1u << 31)
+#define MZG_MODEL_INJECT            0x602Cu
+#define MZG_MODEL_INJECT_ITEM_MASK    0x000007FFu
+#define MZG_MODEL_INJECT_BANK         (1u << 11)
+#define MZG_MODEL_INJECT_BIT_SHIFT    16u
+#define MZG_MODEL_INJECT_BIT_MASK     0x001F0000u
+#define MZG_MODEL_INJECT_COPY_SHIFT   24u
+#define MZG_MODEL_INJECT_COPY_MASK    0x03000000u
+#define MZG_MODEL_INJECT_STATE        (1u << 31)
+#define MZG_MODEL_INJECT_WORD(bank, word, bit, copy) \
+  (((uint32_t)(bank) != 0u ? MZG_MODEL_INJECT_BANK : 0u) | ((uint32_t)(word) & 0x7FFu) | \
+   (((uint32_t)(bit) & 0x1Fu) << 16) | (((uint32_t)(copy) & 0x3u) << 24))
+#define MZG_MODEL_INJECT_STATE_ITEM(code, bit, copy) \
+  (MZG_MODEL_INJECT_STATE | ((uint32_t)(code) & 0x7FFu) | (((uint32_t)(bit) & 0x1Fu) << 16) | \
+   (((uint32_t)(copy) & 0x3u) << 24))
+#define MZG_MODEL_COPIES            3u
+#define MZG_MODEL_SCRUB_PASS_CYCLES 4040u
 #define MZG_NODE_CLASS              (1u << 20)
 #define MZG_WP_THRESHOLD_MASK       0x0001FFFFu
 #define MZG_WP_SCORE_SELECT         (1u << 17)
+
+/* STATE CODES OF MODEL_INJECT AND MODEL_SCRUB_LAST */
+#define MZG_MODEL_STATE_ACTIVE_BANK   0u
+#define MZG_MODEL_STATE_ACTIVE_VALID  1u
+#define MZG_MODEL_STATE_SEALED        2u
+#define MZG_MODEL_STATE_SWAP_PENDING  3u
+#define MZG_MODEL_STATE_TARGET        4u
+#define MZG_MODEL_STATE_SCRUB_ENABLE  5u
+#define MZG_MODEL_STATE_SCRUB_POINTER 6u
 
 /* ENSEMBLE-1 MODEL WINDOW, same fields as ensemble 0 */
 #define MZG_MODEL1_NODE(t, n)       (0xA000u + 4u * (31u * (uint32_t)(t) + (uint32_t)(n)))
@@ -171,6 +214,10 @@
 #define MZG_MODEL1_EXPECTED_CRC     0x7004u
 #define MZG_MODEL1_CHECK            0x7008u
 #define MZG_MODEL1_COMPUTED_CRC     0x700Cu
+#define MZG_MODEL1_SCRUB            0x7020u
+#define MZG_MODEL1_SCRUB_COUNT      0x7024u
+#define MZG_MODEL1_SCRUB_LAST       0x7028u
+#define MZG_MODEL1_INJECT           0x702Cu
 
 /* MONITOR WINDOW */
 #define MZG_MON_BASE                0x8000u
