@@ -4,7 +4,7 @@ module tb_regmap;
 
   import "DPI-C" function int unsigned mzg_header_value(input string name);
 
-  localparam int unsigned MAX_CYCLES = 20000;
+  localparam int unsigned MAX_CYCLES = 30000;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b1;
@@ -31,6 +31,7 @@ module tb_regmap;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned cycle = 0;
+  int unsigned ready_cycle = 0;  // cycle of the last transfer's pready
 
   mzg_top u_dut (
       .clk         (clk),
@@ -89,6 +90,7 @@ module tb_regmap;
     @(negedge clk);
     penable = 1'b1;
     do @(posedge clk); while (!pready);
+    ready_cycle = cycle;
     read_data = prdata;
     error     = pslverr;
     @(negedge clk);
@@ -147,6 +149,11 @@ module tb_regmap;
     accesses.push_back('{1'b0, address, '0, refused, CHECK_REFUSAL, what});
   endfunction
 
+  function automatic void expect_write_refusal(input logic [15:0] address, input string what);
+    /*verilator no_inline_task*/
+    accesses.push_back('{1'b1, address, 32'd1, 1'b1, CHECK_REFUSAL, what});
+  endfunction
+
   // Runs the queued accesses and returns when the last has ended
   task automatic run_accesses();
     host_busy = 1'b1;
@@ -179,11 +186,64 @@ module tb_regmap;
     endcase
   endtask
 
+  // SCRUB POINTER
+  // The pointer of a running scrubber moves one image word a cycle, so its fields are masked in
+  // the reset read and predicted in later reads from the cycles between two answers.
+  function automatic logic [11:0] scrub_pointer(input logic [31:0] value);
+    logic [31:0] word;
+    word = (value & header("MODEL_SCRUB_WORD_MASK")) >> header("MODEL_SCRUB_WORD_SHIFT");
+    return {(value & header("MODEL_SCRUB_BANK")) != 0, word[10:0]};
+  endfunction
+
+  // Node words and working points, then leaves, bank 0 then bank 1
+  function automatic logic [11:0] next_scrub_word(input logic [11:0] pointer);
+    if (pointer[10:0] == 11'h3E3) return {pointer[11], 11'h400};
+    if (pointer[10:0] == 11'h7FF) return {!pointer[11], 11'h000};
+    return {pointer[11], pointer[10:0] + 11'd1};
+  endfunction
+
+  function automatic logic [11:0] scrub_ahead(input logic [11:0] pointer, input int unsigned cycles);
+    logic [11:0] ahead;
+    ahead = pointer;
+    for (int unsigned c = 0; c < cycles; c++) ahead = next_scrub_word(ahead);
+    return ahead;
+  endfunction
+
+  task automatic check_scrub_moves(input string name);
+    logic [31:0] first;
+    logic [31:0] second;
+    logic        error;
+    int unsigned first_cycle;
+    read_register(name, first, error);
+    first_cycle = ready_cycle;
+    read_register(name, second, error);
+    check(!error && second[0] && scrub_pointer(second)
+          == scrub_ahead(scrub_pointer(first), ready_cycle - first_cycle),
+          $sformatf("%s read 0x%08h %0d cycles after 0x%08h", name, second,
+                    ready_cycle - first_cycle, first));
+  endtask
+
+  task automatic check_scrub_holds(input string name);
+    logic [31:0] first;
+    logic [31:0] second;
+    logic        error;
+    expect_write(name, '0, 1'b0);
+    read_register(name, first, error);
+    repeat (5) @(posedge clk);
+    read_register(name, second, error);
+    check(!error && !first[0] && second == first,
+          $sformatf("%s stopped read 0x%08h then 0x%08h", name, first, second));
+    expect_write(name, header("MODEL_SCRUB_ENABLE"), 1'b0);
+    run_accesses();
+    check_scrub_moves(name);
+  endtask
+
   // SEQUENCE
   initial begin
     logic [31:0] value;
     logic        error;
     logic [31:0] timing_reset;
+    string       scrub_names[2] = '{"MODEL_SCRUB", "MODEL1_SCRUB"};
 
     // A falling edge of the reset, so the synchronizer leaves its unknown start state
     #0.5 rst_n = 1'b0;
@@ -194,8 +254,25 @@ module tb_regmap;
     // identity and reset values
     timing_reset = {4'b0, 12'(header("ORBIT_LEN_RESET")), 8'b0, 4'(header("ALIGN_DEPTH_MAX")), 4'b0};
     expect_read("ID", header("ID_VALUE"));
-    expect_read("VERSION", 32'h0001_0003);
-    check(header("VERSION_VALUE") == 32'h0001_0003, "header VERSION_VALUE is not release 1.3");
+    expect_read("VERSION", 32'h0001_0004);
+    check(header("VERSION_VALUE") == 32'h0001_0004, "header VERSION_VALUE is not release 1.4");
+    check(header("STATUS_MODEL_CORRECTED") == 32'h1_0000 && header("STATUS_MODEL_CORRECTED1")
+          == 32'h2_0000 && header("STATUS_ALL") == 32'h3_FFFF,
+          "header STATUS bits of the model corrections are not 16 and 17");
+    check(header("MODEL_SCRUB_WORD_MASK") == 32'h7FF << header("MODEL_SCRUB_WORD_SHIFT"),
+          "header MODEL_SCRUB_WORD_MASK is not an 11-bit word address at its shift");
+    check(header("MODEL_SCRUB_LAST_COPIES_MASK") == 32'h7 << header("MODEL_SCRUB_LAST_COPIES_SHIFT")
+          && header("MODEL_COPIES") == 3, "header MODEL_SCRUB_LAST_COPIES_MASK is not one bit a copy");
+    check(header("MODEL_INJECT_BIT_MASK") == 32'h1F << header("MODEL_INJECT_BIT_SHIFT")
+          && header("MODEL_INJECT_COPY_MASK") == 32'h3 << header("MODEL_INJECT_COPY_SHIFT"),
+          "header MODEL_INJECT bit and copy masks do not match their shifts");
+    check(header("MODEL1_SCRUB") - header("MODEL_SCRUB") == header("MODEL1_STATUS")
+          - header("MODEL_STATUS") && header("MODEL1_INJECT") - header("MODEL_INJECT")
+          == header("MODEL1_STATUS") - header("MODEL_STATUS"),
+          "header ensemble-1 scrub registers are not one register page above ensemble 0's");
+    check(scrub_ahead('0, header("MODEL_SCRUB_PASS_CYCLES")) == '0
+          && scrub_ahead('0, header("MODEL_SCRUB_PASS_CYCLES") / 2) == 12'h800,
+          "header MODEL_SCRUB_PASS_CYCLES is not one visit of every image word of both banks");
     check(header("MON_SLOTS") == MON_SLOTS, "header MON_SLOTS is not the slot count");
     check(header("MON_ARM_SLOTS_MASK") == ((32'd1 << MON_SLOTS) - 1) << header("MON_ARM_SLOTS_SHIFT"),
           "header MON_ARM_SLOTS_MASK does not cover every slot");
@@ -266,6 +343,12 @@ module tb_regmap;
     expect_read("LANE_ERR_COUNT_47_4", '0);
     expect_read("MODEL_STATUS", '0);
     expect_read("MODEL1_STATUS", '0);
+    expect_read("MODEL_SCRUB_COUNT", '0);
+    expect_read("MODEL_SCRUB_LAST", '0);
+    expect_read("MODEL_INJECT", '0);
+    expect_read("MODEL1_SCRUB_COUNT", '0);
+    expect_read("MODEL1_SCRUB_LAST", '0);
+    expect_read("MODEL1_INJECT", '0);
     expect_read("MON_MODE", '0);
     expect_read("MON_ARM", '0);
     expect_read("MON_STOP", '0);
@@ -277,6 +360,14 @@ module tb_regmap;
     expect_read("MON_SLOT_STATUS8", '0);
     expect_read("MON_SLOT_STATUS9", '0);
     expect_read("MON_SLOT_STATUS10", '0);
+
+    // scrub registers after reset, the pointer fields masked
+    foreach (scrub_names[i]) begin
+      read_register(scrub_names[i], value, error);
+      check(!error && ((value & ~(header("MODEL_SCRUB_WORD_MASK") | header("MODEL_SCRUB_BANK")))
+                       == header("MODEL_SCRUB_RESET")),
+            $sformatf("%s read 0x%08h after reset (error %0b)", scrub_names[i], value, error));
+    end
 
     // distinct values in every writable register, then read back, so no two names alias
     expect_write("ORBIT_LEN", 32'd40, 1'b0);
@@ -417,6 +508,45 @@ module tb_regmap;
     expect_refusal(header("PU_OFFSET_24_0"), 1'b1, "read past the last pileup offset not refused");
     expect_write("COUNTER_CLEAR", 32'h7, 1'b0);
 
+    // model register page holes and the read-only scrub record
+    expect_write("MODEL_SCRUB_LAST", 32'd1, 1'b1);
+    expect_write("MODEL1_SCRUB_LAST", 32'd1, 1'b1);
+    for (int unsigned offset = 'h18; offset < 'h40; offset += 4) begin
+      if (offset < 'h20 || offset >= 'h30) begin
+        expect_refusal(header("MODEL_STATUS") + 16'(offset), 1'b1,
+                       $sformatf("read of the model page hole at 0x%04h not refused",
+                                 header("MODEL_STATUS") + offset));
+        expect_write_refusal(header("MODEL_STATUS") + 16'(offset),
+                             $sformatf("write of the model page hole at 0x%04h not refused",
+                                       header("MODEL_STATUS") + offset));
+      end
+    end
+    for (int unsigned offset = 'h10; offset < 'h40; offset += 4) begin
+      if (offset < 'h20 || offset >= 'h30) begin
+        expect_refusal(header("MODEL1_STATUS") + 16'(offset), 1'b1,
+                       $sformatf("read of the model page hole at 0x%04h not refused",
+                                 header("MODEL1_STATUS") + offset));
+        expect_write_refusal(header("MODEL1_STATUS") + 16'(offset),
+                             $sformatf("write of the model page hole at 0x%04h not refused",
+                                       header("MODEL1_STATUS") + offset));
+      end
+    end
+
+    // injections that name no copy, word, bit or state item
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_000_0_3"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_3E4_0_0"), 1'b1);
+    expect_write("MODEL1_INJECT", header("INJECT_WORD_1_3FF_0_1"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_000_21_0"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_001_20_0"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_3E3_18_0"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_WORD_0_7FF_12_0"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_STATE_7_0_0"), 1'b1);
+    expect_write("MODEL_INJECT", header("INJECT_STATE_4_12_1"), 1'b1);
+    expect_write("MODEL1_INJECT", header("INJECT_STATE_0_1_0"), 1'b1);
+    expect_write("MODEL1_INJECT", header("INJECT_STATE_6_12_0"), 1'b1);
+    expect_read("MODEL_SCRUB_COUNT", '0);
+    expect_read("MODEL1_SCRUB_COUNT", '0);
+
     // monitor refusals
     expect_write("MON_WINDOW", 32'd11, 1'b1);
     expect_read("MON_WINDOW", 32'd10);
@@ -471,6 +601,50 @@ module tb_regmap;
           $sformatf("check did not end failed, status 0x%08h", value));
     read_register("STATUS", value, error);
     check(!error && value[7], $sformatf("STATUS 0x%08h lacks the seal failure", value));
+
+    // scrub pointer of both stores, running, stopped and restarted
+    foreach (scrub_names[i]) begin
+      check_scrub_moves(scrub_names[i]);
+      check_scrub_holds(scrub_names[i]);
+    end
+
+    // a state upset in ensemble 0 is corrected in the next cycle
+    expect_write("STATUS", header("STATUS_MODEL_CORRECTED") | header("STATUS_MODEL_CORRECTED1"),
+                 1'b0);
+    expect_write("MODEL_INJECT", header("INJECT_STATE_5_0_2"), 1'b0);
+    value = header("MODEL_STATE_SCRUB_ENABLE") | header("MODEL_SCRUB_LAST_STATE")
+        | (32'd1 << (header("MODEL_SCRUB_LAST_COPIES_SHIFT") + 2));
+    expect_read("MODEL_SCRUB_COUNT", 32'd1);
+    expect_read("MODEL_SCRUB_LAST", value | header("MODEL_SCRUB_LAST_EVENT"));
+    expect_read("MODEL_SCRUB_LAST", value);
+    read_register("STATUS", value, error);
+    check(!error && (value & header("STATUS_ALL") & ~header("STATUS_SEAL_FAIL"))
+          == header("STATUS_MODEL_CORRECTED"),
+          $sformatf("STATUS 0x%08h after the ensemble-0 correction", value));
+    read_register("MODEL_SCRUB", value, error);
+    check(!error && value[0], $sformatf("MODEL_SCRUB 0x%08h after the enable upset", value));
+
+    // a word upset in the ensemble-1 shadow waits for its visit, and never reaches a read
+    expect_write("MODEL1_INJECT", header("INJECT_WORD_1_3E3_17_0"), 1'b0);
+    expect_read("MODEL1_WP3", 32'h1_0001);
+    expect_write("IRQ_ENABLE", header("STATUS_MODEL_CORRECTED1"), 1'b0);
+    run_accesses();
+    repeat (header("MODEL_SCRUB_PASS_CYCLES") + 16) @(posedge clk);
+    check(irq, "no interrupt for the ensemble-1 correction");
+    value = 32'h3E3 | header("MODEL_SCRUB_LAST_BANK")
+        | (32'd1 << header("MODEL_SCRUB_LAST_COPIES_SHIFT"));
+    expect_read("MODEL1_SCRUB_COUNT", 32'd1);
+    expect_read("MODEL1_SCRUB_LAST", value | header("MODEL_SCRUB_LAST_EVENT"));
+    expect_read("MODEL1_WP3", 32'h1_0001);
+    expect_read("MODEL_SCRUB_COUNT", 32'd1);
+    expect_write("MODEL1_SCRUB_COUNT", 32'hFFFF_FFFF, 1'b0);
+    expect_read("MODEL1_SCRUB_COUNT", '0);
+    expect_read("MODEL1_SCRUB_LAST", value);
+    expect_write("STATUS", header("STATUS_MODEL_CORRECTED") | header("STATUS_MODEL_CORRECTED1"),
+                 1'b0);
+    expect_write("IRQ_ENABLE", '0, 1'b0);
+    run_accesses();
+    check(!irq, "interrupt after the correction bits were cleared");
 
     run_accesses();
     $display("%0d passed, %0d failed", passed, failed);
