@@ -315,14 +315,20 @@ and answers MODEL_SWAP, MODEL_CANCEL and every unmapped word itself:
      - store 0, bank words
      - 0x000 to 0x7FF
    * - 0x1800 to 0x1803
-     - store 0, registers
+     - store 0, check registers
      - 0x800 to 0x803
    * - 0x1804, 0x1805
      - swap unit (MODEL_SWAP, MODEL_CANCEL)
      - none
+   * - 0x1808 to 0x180B
+     - store 0, scrub registers
+     - 0x808 to 0x80B
    * - 0x1C00 to 0x1C03
-     - store 1, registers
+     - store 1, check registers
      - 0x800 to 0x803
+   * - 0x1C08 to 0x1C0B
+     - store 1, scrub registers
+     - 0x808 to 0x80B
    * - 0x2800 to 0x2FFF
      - store 1, bank words
      - 0x000 to 0x7FF
@@ -343,11 +349,30 @@ the same sequence one cycle later for every model word:
    ``swap_cancel_o`` for every named store. This is the cycle the access takes effect.
 #. The register file drives PREADY.
 
-The stores answer the register file directly, and the register file ORs the three answers
-(both stores and the swap unit), each gated by its own ready, in front of its answer
-register. A forwarded request is held until the store's ready, which is also the cycle in
-which the register file drops its request, so the swap unit is idle again when that request
-is gone.
+A store's register page is 16 words, and the low four bits of the word address are passed
+on unchanged, so the check and scrub registers keep their offsets. Words 4 to 7 and 12 to 15
+of a page (bit 2 set) never go to a store: in store 0's page words 4 and 5 are MODEL_SWAP and
+MODEL_CANCEL, and the rest are answered with an error like any other unmapped word. The scrub
+registers therefore take the same path and wait states as MODEL_STATUS.
+
+The stores answer the register file directly. A forwarded request is held until the store's
+ready, which is also the cycle in which the register file drops its request, so the swap unit
+is idle again when that request is gone.
+
+The register file gates the answer of every window unit (the calibration, counter, monitor
+and pileup units, both stores and the swap unit) by its own ready and by the window the
+register file has open, and ORs them. The answer register loads that OR in every cycle it
+waits, which loads zero until the unit answers. Release 1.3 selected the window's answer with
+a multiplexer and loaded it under the ready. That put a multiplexer and an enable behind the
+store's read-data flop (``rsp_rdata_q``), on the path that missed the clock by 17 ps in that
+release's whole-block estimate (``make synth``). The new form gives the same value in the
+same cycle of every access, and the register file asserts that its answer register holds
+zero while it waits.
+
+A store raises ``scrub_event_o`` for one cycle three cycles after a correction event, and the
+register file sets STATUS bit 16 (store 0) or 17 (store 1) at the end of that cycle, like its
+other sticky bits. No register is added between the store and STATUS. A write of one to the
+bit in the same cycle leaves it set.
 
 A swap or cancel is taken only when every named store is ready, and the pulse then reaches
 all of them in one cycle. The decision is one cycle ahead of its pulse, so a store could fire
