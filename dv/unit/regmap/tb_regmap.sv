@@ -239,11 +239,12 @@ module tb_regmap;
   endtask
 
   // SEQUENCE
+  string scrub_names[2] = '{"MODEL_SCRUB", "MODEL1_SCRUB"};
+
   initial begin
     logic [31:0] value;
     logic        error;
     logic [31:0] timing_reset;
-    string       scrub_names[2] = '{"MODEL_SCRUB", "MODEL1_SCRUB"};
 
     // A falling edge of the reset, so the synchronizer leaves its unknown start state
     #0.5 rst_n = 1'b0;
@@ -513,20 +514,20 @@ module tb_regmap;
     expect_write("MODEL1_SCRUB_LAST", 32'd1, 1'b1);
     for (int unsigned offset = 'h18; offset < 'h40; offset += 4) begin
       if (offset < 'h20 || offset >= 'h30) begin
-        expect_refusal(header("MODEL_STATUS") + 16'(offset), 1'b1,
+        expect_refusal(16'(header("MODEL_STATUS") + offset), 1'b1,
                        $sformatf("read of the model page hole at 0x%04h not refused",
                                  header("MODEL_STATUS") + offset));
-        expect_write_refusal(header("MODEL_STATUS") + 16'(offset),
+        expect_write_refusal(16'(header("MODEL_STATUS") + offset),
                              $sformatf("write of the model page hole at 0x%04h not refused",
                                        header("MODEL_STATUS") + offset));
       end
     end
     for (int unsigned offset = 'h10; offset < 'h40; offset += 4) begin
       if (offset < 'h20 || offset >= 'h30) begin
-        expect_refusal(header("MODEL1_STATUS") + 16'(offset), 1'b1,
+        expect_refusal(16'(header("MODEL1_STATUS") + offset), 1'b1,
                        $sformatf("read of the model page hole at 0x%04h not refused",
                                  header("MODEL1_STATUS") + offset));
-        expect_write_refusal(header("MODEL1_STATUS") + 16'(offset),
+        expect_write_refusal(16'(header("MODEL1_STATUS") + offset),
                              $sformatf("write of the model page hole at 0x%04h not refused",
                                        header("MODEL1_STATUS") + offset));
       end
