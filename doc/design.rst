@@ -40,8 +40,13 @@ Units
      - four lanes, 5x5 window select, sums, reciprocal with one Newton-Raphson step, 16
        features
    * - ``mzg_model_store``
-     - one per ensemble: two flop banks with class bits and score selects, register
-       window, CRC-32 seal check, swap state, drain lock
+     - one per ensemble: two flop banks with class bits and score selects in three copies
+       read through a vote, register window, CRC-32 seal check, swap state, drain lock
+   * - ``mzg_model_copy``
+     - three instances per store: one copy of both banks and of the store's lasting state
+   * - ``mzg_model_scrub``
+     - one per store: scrub pointer step, visit select, correction events, count and last
+       record
    * - ``mzg_model_swap``
      - model window split over the two stores, joint swap and cancel
    * - ``mzg_tree_engine``
@@ -242,15 +247,16 @@ Model banks
 Both banks are flops because every node reads its threshold every cycle. A crossing's bank
 select is latched when its first candidate enters the engines and travels with it, so every
 stage that reads the model uses the select of the crossing it holds. The engines register
-each candidate before they use it, and the store drives the select straight from its active
-bank register. A swap that fires on a crossing's first candidate has turned that register by
-the time the candidate leaves the input register, so the select reaches the engines one
-cycle after the candidate and still from a flop. After a swap the old bank stays
+each candidate before they use it, and the store drives the select from the vote of its
+three active-bank flops. A swap that fires on a crossing's first candidate has turned those
+flops by the time the candidate leaves the input register, so the select reaches the engines
+one cycle after the candidate, through one majority gate. After a swap the old bank stays
 write-locked for the drain time, which covers every crossing still in the engines.
 
 Host reads of a bank word and the seal scan share one read port into the shadow bank. At full
-size the banks hold some 64,000 flops, which sit beside their output pins around the edge of
-the unit, so the read mux is cut into registered steps that each span only a few cells:
+size each copy of the banks holds 64,464 flops, which sit beside their output pins around the
+edge of the unit, so the read mux is cut into registered steps that each span only a few
+cells. The mux reads the vote of the three copies, in these steps:
 
 #. The port registers the address of a host read or of the next scanned word.
 #. Every word of both banks gets its own select flop, set when the address matches and the
@@ -293,9 +299,11 @@ and cancel. The store offers its swap state from flops and takes two one-cycle p
 
 A pulse acts in the cycle it arrives. An arm already fires for a crossing that enters with
 its target in that cycle, and a cancel stops a fire of that cycle. The pending flag and
-target change at the edge that ends the cycle. The store asserts that a pulse arrives only
-while it is ready and while no request of its own window is open. A bank write taken in the
-cycle of an arm would otherwise land in a bank that is about to fire.
+target change at the edge that ends the cycle. The store takes an arm only while its own
+voted sealed flag is set and its voted pending flag is clear, whatever the swap unit decided,
+and asserts that a cancel arrives only while a swap is pending and that no pulse arrives
+while a request of its own window is open. A bank write taken in the cycle of an arm would
+otherwise land in a bank that is about to fire.
 
 Model window and joint swap
 ---------------------------
@@ -384,6 +392,196 @@ enters. An arm needs no such check, because a store's swap readiness changes onl
 the window, which serves one access at a time. A swap accepted in the cycle its crossing
 enters therefore still fires an orbit later, and both stores of a joint swap fire on the same
 crossing.
+
+Model triplication
+------------------
+
+Each store holds its image and its lasting state in three copy arrays, and every reader
+takes the bitwise majority of the three. The copies are the instances ``g_copy[0].u_copy``
+to ``g_copy[2].u_copy`` of ``mzg_model_copy`` inside the store (in the block,
+``g_ensemble[e].u_model_store.g_copy[c].u_copy``, and in the reduced layout
+``u_store.g_copy[c].u_copy``). A copy holds both banks, 32,232 flops a bank at full size,
+and 29 flops of store state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 16 32
+
+   * - State code
+     - Item
+     - State bits
+     - Voted name in the store
+   * - 0
+     - active bank
+     - 0
+     - ``active``
+   * - 1
+     - active bank valid
+     - 1
+     - ``active_valid``
+   * - 2
+     - shadow sealed
+     - 2
+     - ``sealed``
+   * - 3
+     - swap pending
+     - 3
+     - ``pending``
+   * - 4
+     - pending target
+     - 15:4
+     - ``target``
+   * - 5
+     - scrub enable (reset 1)
+     - 16
+     - ``scrub_enable``
+   * - 6
+     - scrub pointer, bank in bit 11
+     - 28:17
+     - ``scrub_pointer``
+
+The store's model outputs are the vote itself, one majority gate behind the copy flops and
+in front of the engines' bank mux. The read mux, MODEL_STATUS, MODEL_SCRUB, the swap
+readiness and every decision of the store read the vote as well. No register holds a voted
+bit.
+
+Next value of a copy
+~~~~~~~~~~~~~~~~~~~~
+
+Every copy flop loads, in order of priority, the write data, the vote of its word at a visit,
+the next state, or its own value, and an injection then complements it. The sources are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - Source
+     - Select
+     - Data
+     - Copies
+   * - shadow write
+     - the write taken in the cycle before, registered in each copy and decoded there
+     - the write data
+     - all three
+   * - visit
+     - group and word selects from ``u_scrub``, ANDed at the word
+     - the word's vote
+     - all three
+   * - state
+     - every cycle
+     - ``state_next``, computed from the vote
+     - all three
+   * - injection
+     - the MODEL_INJECT request taken in the cycle before
+     - the complement of the named bit
+     - the named copy
+
+Each copy registers its own write request. The three sets are equal and carry keep, because
+a single set would drive every word of all three copies and would be one point where an upset
+reaches all of them. The injection path is the only difference between the copies' next-state
+logic, and it is enough to keep synthesis from merging the copies. The reduced store
+synthesized alone has 16,253 image and state flops in each copy, exactly three times the
+triplicated bits of the 8-tree stand-in (``make synth-mzg_model_store_reduced`` with
+``RTL_F`` set to a list of the package, the three store files and the stand-in).
+
+The state is corrected in every cycle: all three copies load ``state_next``, so a copy upset
+in cycle t agrees with the others again from t+2. The store asserts that the voted state
+always follows ``state_next`` and that the voted image changes only in the cycle after a
+shadow write lands.
+
+Scrubber
+~~~~~~~~
+
+``mzg_model_scrub`` steps the pointer, decodes the visit select and keeps the correction
+count and last record. The visit select is decoded in two registered steps so that no step
+carries a decode across the store:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - t
+     - The voted pointer and enable are decoded into three one-hot registers: the bank with
+       address bits 10:7 (zero while the enable is 0), bits 6:4 and bits 3:0. All copies
+       load the stepped pointer.
+   * - t+1
+     - The first two are ANDed into one select per group of 16 words (``visit_group_q``)
+       and the third is copied (``visit_word_q``).
+   * - t+2
+     - The visit. The word whose group and word selects are both set loads its vote in every
+       copy. The selected group picks the word from each copy, finds the copies that differ
+       from their majority and registers one flag per copy (``group_copies_q``).
+   * - t+3
+     - The group flags are ORed. The visit is an event if a copy differed and no shadow
+       write landed on the word in t+2.
+   * - t+4
+     - MODEL_SCRUB_COUNT and MODEL_SCRUB_LAST take the event at the end of the cycle.
+   * - t+5
+     - ``scrub_event_o`` is high.
+
+A state event is found in the cycle its copies differ and takes the same two registered
+steps, so both kinds reach the count at the end of the second cycle after the event. Only
+selects and flags are registered on the way, never image data.
+
+The register reads sample in the accept cycle, and writes and injections take effect in the
+answer cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Register
+     - Word address
+     - Action
+   * - MODEL_SCRUB
+     - 0x808
+     - the write loads bit 0 into the three enable copies in the answer cycle, the read
+       returns the voted enable and pointer of the accept cycle
+   * - MODEL_SCRUB_COUNT
+     - 0x809
+     - the write clears the count in the answer cycle, ahead of the events counted then
+   * - MODEL_SCRUB_LAST
+     - 0x80A
+     - read only, the read clears bits 31 and 30 in the accept cycle, ahead of the event
+       recorded then
+   * - MODEL_INJECT
+     - 0x80B
+     - write only, refusals are decided in the accept cycle and the flip lands in the
+       answer cycle
+
+Response and CRC timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The response flops (``rsp_ready_q``, ``rsp_err_q``, ``rsp_rdata_q``) load zero in every
+cycle without an answer and have no hold path, so each one drives only its port. Release 1.3
+held ``rsp_rdata_q`` between answers, and the feedback of that hold was a second load on the
+path into the swap unit and the register file that missed the clock by 17 ps in that
+release's whole-block estimate (``make synth``). The register file already gates every answer
+by its ready, so no reader sees a change. The whole-block estimate has not been rerun on this
+form.
+
+The CRC-32 step is written as one parity per CRC bit over constant masks of the CRC and the
+word, computed at elaboration from the loop form. The loop form synthesized into a chain of
+the 32 steps, which decided the slack of the check result and of the sealed flag's copies.
+The store asserts in simulation that both forms agree on every scanned word.
+
+Synthesized alone at 8 trees (``make synth-mzg_model_store_reduced`` with the file list
+above), the store has 51,198 registers and 347,081 cells, against 18,117 and 66,787 for the
+release 1.3 store, and no endpoint misses the clock on the ideal-clock figures. The latest
+path of the layout estimate is the injection address into a copy's leaf flops. The model
+outputs and ``rbus_rsp_o`` leave 655 ps and 732 ps of their 833 ps budget on the same
+figures.
+
+Simulation
+~~~~~~~~~~
+
+Both stores run in every top-level test, so the copies are written for a simulator that
+does little work in a quiet cycle. Each copy computes its next image as a copy of the
+current one and changes only the words its write, visit or injection names, the group
+compare walks only the selected group, and the read mux steps load only while a read is in
+them. The vote of the whole image is the one full-size computation left in a cycle.
 
 Feature fan-out
 ---------------

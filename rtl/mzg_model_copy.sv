@@ -14,7 +14,9 @@ module mzg_model_copy
     localparam int unsigned GROUP_WORDS = 16,
     localparam int unsigned NUM_GROUPS = (1 << BANK_ADDR_W) / GROUP_WORDS,
     localparam int unsigned WORD_BITS = THRESH_W + FEAT_IDX_W + 1,
-    localparam int unsigned BIT_W = $clog2(WORD_BITS)
+    localparam int unsigned BIT_W = $clog2(WORD_BITS),
+    localparam int unsigned GROUP_BITS = $clog2(GROUP_WORDS),
+    localparam int unsigned GROUP_ADDR_W = BANK_ADDR_W - GROUP_BITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,25 +71,18 @@ module mzg_model_copy
   logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 select_q;
   logic [  STATE_W-1:0]                                 state_q;
 
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] feature_next;
-  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] threshold_next;
-  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_next;
-  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_next;
-  logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 class_next;
-  logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 select_next;
-
   // REQUESTS
-  // Every copy registers the shadow write and its injection itself. The write registers of the
-  // three copies are equal, so they carry keep: one register of each would drive every word of
-  // all three copies, and an upset in it would reach all three.
+  // Every copy registers the shadow write and its injection itself. The registers of the three
+  // copies are equal but for the injection's valid, so they carry keep: one register of each
+  // would drive every word of all three copies, and an upset in it would reach all three.
   (* keep *)logic                   write_valid_q;
   (* keep *)logic                   write_bank_q;
   (* keep *)logic [BANK_ADDR_W-1:0] write_addr_q;
   (* keep *)logic [  WORD_BITS-1:0] write_data_q;
   logic                             inject_valid_q;
-  logic                             inject_bank_q;
-  logic           [BANK_ADDR_W-1:0] inject_addr_q;
-  logic           [  WORD_BITS-1:0] inject_mask_q;
+  (* keep *)logic                   inject_bank_q;
+  (* keep *)logic [BANK_ADDR_W-1:0] inject_addr_q;
+  (* keep *)logic [  WORD_BITS-1:0] inject_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,105 +107,22 @@ module mzg_model_copy
 
   // NEXT VALUE
   // Write, else the vote at a visit, else hold, and then the injected bits flip. Each step
-  // walks only the words its select names, so a cycle without a write or an injection costs a
-  // simulator one pass over the group selects.
-  always_comb begin
-    feature_next   = feature_q;
-    threshold_next = threshold_q;
-    leaf_next      = leaf_q;
-    wp_next        = wp_q;
-    class_next     = class_q;
-    select_next    = select_q;
+  // walks only the group its select or address names, so a quiet cycle costs a simulator one
+  // pass over the group selects.
+  logic [GROUP_BITS-1:0] write_word;
+  logic [GROUP_ADDR_W-1:0] write_group;
+  logic [GROUP_BITS-1:0] inject_word;
+  logic [GROUP_ADDR_W-1:0] inject_group;
 
-    // visit
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        if (visit_group_i[b][g]) begin
-          for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-            if (visit_word_i[w] && (g * GROUP_WORDS + w < NUM_NODES)) begin
-              feature_next[b][g*GROUP_WORDS+w]   = feature_vote_i[b][g*GROUP_WORDS+w];
-              threshold_next[b][g*GROUP_WORDS+w] = threshold_vote_i[b][g*GROUP_WORDS+w];
-              if ((g * GROUP_WORDS + w) % TREE_NODES == 0) begin
-                class_next[b][(g*GROUP_WORDS+w)/TREE_NODES] =
-                    class_vote_i[b][(g*GROUP_WORDS+w)/TREE_NODES];
-              end
-            end
-            if (visit_word_i[w] && (g * GROUP_WORDS + w >= WP_BASE) &&
-                (g * GROUP_WORDS + w < WP_BASE + NUM_WP)) begin
-              wp_next[b][g*GROUP_WORDS+w-WP_BASE]     = wp_vote_i[b][g*GROUP_WORDS+w-WP_BASE];
-              select_next[b][g*GROUP_WORDS+w-WP_BASE] = select_vote_i[b][g*GROUP_WORDS+w-WP_BASE];
-            end
-            if (visit_word_i[w] && (g * GROUP_WORDS + w >= LEAF_BASE) &&
-                (g * GROUP_WORDS + w < LEAF_BASE + NUM_LEAVES)) begin
-              leaf_next[b][g*GROUP_WORDS+w-LEAF_BASE] = leaf_vote_i[b][g*GROUP_WORDS+w-LEAF_BASE];
-            end
-          end
-        end
-      end
-    end
+  assign write_word   = write_addr_q[GROUP_BITS-1:0];
+  assign write_group  = write_addr_q[BANK_ADDR_W-1:GROUP_BITS];
+  assign inject_word  = inject_addr_q[GROUP_BITS-1:0];
+  assign inject_group = inject_addr_q[BANK_ADDR_W-1:GROUP_BITS];
 
-    // shadow write
-    if (write_valid_q) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (32'(write_bank_q) == b) begin
-          for (int unsigned n = 0; n < NUM_NODES; n++) begin
-            if (32'(write_addr_q) == n) begin
-              threshold_next[b][n] = write_data_q[THRESH_W-1:0];
-              feature_next[b][n]   = write_data_q[THRESH_W+:FEAT_IDX_W];
-            end
-          end
-          for (int unsigned t = 0; t < NUM_TREES; t++) begin
-            if (32'(write_addr_q) == t * TREE_NODES) begin
-              class_next[b][t] = write_data_q[CLASS_BIT];
-            end
-          end
-          for (int unsigned k = 0; k < NUM_WP; k++) begin
-            if (32'(write_addr_q) == WP_BASE + k) begin
-              wp_next[b][k]     = write_data_q[SCORE_W-1:0];
-              select_next[b][k] = write_data_q[SELECT_BIT];
-            end
-          end
-          for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-            if (32'(write_addr_q) == LEAF_BASE + l) begin
-              leaf_next[b][l] = write_data_q[LEAF_W-1:0];
-            end
-          end
-        end
-      end
-    end
-
-    // injection
-    if (inject_valid_q) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (32'(inject_bank_q) == b) begin
-          for (int unsigned n = 0; n < NUM_NODES; n++) begin
-            if (32'(inject_addr_q) == n) begin
-              threshold_next[b][n] = threshold_next[b][n] ^ inject_mask_q[THRESH_W-1:0];
-              feature_next[b][n]   = feature_next[b][n] ^ inject_mask_q[THRESH_W+:FEAT_IDX_W];
-            end
-          end
-          for (int unsigned t = 0; t < NUM_TREES; t++) begin
-            if (32'(inject_addr_q) == t * TREE_NODES) begin
-              class_next[b][t] = class_next[b][t] ^ inject_mask_q[CLASS_BIT];
-            end
-          end
-          for (int unsigned k = 0; k < NUM_WP; k++) begin
-            if (32'(inject_addr_q) == WP_BASE + k) begin
-              wp_next[b][k]     = wp_next[b][k] ^ inject_mask_q[SCORE_W-1:0];
-              select_next[b][k] = select_next[b][k] ^ inject_mask_q[SELECT_BIT];
-            end
-          end
-          for (int unsigned l = 0; l < NUM_LEAVES; l++) begin
-            if (32'(inject_addr_q) == LEAF_BASE + l) begin
-              leaf_next[b][l] = leaf_next[b][l] ^ inject_mask_q[LEAF_W-1:0];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin : p_next
+    int unsigned word;  // address of the word at hand
+    logic written;
+    logic visited;
     if (!rst_n) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         for (int unsigned n = 0; n < NUM_NODES; n++) begin
@@ -224,15 +136,115 @@ module mzg_model_copy
         class_q[b]  <= '0;
         select_q[b] <= '0;
       end
+    end else begin
+      word    = 0;
+      written = 1'b0;
+      visited = 1'b0;
+
+      // visit
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+          if (visit_group_i[b][g]) begin
+            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+              if (visit_word_i[w]) begin
+                word = g * GROUP_WORDS + w;
+                if (word < NUM_NODES) begin
+                  feature_q[b][word]   <= feature_vote_i[b][word];
+                  threshold_q[b][word] <= threshold_vote_i[b][word];
+                  if (word % TREE_NODES == 0) begin
+                    class_q[b][word/TREE_NODES] <= class_vote_i[b][word/TREE_NODES];
+                  end
+                end
+                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                  wp_q[b][word-WP_BASE]     <= wp_vote_i[b][word-WP_BASE];
+                  select_q[b][word-WP_BASE] <= select_vote_i[b][word-WP_BASE];
+                end
+                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                  leaf_q[b][word-LEAF_BASE] <= leaf_vote_i[b][word-LEAF_BASE];
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // shadow write
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+          if (write_valid_q && (32'(write_bank_q) == b) && (32'(write_group) == g)) begin
+            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+              if (32'(write_word) == w) begin
+                word = g * GROUP_WORDS + w;
+                if (word < NUM_NODES) begin
+                  threshold_q[b][word] <= write_data_q[THRESH_W-1:0];
+                  feature_q[b][word]   <= write_data_q[THRESH_W+:FEAT_IDX_W];
+                  if (word % TREE_NODES == 0) begin
+                    class_q[b][word/TREE_NODES] <= write_data_q[CLASS_BIT];
+                  end
+                end
+                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                  wp_q[b][word-WP_BASE]     <= write_data_q[SCORE_W-1:0];
+                  select_q[b][word-WP_BASE] <= write_data_q[SELECT_BIT];
+                end
+                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                  leaf_q[b][word-LEAF_BASE] <= write_data_q[LEAF_W-1:0];
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // injection, on top of what the word loads in this cycle
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+          if (inject_valid_q && (32'(inject_bank_q) == b) && (32'(inject_group) == g)) begin
+            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+              if (32'(inject_word) == w) begin
+                word = g * GROUP_WORDS + w;
+                written = write_valid_q && (32'(write_bank_q) == b) && (32'(write_group) == g) &&
+                    (32'(write_word) == w);
+                visited = visit_group_i[b][g] && visit_word_i[w];
+                if (word < NUM_NODES) begin
+                  threshold_q[b][word] <= inject_mask_q[THRESH_W-1:0] ^
+                      (written ? write_data_q[THRESH_W-1:0] :
+                       visited ? threshold_vote_i[b][word] : threshold_q[b][word]);
+                  feature_q[b][word] <= inject_mask_q[THRESH_W+:FEAT_IDX_W] ^
+                      (written ? write_data_q[THRESH_W+:FEAT_IDX_W] :
+                       visited ? feature_vote_i[b][word] : feature_q[b][word]);
+                  if (word % TREE_NODES == 0) begin
+                    class_q[b][word/TREE_NODES] <= inject_mask_q[CLASS_BIT] ^
+                        (written ? write_data_q[CLASS_BIT] :
+                         visited ? class_vote_i[b][word/TREE_NODES] :
+                         class_q[b][word/TREE_NODES]);
+                  end
+                end
+                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                  wp_q[b][word-WP_BASE] <= inject_mask_q[SCORE_W-1:0] ^
+                      (written ? write_data_q[SCORE_W-1:0] :
+                       visited ? wp_vote_i[b][word-WP_BASE] : wp_q[b][word-WP_BASE]);
+                  select_q[b][word-WP_BASE] <= inject_mask_q[SELECT_BIT] ^
+                      (written ? write_data_q[SELECT_BIT] :
+                       visited ? select_vote_i[b][word-WP_BASE] : select_q[b][word-WP_BASE]);
+                end
+                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                  leaf_q[b][word-LEAF_BASE] <= inject_mask_q[LEAF_W-1:0] ^
+                      (written ? write_data_q[LEAF_W-1:0] :
+                       visited ? leaf_vote_i[b][word-LEAF_BASE] : leaf_q[b][word-LEAF_BASE]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= STATE_RESET;
     end else begin
-      feature_q   <= feature_next;
-      threshold_q <= threshold_next;
-      leaf_q      <= leaf_next;
-      wp_q        <= wp_next;
-      class_q     <= class_next;
-      select_q    <= select_next;
-      state_q     <= state_next_i ^ state_flip_i;
+      state_q <= state_next_i ^ state_flip_i;
     end
   end
 
