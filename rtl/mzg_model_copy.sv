@@ -107,22 +107,121 @@ module mzg_model_copy
 
   // NEXT VALUE
   // Write, else the vote at a visit, else hold, and then the injected bits flip. Each step
-  // walks only the group its select or address names, so a quiet cycle costs a simulator one
-  // pass over the group selects.
-  logic [GROUP_BITS-1:0] write_word;
-  logic [GROUP_ADDR_W-1:0] write_group;
-  logic [GROUP_BITS-1:0] inject_word;
-  logic [GROUP_ADDR_W-1:0] inject_group;
+  // walks only the group its select or address names, so a quiet cycle costs a simulator a copy
+  // of the image and one pass over the group selects.
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][FEAT_IDX_W-1:0] feature_next;
+  logic [NUM_BANKS-1:0][ NUM_NODES-1:0][  THRESH_W-1:0] threshold_next;
+  logic [NUM_BANKS-1:0][NUM_LEAVES-1:0][    LEAF_W-1:0] leaf_next;
+  logic [NUM_BANKS-1:0][    NUM_WP-1:0][   SCORE_W-1:0] wp_next;
+  logic [NUM_BANKS-1:0][ NUM_TREES-1:0]                 class_next;
+  logic [NUM_BANKS-1:0][    NUM_WP-1:0]                 select_next;
+  logic [ GROUP_BITS-1:0]                               write_word;
+  logic [GROUP_ADDR_W-1:0]                              write_group;
+  logic [ GROUP_BITS-1:0]                               inject_word;
+  logic [GROUP_ADDR_W-1:0]                              inject_group;
 
   assign write_word   = write_addr_q[GROUP_BITS-1:0];
   assign write_group  = write_addr_q[BANK_ADDR_W-1:GROUP_BITS];
   assign inject_word  = inject_addr_q[GROUP_BITS-1:0];
   assign inject_group = inject_addr_q[BANK_ADDR_W-1:GROUP_BITS];
 
-  always_ff @(posedge clk or negedge rst_n) begin : p_next
+  always_comb begin : p_next
     int unsigned word;  // address of the word at hand
-    logic written;
-    logic visited;
+    word           = 0;
+    feature_next   = feature_q;
+    threshold_next = threshold_q;
+    leaf_next      = leaf_q;
+    wp_next        = wp_q;
+    class_next     = class_q;
+    select_next    = select_q;
+
+    // visit
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (visit_group_i[b][g]) begin
+          for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+            if (visit_word_i[w]) begin
+              word = g * GROUP_WORDS + w;
+              if (word < NUM_NODES) begin
+                feature_next[b][word]   = feature_vote_i[b][word];
+                threshold_next[b][word] = threshold_vote_i[b][word];
+                if (word % TREE_NODES == 0) begin
+                  class_next[b][word/TREE_NODES] = class_vote_i[b][word/TREE_NODES];
+                end
+              end
+              if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                wp_next[b][word-WP_BASE]     = wp_vote_i[b][word-WP_BASE];
+                select_next[b][word-WP_BASE] = select_vote_i[b][word-WP_BASE];
+              end
+              if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                leaf_next[b][word-LEAF_BASE] = leaf_vote_i[b][word-LEAF_BASE];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // shadow write
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (write_valid_q && (32'(write_bank_q) == b) && (32'(write_group) == g)) begin
+          for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+            if (32'(write_word) == w) begin
+              word = g * GROUP_WORDS + w;
+              if (word < NUM_NODES) begin
+                threshold_next[b][word] = write_data_q[THRESH_W-1:0];
+                feature_next[b][word]   = write_data_q[THRESH_W+:FEAT_IDX_W];
+                if (word % TREE_NODES == 0) begin
+                  class_next[b][word/TREE_NODES] = write_data_q[CLASS_BIT];
+                end
+              end
+              if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                wp_next[b][word-WP_BASE]     = write_data_q[SCORE_W-1:0];
+                select_next[b][word-WP_BASE] = write_data_q[SELECT_BIT];
+              end
+              if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                leaf_next[b][word-LEAF_BASE] = write_data_q[LEAF_W-1:0];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // injection, on top of what the word loads in this cycle
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        if (inject_valid_q && (32'(inject_bank_q) == b) && (32'(inject_group) == g)) begin
+          for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+            if (32'(inject_word) == w) begin
+              word = g * GROUP_WORDS + w;
+              if (word < NUM_NODES) begin
+                threshold_next[b][word] = threshold_next[b][word] ^ inject_mask_q[THRESH_W-1:0];
+                feature_next[b][word] = feature_next[b][word] ^
+                    inject_mask_q[THRESH_W+:FEAT_IDX_W];
+                if (word % TREE_NODES == 0) begin
+                  class_next[b][word/TREE_NODES] = class_next[b][word/TREE_NODES] ^
+                      inject_mask_q[CLASS_BIT];
+                end
+              end
+              if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
+                wp_next[b][word-WP_BASE] = wp_next[b][word-WP_BASE] ^ inject_mask_q[SCORE_W-1:0];
+                select_next[b][word-WP_BASE] = select_next[b][word-WP_BASE] ^
+                    inject_mask_q[SELECT_BIT];
+              end
+              if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
+                leaf_next[b][word-LEAF_BASE] = leaf_next[b][word-LEAF_BASE] ^
+                    inject_mask_q[LEAF_W-1:0];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         for (int unsigned n = 0; n < NUM_NODES; n++) begin
@@ -137,106 +236,12 @@ module mzg_model_copy
         select_q[b] <= '0;
       end
     end else begin
-      word    = 0;
-      written = 1'b0;
-      visited = 1'b0;
-
-      // visit
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          if (visit_group_i[b][g]) begin
-            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-              if (visit_word_i[w]) begin
-                word = g * GROUP_WORDS + w;
-                if (word < NUM_NODES) begin
-                  feature_q[b][word]   <= feature_vote_i[b][word];
-                  threshold_q[b][word] <= threshold_vote_i[b][word];
-                  if (word % TREE_NODES == 0) begin
-                    class_q[b][word/TREE_NODES] <= class_vote_i[b][word/TREE_NODES];
-                  end
-                end
-                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
-                  wp_q[b][word-WP_BASE]     <= wp_vote_i[b][word-WP_BASE];
-                  select_q[b][word-WP_BASE] <= select_vote_i[b][word-WP_BASE];
-                end
-                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
-                  leaf_q[b][word-LEAF_BASE] <= leaf_vote_i[b][word-LEAF_BASE];
-                end
-              end
-            end
-          end
-        end
-      end
-
-      // shadow write
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          if (write_valid_q && (32'(write_bank_q) == b) && (32'(write_group) == g)) begin
-            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-              if (32'(write_word) == w) begin
-                word = g * GROUP_WORDS + w;
-                if (word < NUM_NODES) begin
-                  threshold_q[b][word] <= write_data_q[THRESH_W-1:0];
-                  feature_q[b][word]   <= write_data_q[THRESH_W+:FEAT_IDX_W];
-                  if (word % TREE_NODES == 0) begin
-                    class_q[b][word/TREE_NODES] <= write_data_q[CLASS_BIT];
-                  end
-                end
-                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
-                  wp_q[b][word-WP_BASE]     <= write_data_q[SCORE_W-1:0];
-                  select_q[b][word-WP_BASE] <= write_data_q[SELECT_BIT];
-                end
-                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
-                  leaf_q[b][word-LEAF_BASE] <= write_data_q[LEAF_W-1:0];
-                end
-              end
-            end
-          end
-        end
-      end
-
-      // injection, on top of what the word loads in this cycle
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          if (inject_valid_q && (32'(inject_bank_q) == b) && (32'(inject_group) == g)) begin
-            for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-              if (32'(inject_word) == w) begin
-                word = g * GROUP_WORDS + w;
-                written = write_valid_q && (32'(write_bank_q) == b) && (32'(write_group) == g) &&
-                    (32'(write_word) == w);
-                visited = visit_group_i[b][g] && visit_word_i[w];
-                if (word < NUM_NODES) begin
-                  threshold_q[b][word] <= inject_mask_q[THRESH_W-1:0] ^
-                      (written ? write_data_q[THRESH_W-1:0] :
-                       visited ? threshold_vote_i[b][word] : threshold_q[b][word]);
-                  feature_q[b][word] <= inject_mask_q[THRESH_W+:FEAT_IDX_W] ^
-                      (written ? write_data_q[THRESH_W+:FEAT_IDX_W] :
-                       visited ? feature_vote_i[b][word] : feature_q[b][word]);
-                  if (word % TREE_NODES == 0) begin
-                    class_q[b][word/TREE_NODES] <= inject_mask_q[CLASS_BIT] ^
-                        (written ? write_data_q[CLASS_BIT] :
-                         visited ? class_vote_i[b][word/TREE_NODES] :
-                         class_q[b][word/TREE_NODES]);
-                  end
-                end
-                if ((word >= WP_BASE) && (word < WP_BASE + NUM_WP)) begin
-                  wp_q[b][word-WP_BASE] <= inject_mask_q[SCORE_W-1:0] ^
-                      (written ? write_data_q[SCORE_W-1:0] :
-                       visited ? wp_vote_i[b][word-WP_BASE] : wp_q[b][word-WP_BASE]);
-                  select_q[b][word-WP_BASE] <= inject_mask_q[SELECT_BIT] ^
-                      (written ? write_data_q[SELECT_BIT] :
-                       visited ? select_vote_i[b][word-WP_BASE] : select_q[b][word-WP_BASE]);
-                end
-                if ((word >= LEAF_BASE) && (word < LEAF_BASE + NUM_LEAVES)) begin
-                  leaf_q[b][word-LEAF_BASE] <= inject_mask_q[LEAF_W-1:0] ^
-                      (written ? write_data_q[LEAF_W-1:0] :
-                       visited ? leaf_vote_i[b][word-LEAF_BASE] : leaf_q[b][word-LEAF_BASE]);
-                end
-              end
-            end
-          end
-        end
-      end
+      feature_q   <= feature_next;
+      threshold_q <= threshold_next;
+      leaf_q      <= leaf_next;
+      wp_q        <= wp_next;
+      class_q     <= class_next;
+      select_q    <= select_next;
     end
   end
 
@@ -267,6 +272,9 @@ module mzg_model_copy
   // ASSERTIONS
   a_one_group_visited :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(visit_group_i));
+
+  a_write_apart_from_injection :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && inject_valid_q));
 
   a_one_word_visited :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(visit_word_i));

@@ -152,44 +152,39 @@ module mzg_model_scrub
   assign write_on_visit = write_valid_i && (write_bank_i == visit_pointer[BANK_ADDR_W]) &&
       (write_addr_i == visit_pointer[BANK_ADDR_W-1:0]);
 
-  function automatic logic is_wp_word(int unsigned a);
-    return (a >= WP_BASE) && (a < WP_BASE + NUM_WP);
-  endfunction
-
-  function automatic logic is_leaf_word(int unsigned a);
-    return (a >= LEAF_BASE) && (a < LEAF_BASE + NUM_LEAVES);
-  endfunction
-
   logic [NUM_BANKS-1:0][NUM_GROUPS-1:0][NUM_COPIES-1:0] group_copies_next;
 
   always_comb begin : p_compare
-    logic [NUM_COPIES-1:0][WORD_BITS-1:0] word;
-    logic [ WORD_BITS-1:0]                majority;
+    logic        [NUM_COPIES-1:0][WORD_BITS-1:0] word;
+    logic        [ WORD_BITS-1:0]                majority;
+    int unsigned                                 address;
     word     = '0;
     majority = '0;
+    address  = 0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
         group_copies_next[b][g] = '0;
         if (visit_group_q[b][g]) begin
           word = '0;
           for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
+            address = g * GROUP_WORDS + w;
             for (int unsigned c = 0; c < NUM_COPIES; c++) begin
-              if (visit_word_q[w] && (g * GROUP_WORDS + w < NUM_NODES)) begin
-                word[c][THRESH_W-1:0] = word[c][THRESH_W-1:0] |
-                    threshold_i[c][b][g*GROUP_WORDS+w];
+              if (visit_word_q[w] && (address < NUM_NODES)) begin
+                word[c][THRESH_W-1:0] = word[c][THRESH_W-1:0] | threshold_i[c][b][address];
                 word[c][THRESH_W+:FEAT_IDX_W] = word[c][THRESH_W+:FEAT_IDX_W] |
-                    feature_i[c][b][g*GROUP_WORDS+w];
-                if ((g * GROUP_WORDS + w) % TREE_NODES == 0) begin
+                    feature_i[c][b][address];
+                if (address % TREE_NODES == 0) begin
                   word[c][WORD_BITS-1] = word[c][WORD_BITS-1] |
-                      class_i[c][b][(g*GROUP_WORDS+w)/TREE_NODES];
+                      class_i[c][b][address/TREE_NODES];
                 end
               end
-              if (is_wp_word(g * GROUP_WORDS + w) && visit_word_q[w]) begin
-                word[c][SCORE_W-1:0] = word[c][SCORE_W-1:0] | wp_i[c][b][g*GROUP_WORDS+w-WP_BASE];
-                word[c][SCORE_W] = word[c][SCORE_W] | select_i[c][b][g*GROUP_WORDS+w-WP_BASE];
+              if (visit_word_q[w] && (address >= WP_BASE) && (address < WP_BASE + NUM_WP)) begin
+                word[c][SCORE_W-1:0] = word[c][SCORE_W-1:0] | wp_i[c][b][address-WP_BASE];
+                word[c][SCORE_W] = word[c][SCORE_W] | select_i[c][b][address-WP_BASE];
               end
-              if (is_leaf_word(g * GROUP_WORDS + w) && visit_word_q[w]) begin
-                word[c][LEAF_W-1:0] = word[c][LEAF_W-1:0] | leaf_i[c][b][g*GROUP_WORDS+w-LEAF_BASE];
+              if (visit_word_q[w] && (address >= LEAF_BASE) &&
+                  (address < LEAF_BASE + NUM_LEAVES)) begin
+                word[c][LEAF_W-1:0] = word[c][LEAF_W-1:0] | leaf_i[c][b][address-LEAF_BASE];
               end
             end
           end
