@@ -362,7 +362,7 @@ is idle again when that request is gone.
 The register file gates the answer of every window unit (the calibration, counter, monitor
 and pileup units, both stores and the swap unit) by its own ready and by the window the
 register file has open, and ORs them. The answer register loads that OR in every cycle it
-waits, which loads zero until the unit answers. Release 1.3 selected the window's answer with
+waits, and the OR is zero until the unit answers. Release 1.3 selected the window's answer with
 a multiplexer and loaded it under the ready. That put a multiplexer and an enable behind the
 store's read-data flop (``rsp_rdata_q``), on the path that missed the clock by 17 ps in that
 release's whole-block estimate (``make synth``). The new form gives the same value in the
