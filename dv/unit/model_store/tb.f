@@ -1,0 +1,3 @@
+rtl/mzg_pkg.sv
+rtl/mzg_model_store.sv
+dv/unit/model_store/tb_model_store.sv
