@@ -9,7 +9,7 @@ include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync \
-              regmap monitor jet pileup
+              regmap monitor jet pileup model_store
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
@@ -55,6 +55,9 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The tree bench spent most of its CPU time in the run, in the four engines' logic. At -O1 its
 # run took a fifth of the time at -O0, for about 30 s more of compilation.
 VL_OPT_tree    := $(VL_TOP_OPT)
+# Verilator's expand pass went past 6 GB in 19 s on the triplicated model store and was stopped,
+# and took 59 MB with the pass left out, so the store bench builds without it.
+VL_OPT_model_store := -fno-expand $(VL_UNIT_OPT)
 # Benches of the whole block, and the feature bench with its four lanes, compile each unit once
 # (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt

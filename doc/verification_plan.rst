@@ -72,6 +72,14 @@ Unit testbenches
        traffic, swap for a passed crossing, refused target, cancel before and after firing,
        refused writes during check, pending swap and drain, seal pass and fail, invalid
        bank
+   * - model store
+     - the voted outputs against a single-copy store in every cycle under random injections
+       into every field kind, both banks and every copy, with random shadow writes, checks,
+       swaps and cancels, every state code, bit and copy, the visit order, the count and the
+       last record at predicted cycles, their read-clear and the saturated count, a count
+       clear, a record read, a write and an injection meeting a visit or an event, a word and
+       a state event in one cycle, the scrubber off and on with two copies of one bit flipped,
+       the swap guard, every refused injection, a reset in mid-pass
    * - sorter
      - ties, fewer than 12 passing, all 36 passing, working-point change at a crossing
        boundary
@@ -162,6 +170,19 @@ fails when one is never hit.
    * - model
      - check pass and fail, swap fired, cancel accepted and refused, each refused write
        reason, invalid bank classified
+   * - model store
+     - an injection into each field kind (threshold, feature index, class bit, working point,
+       score select, leaf), into each bank and each copy, a state event of each code and each
+       copy, a word event and one with two copies apart, a word and a state event in one
+       cycle, a count clear and a record read meeting an event, the count saturated, the
+       record's flags cleared by a read and bit 31 set, a write and an injection (on a clean
+       word and on one with a copy apart) landing in the visit cycle, the scrubber off and
+       enabled again, a wrong value kept by a visit after two upsets, an arm ignored for an
+       unsealed shadow and for a pending swap, each refusal of MODEL_INJECT, a reset in
+       mid-pass, an access in the first cycle after reset, a MODEL_SCRUB read, an injection
+       into a sealed shadow, during a check, a pending swap and the drain, a state injection
+       landing in a fire cycle and within three cycles of an arm and of a cancel, a swap
+       fired, a cancel, a check passed and failed
    * - sorter
      - 0, 1 to 11, exactly 12 and over 12 passing, equal 3x3 ET among the 12
    * - jets
@@ -222,6 +243,50 @@ entry was applied at the end of the marker cycle.
    * - ``calib_first_marker``
      - a CALIB_FACTOR and a BIN_EDGE entry applied at the end of the marker cycle that first
        establishes timing, each changing the frame of crossing 0
+
+Model store
+-----------
+
+The model store bench (``make unit-model_store``) drives the store in the default
+configuration of 32 trees as the swap unit and the top do. A window request is held until the
+one-cycle answer, with at least one idle cycle between two. An arm or a cancel pulse is decided
+from the store's readiness in the cycle before it, by the swap unit's rule, and never meets a
+window request. The first candidate of each crossing of a 16-crossing orbit enters at phase 0.
+Only the swap guard case drives an arm past that rule.
+
+The bench holds two models written from the specification. A single-copy store gives every
+bank word and the store state, and the voted outputs are compared with it in every cycle.
+Three copies of every image and state bit give the events: a visit two cycles after the
+voted pointer names a word, the state compared in every cycle, each copy's next value by the
+rule of the specification, the count and the last record at the end of the second cycle after
+the event, and ``scrub_event_o`` in the third. Every window answer is compared with the models
+too. Random injections never leave two copies of one bit apart from the third, so the vote
+equals the single copy, except in the case that flips two copies on purpose, where the single
+copy takes the voted value.
+
+The directed cases run first. Then come 12,000 random operations (about 34,000 cycles), a reset
+in mid-pass and the count driven to saturation. Every injection makes one event and the window
+takes one every three cycles, so 65,544 state injections back to back, about 197,000 cycles,
+take the count past 0xFFFF. The bench counts its own cover points, so a run in the simulator
+also fails on a point never hit.
+
+The specification leaves these points open, and the bench takes them as follows:
+
+- A register access is answered in the cycle after it arrives. No answer time is given for a
+  bank word (a read takes six cycles and a write one), so a bank answer is expected from the
+  state of the cycle before it.
+- A check shows its result 2,025 cycles after the answer of the MODEL_CHECK write, its
+  2,026th cycle. The store pauses the scan for one cycle at each host read of a bank word
+  during the check, as release 1.3 did, so the bench allows one cycle more per such read.
+- An accepted shadow write or MODEL_CHECK write clears the seal at the end of its accept
+  cycle, so ``swap_ready_o`` is low in the answer cycle, as in release 1.3. The next-value
+  rule alone would clear it a cycle later.
+- A bank word read while a swap fires may return the word of either bank.
+- The pending target is compared only while a swap is pending, and a state event records 0
+  in bit 11.
+
+Not reached: a pointer outside the image, which needs two upsets in one pointer bit within one
+cycle, and one window request a cycle cannot make them.
 
 Jet finder
 ----------

@@ -1,3 +1,5 @@
 rtl/mzg_pkg.sv
+rtl/mzg_model_copy.sv
+rtl/mzg_model_scrub.sv
 rtl/mzg_model_store.sv
 dv/unit/model_store/tb_model_store.sv

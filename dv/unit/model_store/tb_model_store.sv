@@ -16,6 +16,7 @@ module tb_model_store;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int BUS_TIMEOUT = 64;
   localparam int CHECK_TIMEOUT = 2200;
+  localparam int CHECK_CYCLES = 2026;
 
   // Window word addresses
   localparam int WP_BASE = 'h3E0;
@@ -248,7 +249,6 @@ module tb_model_store;
   bit checking;
   int check_start;
   int check_end;
-  int check_offset;
   logic [31:0] check_crc;
   logic [31:0] expected_crc;
   logic [31:0] computed_crc;
@@ -527,7 +527,14 @@ module tb_model_store;
   bit bank_read;
   bit fire_in_access;
   int longest_bank_answer;
+  int check_stalls;
+  int most_check_stalls;
+  int reads_in_check;
+  int checks_passed;
+  int checks_failed;
   int first_cycle_after_reset;
+  int trace_from;
+  int trace_to;
   int reset_count;
 
   // Host side of the answer, taken by the driver in the next cycle
@@ -718,6 +725,7 @@ module tb_model_store;
     bit land_check;
     bit land_inject;
     bit last_read_clear;
+    bit accept_unseal;
     int land_bank;
     int land_addr;
     logic [31:0] land_value;
@@ -743,6 +751,7 @@ module tb_model_store;
     land_check = 1'b0;
     land_inject = 1'b0;
     last_read_clear = 1'b0;
+    accept_unseal = 1'b0;
     land_bank = 0;
     land_addr = 0;
     land_value = '0;
@@ -750,17 +759,14 @@ module tb_model_store;
     // End of a check, seen at the store's outputs
     if (check_fail && !checking) check(1'b0, "check_fail_o with no check running");
     if (checking && (swap_ready || check_fail)) begin
-      if (check_offset < 0) begin
-        check_offset = cycle - check_start;
-        $display("check: started by the write answered in cycle %0d, %s shown in cycle %0d (%0d cycles)",
-                 check_start, swap_ready ? "seal" : "fail", cycle, check_offset);
-        check(check_offset >= IMAGE_WORDS && check_offset <= IMAGE_WORDS + 20, $sformatf(
-              "check length %0d cycles", check_offset));
-      end else begin
-        check(cycle - check_start == check_offset, $sformatf(
-              "check ended after %0d cycles, the first after %0d", cycle - check_start,
-              check_offset));
-      end
+      // The check runs 2,026 cycles from the answer of its write, the last of which shows the
+      // result. The store pauses the scan for each host read of a bank word, as release 1.3
+      // did, which the specification does not state, so each read may add a cycle.
+      check_stalls = cycle - check_start - (CHECK_CYCLES - 1);
+      if (check_stalls > most_check_stalls) most_check_stalls = check_stalls;
+      check(check_stalls >= 0 && check_stalls <= reads_in_check, $sformatf(
+            "check answered in cycle %0d showed its result in cycle %0d, with %0d bank reads during it",
+            check_start, cycle, reads_in_check));
       check(swap_ready == (check_crc == expected_crc) && check_fail == !swap_ready, $sformatf(
             "check of CRC 0x%08h against 0x%08h: seal %b fail %b", check_crc, expected_crc,
             swap_ready, check_fail));
@@ -768,8 +774,10 @@ module tb_model_store;
         ref_state[ST_SEALED] = 1'b1;
         for (int c = 0; c < NUM_COPIES; c++) copy_state[c][ST_SEALED] = 1'b1;
         cov_check_pass = 1'b1;
+        checks_passed++;
       end else begin
         cov_check_fail = 1'b1;
+        checks_failed++;
       end
       last_passed = check_crc == expected_crc;
       last_failed = !last_passed;
@@ -783,6 +791,13 @@ module tb_model_store;
     end
 
     compare_outputs();
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      $display("trace %0d: req v%b w%b a%03h d%08h rsp r%b e%b d%08h arm %b cancel %b enter %b tag %0d | model act %b val %b seal %b pend %b tgt %0d en %b ptr %03h chk %b drain %0d | dut ready %b cancel_ready %b sel %b",
+               cycle, bus_req.valid, bus_req.write, bus_req.addr, bus_req.wdata, bus_rsp.ready,
+               bus_rsp.err, bus_rsp.rdata, swap_arm, swap_cancel, xing_enter, xing_tag,
+               active_bank(), ref_state[ST_VALID], sealed(), pending(), target_now(),
+               enable_now(), pointer_now(), checking, drain, swap_ready, cancel_ready, bank_sel);
+    end
 
     // Answer of the open request
     if (bus_rsp.ready) begin
@@ -828,6 +843,7 @@ module tb_model_store;
       accept_access();
     end else if (bus_req.valid && !access_open && !rsp_seen) begin
       fire_in_access = 1'b0;
+      if (checking && !bus_req.write && bus_req.addr < BANK_WORDS) reads_in_check++;
       access_open = 1'b1;
       access_start = cycle;
       access_write = bus_req.write;
@@ -835,6 +851,10 @@ module tb_model_store;
       access_wdata = bus_req.wdata;
       accept_access();
       last_read_clear = !access_write && access_addr == REG_LAST;
+      // An accepted shadow write or check clears the seal at the end of its accept cycle, so
+      // swap_ready_o is low in the answer cycle, as in release 1.3
+      accept_unseal = access_write && !expect_err &&
+          (access_addr < BANK_WORDS || access_addr == REG_CHECK);
       if (cycle == first_cycle_after_reset) cov_access_after_reset = 1'b1;
     end
 
@@ -872,6 +892,11 @@ module tb_model_store;
       cov_state_event_copy = now_event.state_copies;
     end
     cov_shared_cycle = now_event.word && now_event.state;
+    if (cycle >= trace_from && cycle <= trace_to && (now_event.word || now_event.state)) begin
+      $display("trace %0d: event word %b bank %0d word %03h copies %b state %b code %0d copies %b",
+               cycle, now_event.word, now_event.bank, now_event.addr, now_event.word_copies,
+               now_event.state, now_event.code, now_event.state_copies);
+    end
 
     // NEXT IMAGE
     if (land_word) begin
@@ -880,7 +905,8 @@ module tb_model_store;
         double_set.delete(land_bank * BANK_WORDS + land_addr);
       end
       for (int c = 0; c < NUM_COPIES; c++) copy_img[c][land_bank][land_addr] = land_value;
-    end else if (visit_d2.valid) begin
+    end
+    if (visit_d2.valid && !(land_word && land_bank == vb && land_addr == va)) begin
       for (int c = 0; c < NUM_COPIES; c++) copy_img[c][vb][va] = vote;
     end
 
@@ -934,7 +960,7 @@ module tb_model_store;
     if (arm_taken) next_state[ST_TARGET+:TAG_W] = swap_target;
     next_state[ST_ACTIVE] = active_bank() ^ fire;
     next_state[ST_VALID] = ref_state[ST_VALID] || fire;
-    if (fire || land_word || land_check) next_state[ST_SEALED] = 1'b0;
+    if (fire || accept_unseal) next_state[ST_SEALED] = 1'b0;
     if (land_scrub) next_state[ST_ENABLE] = access_wdata[0];
     if (enable_now()) next_state[ST_POINTER+:POINTER_W] = next_pointer(pointer_now());
     cov_scrub_off = !enable_now();
@@ -960,6 +986,7 @@ module tb_model_store;
     if (land_check) begin
       checking = 1'b1;
       check_start = cycle;
+      reads_in_check = 0;
       check_crc = crc_of_bank(!active_bank());
     end
     drain = fire ? DRAIN : (drain > 0 ? drain - 1 : 0);
@@ -1008,6 +1035,7 @@ module tb_model_store;
     visit_d1.pointer = pointer_now();
     fired_d1 = fire;
     ref_state = next_state;
+    tally_covers();
   endtask
 
   bit mid_pass;
@@ -1018,6 +1046,7 @@ module tb_model_store;
       model_reset();
       clear_cover_flags();
       cov_reset_mid_pass = mid_pass;
+      tally_covers();
       access_open = 1'b0;
       rsp_seen = 1'b0;
     end else begin
@@ -1223,12 +1252,14 @@ module tb_model_store;
     bus_write(REG_INJECT, inject_state_value(code, bit_index, c), at);
   endtask
 
-  // Arm or cancel pulse in cycle at (the next possible one when at is -1)
+  // Arm or cancel pulse in cycle at (the next possible one when at is -1). Both return in the
+  // cycle after the pulse, when the model shows its effect.
   task automatic arm(input int target, input bit force_pulse, output bit taken, input int at = -1);
     logic [31:0] rdata;
     bit err;
     run_op(OP_ARM, 0, 32'(target), at, force_pulse, rdata, err);
     taken = op_taken;
+    sync();
   endtask
 
   task automatic cancel(output bit taken, input int at = -1);
@@ -1236,6 +1267,7 @@ module tb_model_store;
     bit err;
     run_op(OP_CANCEL, 0, '0, at, 1'b0, rdata, err);
     taken = op_taken;
+    sync();
   endtask
 
   task automatic read_status(output logic [31:0] status);
@@ -1702,8 +1734,10 @@ module tb_model_store;
     int x;
     int fire_at;
     logic [31:0] status;
-    // Arm with the shadow unsealed, driven past the swap unit
+    // A check against a wrong CRC, then an arm with the shadow unsealed, driven past the swap
+    // unit
     while (locked()) sync();
+    run_check(1'b0);
     bus_write(5, 32'h1234);
     arm((crossing + 2) % ORBIT, 1'b1, taken);
     wait_cycles(ORBIT * FRAME_WORDS + 4);
@@ -1925,6 +1959,8 @@ module tb_model_store;
   initial begin
     int cycles_at;
     for (int i = 0; i < 256; i++) crc_table[i] = crc_table_entry(i);
+    if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = -1;
     rst_n = 1'b0;
     timing = '0;
     timing.running = 1'b1;
@@ -1941,13 +1977,13 @@ module tb_model_store;
     reset_at = -1;
     release_at = 3;
     first_cycle_after_reset = -1;
-    check_offset = -1;
     host_state = HOST_IDLE;
     host_free_at = 0;
     op_request = 1'b0;
     allow_double = 1'b0;
     model_reset();
     clear_cover_flags();
+    name_covers();
     wait_until(release_at + 1);
 
     $display("cycle %0d: registers", cycle);
@@ -1980,10 +2016,154 @@ module tb_model_store;
     $display("events counted by the model: %0d, output compares: %0d", events_total,
              cycle_checks);
     $display("longest bank word answer: %0d cycles after the request", longest_bank_answer);
+    $display("checks: %0d passed, %0d failed, at most %0d cycles longer than 2,026 for host reads",
+             checks_passed, checks_failed, most_check_stalls);
+    check_covers();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
     $finish;
   end
+
+  // COVER TALLY
+  // The bench counts its own cover points as well, so that a run in the simulator fails on a
+  // point never hit, as the coverage report does for the Verilator run
+  localparam int NUM_COVERS = 59;
+  int cover_hits[NUM_COVERS];
+  string cover_name[NUM_COVERS];
+
+  task automatic name_covers();
+    cover_name[0] = "inject_threshold";
+    cover_name[1] = "inject_feature";
+    cover_name[2] = "inject_class";
+    cover_name[3] = "inject_wp_value";
+    cover_name[4] = "inject_wp_select";
+    cover_name[5] = "inject_leaf";
+    cover_name[6] = "inject_bank0";
+    cover_name[7] = "inject_bank1";
+    cover_name[8] = "inject_copy0";
+    cover_name[9] = "inject_copy1";
+    cover_name[10] = "inject_copy2";
+    cover_name[11] = "state_event_active";
+    cover_name[12] = "state_event_valid";
+    cover_name[13] = "state_event_sealed";
+    cover_name[14] = "state_event_pending";
+    cover_name[15] = "state_event_target";
+    cover_name[16] = "state_event_enable";
+    cover_name[17] = "state_event_pointer";
+    cover_name[18] = "state_event_copy0";
+    cover_name[19] = "state_event_copy1";
+    cover_name[20] = "state_event_copy2";
+    cover_name[21] = "word_event";
+    cover_name[22] = "word_event_two_copies";
+    cover_name[23] = "word_and_state_event";
+    cover_name[24] = "count_clear_meets_event";
+    cover_name[25] = "count_saturated";
+    cover_name[26] = "last_read_meets_record";
+    cover_name[27] = "last_read_clears_flags";
+    cover_name[28] = "last_more_events";
+    cover_name[29] = "write_on_visited_word";
+    cover_name[30] = "inject_on_visit_clean";
+    cover_name[31] = "inject_on_visit_differing";
+    cover_name[32] = "scrub_off";
+    cover_name[33] = "scrub_on_again";
+    cover_name[34] = "two_copies_kept";
+    cover_name[35] = "guard_unsealed";
+    cover_name[36] = "guard_pending";
+    cover_name[37] = "refused_copy";
+    cover_name[38] = "refused_gap_word";
+    cover_name[39] = "refused_node_bit";
+    cover_name[40] = "refused_root_bit";
+    cover_name[41] = "refused_wp_bit";
+    cover_name[42] = "refused_leaf_bit";
+    cover_name[43] = "refused_state_code";
+    cover_name[44] = "refused_state_bit";
+    cover_name[45] = "reset_mid_pass";
+    cover_name[46] = "access_after_reset";
+    cover_name[47] = "scrub_read";
+    cover_name[48] = "inject_sealed_shadow";
+    cover_name[49] = "inject_during_check";
+    cover_name[50] = "inject_swap_pending";
+    cover_name[51] = "inject_drain";
+    cover_name[52] = "state_inject_fire";
+    cover_name[53] = "state_inject_arm";
+    cover_name[54] = "state_inject_cancel";
+    cover_name[55] = "swap_fired";
+    cover_name[56] = "cancel";
+    cover_name[57] = "check_pass";
+    cover_name[58] = "check_fail";
+  endtask
+
+  task automatic tally_covers();
+    if (cov_inject_threshold) cover_hits[0]++;
+    if (cov_inject_feature) cover_hits[1]++;
+    if (cov_inject_class) cover_hits[2]++;
+    if (cov_inject_wp_value) cover_hits[3]++;
+    if (cov_inject_wp_select) cover_hits[4]++;
+    if (cov_inject_leaf) cover_hits[5]++;
+    if (cov_inject_bank[0]) cover_hits[6]++;
+    if (cov_inject_bank[1]) cover_hits[7]++;
+    if (cov_inject_copy[0]) cover_hits[8]++;
+    if (cov_inject_copy[1]) cover_hits[9]++;
+    if (cov_inject_copy[2]) cover_hits[10]++;
+    if (cov_state_event_code[0]) cover_hits[11]++;
+    if (cov_state_event_code[1]) cover_hits[12]++;
+    if (cov_state_event_code[2]) cover_hits[13]++;
+    if (cov_state_event_code[3]) cover_hits[14]++;
+    if (cov_state_event_code[4]) cover_hits[15]++;
+    if (cov_state_event_code[5]) cover_hits[16]++;
+    if (cov_state_event_code[6]) cover_hits[17]++;
+    if (cov_state_event_copy[0]) cover_hits[18]++;
+    if (cov_state_event_copy[1]) cover_hits[19]++;
+    if (cov_state_event_copy[2]) cover_hits[20]++;
+    if (cov_word_event) cover_hits[21]++;
+    if (cov_word_two_copies) cover_hits[22]++;
+    if (cov_shared_cycle) cover_hits[23]++;
+    if (cov_count_clear_event) cover_hits[24]++;
+    if (cov_count_saturated) cover_hits[25]++;
+    if (cov_last_read_record) cover_hits[26]++;
+    if (cov_last_read_flags) cover_hits[27]++;
+    if (cov_last_more) cover_hits[28]++;
+    if (cov_write_on_visit) cover_hits[29]++;
+    if (cov_inject_on_visit_clean) cover_hits[30]++;
+    if (cov_inject_on_visit_differ) cover_hits[31]++;
+    if (cov_scrub_off) cover_hits[32]++;
+    if (cov_scrub_on_again) cover_hits[33]++;
+    if (cov_double_kept) cover_hits[34]++;
+    if (cov_guard_unsealed) cover_hits[35]++;
+    if (cov_guard_pending) cover_hits[36]++;
+    if (cov_refused_copy) cover_hits[37]++;
+    if (cov_refused_gap) cover_hits[38]++;
+    if (cov_refused_node_bit) cover_hits[39]++;
+    if (cov_refused_root_bit) cover_hits[40]++;
+    if (cov_refused_wp_bit) cover_hits[41]++;
+    if (cov_refused_leaf_bit) cover_hits[42]++;
+    if (cov_refused_state_code) cover_hits[43]++;
+    if (cov_refused_state_bit) cover_hits[44]++;
+    if (cov_reset_mid_pass) cover_hits[45]++;
+    if (cov_access_after_reset) cover_hits[46]++;
+    if (cov_scrub_read) cover_hits[47]++;
+    if (cov_inject_sealed) cover_hits[48]++;
+    if (cov_inject_checking) cover_hits[49]++;
+    if (cov_inject_pending) cover_hits[50]++;
+    if (cov_inject_drain) cover_hits[51]++;
+    if (cov_state_inject_fire) cover_hits[52]++;
+    if (cov_state_inject_arm) cover_hits[53]++;
+    if (cov_state_inject_cancel) cover_hits[54]++;
+    if (cov_swap_fired) cover_hits[55]++;
+    if (cov_cancel) cover_hits[56]++;
+    if (cov_check_pass) cover_hits[57]++;
+    if (cov_check_fail) cover_hits[58]++;
+  endtask
+
+  task automatic check_covers();
+    int hit;
+    hit = 0;
+    for (int i = 0; i < NUM_COVERS; i++) begin
+      if (cover_hits[i] > 0) hit++;
+      check(cover_hits[i] > 0, $sformatf("cover point %s never hit", cover_name[i]));
+    end
+    $display("cover points hit: %0d of %0d", hit, NUM_COVERS);
+  endtask
 
   // COVER POINTS
   cp_inject_threshold: cover property (@(posedge clk) cov_inject_threshold);
