@@ -56,8 +56,10 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # run took a fifth of the time at -O0, for about 30 s more of compilation.
 VL_OPT_tree    := $(VL_TOP_OPT)
 # Verilator's expand pass went past 6 GB in 19 s on the triplicated model store and was stopped,
-# and took 59 MB with the pass left out, so the store bench builds without it.
-VL_OPT_model_store := -fno-expand $(VL_UNIT_OPT)
+# and took 59 MB with the pass left out, so the store bench builds without it. Its run spends its
+# time in the store's three copies, and took 13 s of CPU at -O1 against 115 s at -O0, for 10 to
+# 40 s more of compilation (make vl-unit-model_store).
+VL_OPT_model_store := -fno-expand $(VL_TOP_OPT)
 # Benches of the whole block, and the feature bench with its four lanes, compile each unit once
 # (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
@@ -128,7 +130,8 @@ elab-%:
 # whose builds take longest, and a lock keeps the tests that need it waiting until it is done.
 # Coverage only merges the data of the Verilator runs, so it starts after every other test.
 # The three unit builds and the five simulator tests named first took longest in a timed run.
-LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster)
+# The model store bench, added later, starts with those builds, because its own takes over a minute.
+LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster vl-unit-model_store)
 LONG_TESTS  = $(filter $(TEST_TARGETS),top-ens_swap top-ens_joint_entry top-ens_resync top-latency top-mon_play)
 TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter vl-unit-%,$(TEST_TARGETS))) \
               $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(filter top-%,$(TEST_TARGETS))) \

@@ -1,4 +1,4 @@
-// Self-checking bench for the model store: triplicated banks and state, scrubber, injection and swap guard.
+// Self-checking bench for the model store's triplicated banks, scrubber and swap guard.
 module tb_model_store;
   import mzg_pkg::*;
 
@@ -7,7 +7,6 @@ module tb_model_store;
   localparam int NUM_COPIES = 3;
   localparam int NUM_TREES = CFG.num_trees;
   localparam int TREE_NODES = (1 << CFG.tree_depth) - 1;
-  localparam int TREE_LEAVES = 1 << CFG.tree_depth;
   localparam int NUM_NODES = num_nodes(CFG);
   localparam int NUM_LEAVES = num_leaves(CFG);
   localparam int LEAF_W = CFG.leaf_w;
@@ -514,8 +513,8 @@ module tb_model_store;
   endtask
 
   // BUS ACCESS IN THE MODEL
-  // The store takes a request in the cycle it first sees it and answers in the next. A read
-  // returns its register as it stood in the accept cycle, and a write acts in the answer cycle.
+  // The accept cycle is the one before the answer. A read returns its register as it stood in
+  // the accept cycle, and a write acts in the answer cycle.
   bit access_open;
   int access_start;
   bit access_write;
@@ -575,8 +574,8 @@ module tb_model_store;
             expect_rdata[STATUS_LOCKED] = locked();
             expect_rdata[27:16] = target_now();
             // The pending target is compared while a swap is pending. The check status bits
-            // are left out for a few cycles at either end of a check, whose length the
-            // bench learns from the store, and the passed and failed bits during a check.
+            // are left out for a few cycles at either end of a check, whose end the bench takes
+            // from the store's outputs, and the passed and failed bits during a check.
             if (!pending()) compare_mask[27:16] = '0;
             if (checking) begin
               compare_mask[STATUS_PASSED] = 1'b0;
@@ -765,7 +764,7 @@ module tb_model_store;
       check_stalls = cycle - check_start - (CHECK_CYCLES - 1);
       if (check_stalls > most_check_stalls) most_check_stalls = check_stalls;
       check(check_stalls >= 0 && check_stalls <= reads_in_check, $sformatf(
-            "check answered in cycle %0d showed its result in cycle %0d, with %0d bank reads during it",
+            "check answered in cycle %0d showed its result in cycle %0d, %0d bank reads in it",
             check_start, cycle, reads_in_check));
       check(swap_ready == (check_crc == expected_crc) && check_fail == !swap_ready, $sformatf(
             "check of CRC 0x%08h against 0x%08h: seal %b fail %b", check_crc, expected_crc,
@@ -792,11 +791,14 @@ module tb_model_store;
 
     compare_outputs();
     if (cycle >= trace_from && cycle <= trace_to) begin
-      $display("trace %0d: req v%b w%b a%03h d%08h rsp r%b e%b d%08h arm %b cancel %b enter %b tag %0d | model act %b val %b seal %b pend %b tgt %0d en %b ptr %03h chk %b drain %0d | dut ready %b cancel_ready %b sel %b",
-               cycle, bus_req.valid, bus_req.write, bus_req.addr, bus_req.wdata, bus_rsp.ready,
-               bus_rsp.err, bus_rsp.rdata, swap_arm, swap_cancel, xing_enter, xing_tag,
-               active_bank(), ref_state[ST_VALID], sealed(), pending(), target_now(),
-               enable_now(), pointer_now(), checking, drain, swap_ready, cancel_ready, bank_sel);
+      $write("trace %0d: req v%b w%b a%03h d%08h rsp r%b e%b d%08h", cycle, bus_req.valid,
+             bus_req.write, bus_req.addr, bus_req.wdata, bus_rsp.ready, bus_rsp.err,
+             bus_rsp.rdata);
+      $write(" arm %b cancel %b enter %b tag %0d", swap_arm, swap_cancel, xing_enter, xing_tag);
+      $write(" | model act %b val %b seal %b pend %b tgt %0d en %b ptr %03h chk %b drain %0d",
+             active_bank(), ref_state[ST_VALID], sealed(), pending(), target_now(), enable_now(),
+             pointer_now(), checking, drain);
+      $display(" | dut ready %b cancel_ready %b sel %b", swap_ready, cancel_ready, bank_sel);
     end
 
     // Answer of the open request
@@ -813,7 +815,7 @@ module tb_model_store;
         end
         check(bus_rsp.err == expect_err && (bus_rsp.rdata & compare_mask) ==
               (expect_rdata & compare_mask), $sformatf(
-              "%s 0x%03h data 0x%08h: err %b rdata 0x%08h, expected err %b rdata 0x%08h mask 0x%08h",
+              "%s 0x%03h data 0x%08h: err %b rdata 0x%08h, expected err %b rdata 0x%08h mask %08h",
               access_write ? "write" : "read", access_addr, access_wdata, bus_rsp.err,
               bus_rsp.rdata, expect_err, expect_rdata, compare_mask));
         if (access_write && !expect_err) begin
@@ -875,12 +877,16 @@ module tb_model_store;
         if (vote != img[vb][va]) model_fault("visited word's vote differs from the single copy");
         if (double_set.exists(vb * BANK_WORDS + va)) cov_double_kept = 1'b1;
       end
-      if (copies != '0 && land_word && land_bank == vb && land_addr == va) cov_write_on_visit = 1'b1;
+      if (copies != '0 && land_word && land_bank == vb && land_addr == va) begin
+        cov_write_on_visit = 1'b1;
+      end
     end
     state_vote = STATE_W'(majority(32'(copy_state[0]), 32'(copy_state[1]), 32'(copy_state[2])));
     if (state_vote != ref_state) model_fault("state vote differs from the single copy");
     for (int code = NUM_STATE_CODES - 1; code >= 0; code--) begin
-      for (int c = 0; c < NUM_COPIES; c++) copies[c] = ((copy_state[c] ^ state_vote) & item_mask(code)) != '0;
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        copies[c] = ((copy_state[c] ^ state_vote) & item_mask(code)) != '0;
+      end
       if (copies != '0) begin
         now_event.state = 1'b1;
         now_event.code = 3'(code);
@@ -1686,8 +1692,8 @@ module tb_model_store;
     bus_read(REG_SCRUB, first);
     wait_cycles(20);
     bus_read(REG_SCRUB, rdata);
-    check(!rdata[0] && rdata == first, $sformatf("pointer held with the scrubber off: 0x%08h, 0x%08h",
-                                                  first, rdata));
+    check(!rdata[0] && rdata == first, $sformatf(
+          "pointer held with the scrubber off: 0x%08h, 0x%08h", first, rdata));
     b_active = active_bank();
     b_shadow = !active_bank();
     a_active = 7 * TREE_NODES + 3;
@@ -1768,11 +1774,12 @@ module tb_model_store;
     fire_at = next_entry(x, cycle + 4);
     bank_before = active_bank();
     arm(x, 1'b0, taken, fire_at);
-    check(taken && !pending() && active_bank() != bank_before, "arm in the entry cycle fires at once");
+    check(taken && !pending() && active_bank() != bank_before,
+          "arm in the entry cycle fires at once");
     wait_cycles(DRAIN + 2);
 
-    // Arm pulse in the cycle after its crossing entered: fires an orbit later, with a state
-    // injection landing in the fire cycle and one in the cycle before it
+    // Arm pulse in the cycle after its crossing entered: fires an orbit later, with state
+    // injections landing in the cycle before the fire and two cycles after it
     bus_write(7, 32'h9ABC);
     run_check(1'b1);
     x = (crossing + 2) % ORBIT;
