@@ -271,16 +271,16 @@ take the count past 0xFFFF. The bench counts its own cover points, so a run in t
 also fails on a point never hit.
 
 ``make unit-model_store`` took 69 s and made 339,898 checks. ``make vl-unit-model_store`` built
-in 82 s and ran in 12 s, with 335,609 checks, because the two simulators draw different random
-numbers. Both hit all 59 cover points.
+in 82 s and ran in 12 s with 335,609 checks. The two simulators draw different random numbers,
+so their check counts differ. Both runs hit all 59 cover points.
 
 The specification leaves these points open, and the bench takes them as follows:
 
 - A register access is answered in the cycle after it arrives. No answer time is given for a
   bank word (a read takes six cycles and a write one), so a bank answer is expected from the
   state of the cycle before it.
-- A check shows its result 2,025 cycles after the answer of the MODEL_CHECK write, its
-  2,026th cycle. The store pauses the scan for one cycle at each host read of a bank word
+- A check shows its result in its 2,026th cycle, counted from the answer of the MODEL_CHECK
+  write. The store pauses the scan for one cycle at each host read of a bank word
   during the check, as release 1.3 did, so the bench allows one cycle more per such read.
 - An accepted shadow write or MODEL_CHECK write clears the seal at the end of its accept
   cycle, so ``swap_ready_o`` is low in the answer cycle, as in release 1.3. The next-value
@@ -289,8 +289,8 @@ The specification leaves these points open, and the bench takes them as follows:
 - The pending target is compared only while a swap is pending, and a state event records 0
   in bit 11.
 
-Not reached: a pointer outside the image, which needs two upsets in one pointer bit within one
-cycle, and one window request a cycle cannot make them.
+Not reached: a scrub pointer outside the image. It needs two upsets in one pointer bit within
+one cycle, and the window makes at most one injection a cycle.
 
 Jet finder
 ----------
