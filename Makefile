@@ -55,11 +55,10 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The tree bench spent most of its CPU time in the run, in the four engines' logic. At -O1 its
 # run took a fifth of the time at -O0, for about 30 s more of compilation.
 VL_OPT_tree    := $(VL_TOP_OPT)
-# Verilator's expand pass went past 6 GB in 19 s on the triplicated model store and was stopped,
-# and took 59 MB with the pass left out, so the store bench builds without it. Its run spends its
-# time in the store's three copies, and took 13 s of CPU at -O1 against 115 s at -O0, for 10 to
-# 40 s more of compilation (make vl-unit-model_store).
-VL_OPT_model_store := -fno-expand $(VL_TOP_OPT)
+# The model store bench spends its run in the store's three copies. Built both ways side by side,
+# its run took 13 s of CPU at -O1 and 66 s at -O0, for 18 s more of compilation (make
+# vl-unit-model_store).
+VL_OPT_model_store := $(VL_TOP_OPT)
 # Benches of the whole block, and the feature bench with its four lanes, compile each unit once
 # (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt

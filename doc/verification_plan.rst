@@ -270,8 +270,8 @@ takes one every three cycles, so 65,544 state injections back to back, about 197
 take the count past 0xFFFF. The bench counts its own cover points, so a run in the simulator
 also fails on a point never hit.
 
-``make unit-model_store`` took 69 s and made 339,898 checks. ``make vl-unit-model_store`` built
-in 82 s and ran in 12 s with 335,609 checks. The two simulators draw different random numbers,
+``make unit-model_store`` took 49 s and made 339,898 checks. ``make vl-unit-model_store`` built
+in 78 s and ran in 13 s with 335,609 checks. The two simulators draw different random numbers,
 so their check counts differ. Both runs hit all 59 cover points.
 
 The specification leaves these points open, and the bench takes them as follows:
