@@ -13,6 +13,7 @@ module tb_model_store;
   localparam int DRAIN = drain_cycles(CFG);
   localparam int ORBIT = 16;
   localparam int WATCHDOG_CYCLES = 600000;
+  localparam int RANDOM_OPERATIONS = 12000;
   localparam int BUS_TIMEOUT = 64;
   localparam int CHECK_TIMEOUT = 2200;
   localparam int CHECK_CYCLES = 2026;
@@ -120,6 +121,7 @@ module tb_model_store;
 
   // CLOCK AND CYCLE COUNT
   int cycle;
+  int random_operations;  // +RANDOM_OPS=N for a longer run by hand
 
   initial begin
     clk = 1'b0;
@@ -128,7 +130,7 @@ module tb_model_store;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > WATCHDOG_CYCLES + 10 * random_operations) begin
       $fatal(1, "watchdog: %0d cycles without finishing", cycle);
     end
   end
@@ -1966,6 +1968,9 @@ module tb_model_store;
   initial begin
     int cycles_at;
     for (int i = 0; i < 256; i++) crc_table[i] = crc_table_entry(i);
+    if (!$value$plusargs("RANDOM_OPS=%d", random_operations)) begin
+      random_operations = RANDOM_OPERATIONS;
+    end
     if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = -1;
     if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = -1;
     rst_n = 1'b0;
@@ -2012,7 +2017,7 @@ module tb_model_store;
     $display("cycle %0d: swaps", cycle);
     case_swaps();
     cycles_at = cycle;
-    random_traffic(12000);
+    random_traffic(random_operations);
     $display("random traffic: %0d cycles", cycle - cycles_at);
     $display("cycle %0d: reset mid pass", cycle);
     case_reset_mid_pass();
