@@ -270,8 +270,8 @@ takes one every three cycles, so 65,544 state injections back to back, about 197
 take the count past 0xFFFF. The bench counts its own cover points, so a run in the simulator
 also fails on a point never hit.
 
-``make unit-model_store`` took 49 s and made 339,898 checks. ``make vl-unit-model_store`` built
-in 78 s and ran in 13 s with 335,609 checks. The two simulators draw different random numbers,
+``make unit-model_store`` took 54 s and made 339,898 checks. ``make vl-unit-model_store`` built
+in 70 s and ran in 13 s with 335,609 checks. The two simulators draw different random numbers,
 so their check counts differ. Both runs hit all 59 cover points. The random part takes
 ``+RANDOM_OPS=N`` for a longer run by hand. With 300,000 operations (858,686 cycles) the
 Verilator bench of ``make vl-unit-model_store``, run at seed 11, made 1,398,403 checks and
