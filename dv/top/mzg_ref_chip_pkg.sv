@@ -60,10 +60,18 @@ package mzg_ref_chip_pkg;
   localparam int unsigned A_MODEL_CRC     = 32'h600C;
   localparam int unsigned A_MODEL_SWAP    = 32'h6010;
   localparam int unsigned A_MODEL_CANCEL  = 32'h6014;
+  localparam int unsigned A_MODEL_SCRUB       = 32'h6020;
+  localparam int unsigned A_MODEL_SCRUB_COUNT = 32'h6024;
+  localparam int unsigned A_MODEL_SCRUB_LAST  = 32'h6028;
+  localparam int unsigned A_MODEL_INJECT      = 32'h602C;
   localparam int unsigned A_MODEL1_STATUS  = 32'h7000;
   localparam int unsigned A_MODEL1_EXP_CRC = 32'h7004;
   localparam int unsigned A_MODEL1_CHECK   = 32'h7008;
   localparam int unsigned A_MODEL1_CRC     = 32'h700C;
+  localparam int unsigned A_MODEL1_SCRUB       = 32'h7020;
+  localparam int unsigned A_MODEL1_SCRUB_COUNT = 32'h7024;
+  localparam int unsigned A_MODEL1_SCRUB_LAST  = 32'h7028;
+  localparam int unsigned A_MODEL1_INJECT      = 32'h702C;
   localparam int unsigned A_MODEL1_NODE    = 32'hA000;
   localparam int unsigned A_MODEL1_WP      = 32'hAF80;
   localparam int unsigned A_MODEL1_LEAF    = 32'hB000;
@@ -74,8 +82,8 @@ package mzg_ref_chip_pkg;
   localparam bit [31:0] SWAP_CANCEL = 32'h8000_0000;
 
   localparam bit [31:0] ID_VALUE      = 32'h4D5A_4742;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0003;
-  localparam int        STATUS_BITS   = 16;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0004;
+  localparam int        STATUS_BITS   = 18;
 
   // STATUS BITS
   localparam int ST_TAG_ERR   = 0;
@@ -91,7 +99,96 @@ package mzg_ref_chip_pkg;
   localparam int ST_SWAP1     = 13;
   localparam int ST_LIST1_OVF = 14;
   localparam int ST_JET_OVF   = 15;
+  localparam int ST_SCRUB     = 16;   // ensemble 0, bit 17 for ensemble 1
   localparam int JET_STATUS_DELAY = 49;   // STATUS bit 15 is set in cycle T(N)+49
+
+  // SCRUBBER AND TRIPLICATED STATE
+  localparam int SCRUB_HISTORY  = 16;    // cycles of scrub history kept, a power of two
+  localparam int SCRUB_PASS     = 2 * REF_IMAGE_WORDS;
+  localparam int SCRUB_VISIT    = 2;     // the word named in cycle t is visited in t+2
+  localparam int SCRUB_RECORD   = 2;     // an event of cycle t is counted at the end of t+2
+  localparam int SCRUB_STATUS   = 3;     // and sets STATUS at the end of t+3
+  localparam int BANK_ADDRESSES = 2048;  // store word addresses of one bank
+  localparam int WP_ADDRESS     = 32'h3E0;
+  localparam int LEAF_ADDRESS   = 32'h400;
+  localparam int STATE_ITEMS    = 7;
+  localparam int STATE_ACTIVE   = 0;
+  localparam int STATE_VALID    = 1;
+  localparam int STATE_SEALED   = 2;
+  localparam int STATE_PENDING  = 3;
+  localparam int STATE_TARGET   = 4;
+  localparam int STATE_ENABLE   = 5;
+  localparam int STATE_POINTER  = 6;
+
+  // MODEL_SCRUB_LAST fields
+  localparam int LAST_STATE = 12;
+  localparam int LAST_SEEN  = 30;
+  localparam int LAST_MORE  = 31;
+
+  // Image index of a store word address, -1 outside the image
+  function automatic int image_index(int addr);
+    if (addr < 0 || addr >= BANK_ADDRESSES) return -1;
+    if (addr < REF_NODES + REF_WPS) return addr;
+    if (addr < LEAF_ADDRESS) return -1;
+    return addr - LEAF_ADDRESS + REF_NODES + REF_WPS;
+  endfunction
+
+  function automatic int image_address(int index);
+    return (index < REF_NODES + REF_WPS) ? index : index - REF_NODES - REF_WPS + LEAF_ADDRESS;
+  endfunction
+
+  function automatic int state_width(int code);
+    return (code == STATE_TARGET || code == STATE_POINTER) ? 12 : 1;
+  endfunction
+
+  // Highest bit an image word holds
+  function automatic int word_top_bit(int addr);
+    if (addr < REF_NODES) return (addr % 31 == 0) ? 20 : 19;
+    if (addr < REF_NODES + REF_WPS) return 17;
+    return 11;
+  endfunction
+
+  // MODEL_INJECT refusals
+  function automatic bit inject_refused(bit [31:0] data);
+    int bit_index;
+    int code;
+    bit_index = int'(data[20:16]);
+    if (data[25:24] == 2'd3) return 1;
+    if (data[31]) begin
+      code = int'(data[10:0]);
+      return code >= STATE_ITEMS || bit_index >= state_width(code);
+    end
+    if (image_index(int'(data[10:0])) < 0) return 1;
+    return bit_index > word_top_bit(int'(data[10:0]));
+  endfunction
+
+  function automatic bit [31:0] inject_word(int bank, int addr, int bit_index, int copy);
+    return {6'h0, 2'(copy), 3'h0, 5'(bit_index), 4'h0, 1'(bank), 11'(addr)};
+  endfunction
+
+  function automatic bit [31:0] inject_state(int code, int bit_index, int copy);
+    return {1'b1, 5'h0, 2'(copy), 3'h0, 5'(bit_index), 5'h0, 11'(code)};
+  endfunction
+
+  // Place of a pointer in the pass, 0 to SCRUB_PASS-1, for an image word
+  function automatic int scrub_position(bit [11:0] pointer);
+    return int'(pointer[11]) * REF_IMAGE_WORDS + image_index(int'(pointer[10:0]));
+  endfunction
+
+  function automatic bit [11:0] scrub_pointer_of(int position);
+    int index;
+    index = position % REF_IMAGE_WORDS;
+    return {1'(position / REF_IMAGE_WORDS), 11'(image_address(index))};
+  endfunction
+
+  // Next word of the pass. An address outside the image moves to the next image word of its
+  // bank, which only two upsets in one pointer bit can need.
+  function automatic bit [11:0] scrub_next(bit [11:0] pointer);
+    if (pointer[10:0] == 11'h7FF) return {~pointer[11], 11'h0};
+    if (pointer[10:0] >= 11'(REF_NODES + REF_WPS - 1) && pointer[10:0] < 11'(LEAF_ADDRESS))
+      return {pointer[11], 11'(LEAF_ADDRESS)};
+    return pointer + 12'h1;
+  endfunction
 
   // Receiver class codes, -1 for a good frame
   localparam int CLS_GOOD      = -1;
@@ -274,6 +371,14 @@ package mzg_ref_chip_pkg;
     endfunction
   endclass
 
+  // Scrub register write or injection waiting for the end of the cycle it lands in
+  class mzg_ref_scrub_action;
+    int          ensemble;
+    int unsigned addr;
+    bit [31:0]   data;
+    longint      at;
+  endclass
+
   // MODEL STORE OF ONE ENSEMBLE
   class mzg_ref_store;
     mzg_ref_bank banks[2];
@@ -292,6 +397,22 @@ package mzg_ref_chip_pkg;
     longint      fire_at;      // entry cycle of the crossing the pending swap fires for, -1 until known
     longint      drain_until;
     int          swaps_fired;
+
+    // copies and scrubber
+    bit [95:0]   copies[int];                 // words whose copies differ, copy c in bits 32c+31:32c
+    bit [2:0]    state_upset[STATE_ITEMS];    // copies of a state item that differ from the vote
+    bit [11:0]   pointer_hist[SCRUB_HISTORY]; // voted pointer held in a cycle
+    bit          enable_hist[SCRUB_HISTORY];
+    int          select_hist[SCRUB_HISTORY];  // word named in a cycle for its visit, -1 for none
+    bit [15:0]   count_hist[SCRUB_HISTORY];   // MODEL_SCRUB_COUNT held in a cycle
+    bit [31:0]   last_hist[SCRUB_HISTORY];    // MODEL_SCRUB_LAST held in a cycle
+    bit          count_clear[SCRUB_HISTORY];
+    bit          last_clear[SCRUB_HISTORY];
+    int          word_event[SCRUB_HISTORY];   // key of the word event of a cycle, -1 for none
+    bit [2:0]    word_copies[SCRUB_HISTORY];
+    int          state_event[SCRUB_HISTORY];  // state code of the state event of a cycle, -1 for none
+    bit [2:0]    state_copies[SCRUB_HISTORY];
+    longint      registers_until;             // first cycle whose registers are not yet worked out
 
     function new();
       banks[0] = new();
@@ -320,6 +441,216 @@ package mzg_ref_chip_pkg;
       fire_at = -1;
       drain_until = 0;
       swaps_fired = 0;
+      copies.delete();
+      for (int code = 0; code < STATE_ITEMS; code++) state_upset[code] = '0;
+      for (int i = 0; i < SCRUB_HISTORY; i++) begin
+        pointer_hist[i] = '0;
+        enable_hist[i] = 1;
+        select_hist[i] = -1;
+        count_hist[i] = '0;
+        last_hist[i] = '0;
+        count_clear[i] = 0;
+        last_clear[i] = 0;
+        word_event[i] = -1;
+        word_copies[i] = '0;
+        state_event[i] = -1;
+        state_copies[i] = '0;
+      end
+      registers_until = 0;
+    endfunction
+
+    // SCRUBBER
+    function int slot(longint t);
+      return int'(t & longint'(SCRUB_HISTORY - 1));
+    endfunction
+
+    // Voted register value of a word of bank b
+    function bit [31:0] voted_word(int b, int addr);
+      int index;
+      index = image_index(addr);
+      if (index < REF_NODES) return 32'(banks[b].node[index]);
+      if (index < REF_NODES + REF_WPS) return 32'(banks[b].wp[index - REF_NODES]);
+      return 32'(banks[b].leaf[index - REF_NODES - REF_WPS]);
+    endfunction
+
+    function void set_voted(int b, int addr, bit [31:0] value);
+      int index;
+      index = image_index(addr);
+      if (index < REF_NODES) banks[b].node[index] = value[20:0];
+      else if (index < REF_NODES + REF_WPS) banks[b].wp[index - REF_NODES] = value[17:0];
+      else banks[b].leaf[index - REF_NODES - REF_WPS] = value[11:0];
+    endfunction
+
+    function bit [95:0] copies_of(int b, int addr);
+      int key;
+      key = b * BANK_ADDRESSES + addr;
+      if (copies.exists(key)) return copies[key];
+      return {3{voted_word(b, addr)}};
+    endfunction
+
+    // Copies that differ from the majority in any bit
+    function bit [2:0] differing(bit [95:0] word);
+      bit [31:0] majority;
+      bit [2:0]  mask;
+      majority = (word[31:0] & word[63:32]) | (word[31:0] & word[95:64]) | (word[63:32] & word[95:64]);
+      for (int c = 0; c < 3; c++) mask[c] = word[32*c +: 32] != majority;
+      return mask;
+    endfunction
+
+    // One cycle: the visit and the state correction of cycle t, the pointer and enable of t+1,
+    // and the registers held in t+1. Returns the scrub event of t, which reports the events of
+    // cycle t-3.
+    function bit scrub_step(longint t);
+      int now;
+      int key;
+      now = slot(t);
+      word_event[now] = -1;
+      state_event[now] = -1;
+
+      // visit
+      key = select_hist[slot(t - SCRUB_VISIT)];
+      if (key >= 0 && copies.exists(key)) begin
+        word_event[now] = key;
+        word_copies[now] = differing(copies[key]);
+        copies.delete(key);
+      end
+
+      // state correction, the lowest code recorded
+      for (int code = STATE_ITEMS - 1; code >= 0; code--) begin
+        if (state_upset[code] != 0) begin
+          state_event[now] = code;
+          state_copies[now] = state_upset[code];
+        end
+        state_upset[code] = '0;
+      end
+
+      // pointer
+      select_hist[now] = enable_hist[now] ? int'(pointer_hist[now]) : -1;
+      pointer_hist[slot(t + 1)] = enable_hist[now] ? scrub_next(pointer_hist[now]) : pointer_hist[now];
+      enable_hist[slot(t + 1)] = enable_hist[now];
+      count_clear[slot(t + 1)] = 0;
+      last_clear[slot(t + 1)] = 0;
+
+      scrub_registers(t);
+      registers_until = t + 1;
+      return event_count(t - SCRUB_STATUS) > 0;
+    endfunction
+
+    // A cycle in which the store is held in reset after the release
+    function void scrub_idle(longint t);
+      int now;
+      now = slot(t);
+      word_event[now] = -1;
+      state_event[now] = -1;
+      select_hist[now] = -1;
+      pointer_hist[slot(t + 1)] = pointer_hist[now];
+      enable_hist[slot(t + 1)] = enable_hist[now];
+      count_hist[slot(t + 1)] = count_hist[now];
+      last_hist[slot(t + 1)] = last_hist[now];
+      count_clear[slot(t + 1)] = 0;
+      last_clear[slot(t + 1)] = 0;
+      registers_until = t + 1;
+    endfunction
+
+    function int event_count(longint t);
+      return int'(word_event[slot(t)] >= 0) + int'(state_event[slot(t)] >= 0);
+    endfunction
+
+    // Count and record held in t+1, from those held in t, the clears of t and the events of t-2
+    function void scrub_registers(longint t);
+      bit [15:0] count;
+      bit [31:0] last;
+      int        from;
+      int        events;
+      count = count_clear[slot(t)] ? 16'h0 : count_hist[slot(t)];
+      last = last_hist[slot(t)];
+      if (last_clear[slot(t)]) last[LAST_MORE:LAST_SEEN] = 2'b00;
+      from = slot(t - SCRUB_RECORD);
+      events = event_count(t - SCRUB_RECORD);
+      count = (int'(count) + events > 16'hFFFF) ? 16'hFFFF : count + 16'(events);
+      if (events > 0) begin
+        bit more;
+        more = last[LAST_SEEN] || events == 2;
+        last[18:0] = '0;
+        if (word_event[from] >= 0) begin
+          last[11:0] = 12'(word_event[from]);
+          last[18:16] = word_copies[from];
+        end else begin
+          last[10:0] = 11'(state_event[from]);
+          last[LAST_STATE] = 1;
+          last[18:16] = state_copies[from];
+        end
+        last[LAST_SEEN] = 1;
+        if (more) last[LAST_MORE] = 1;
+      end
+      count_hist[slot(t + 1)] = count;
+      last_hist[slot(t + 1)] = last;
+    endfunction
+
+    // Works the registers out again from cycle t on, after a late clear or a withdrawn event
+    function void scrub_redo(longint t);
+      for (longint u = t; u < registers_until; u++) scrub_registers(u);
+    endfunction
+
+    // A shadow write landing on word addr of bank b in cycle t loads all three copies, and
+    // a visit of that word in t counts nothing
+    function void scrub_write(int b, int addr, longint t);
+      int key;
+      key = b * BANK_ADDRESSES + addr;
+      copies.delete(key);
+      if (t < registers_until && word_event[slot(t)] == key) begin
+        word_event[slot(t)] = -1;
+        scrub_redo(t + SCRUB_RECORD);
+      end
+    endfunction
+
+    // Complements one copy of a word for cycle t+1 on. Returns 1 when the voted word changed.
+    function bit inject_word_copy(int b, int addr, int bit_index, int copy);
+      bit [95:0] word;
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      int        key;
+      key = b * BANK_ADDRESSES + addr;
+      word = copies_of(b, addr);
+      old_value = voted_word(b, addr);
+      word[32 * copy + bit_index] = ~word[32 * copy + bit_index];
+      if (differing(word) == 0) copies.delete(key);
+      else copies[key] = word;
+      new_value = (word[31:0] & word[63:32]) | (word[31:0] & word[95:64]) | (word[63:32] & word[95:64]);
+      if (new_value == old_value) return 0;
+      set_voted(b, addr, new_value);
+      return 1;
+    endfunction
+
+    function void inject_state_copy(int code, int copy);
+      state_upset[code][copy] = 1;
+    endfunction
+
+    // MODEL_SCRUB write landing in cycle t
+    function void scrub_enable_write(bit value, longint t);
+      enable_hist[slot(t + 1)] = value;
+    endfunction
+
+    // MODEL_SCRUB_COUNT write landing in cycle t
+    function void scrub_count_clear(longint t);
+      count_clear[slot(t)] = 1;
+      scrub_redo(t);
+    endfunction
+
+    // MODEL_SCRUB_LAST read sampling in cycle t
+    function void scrub_last_read(longint t);
+      last_clear[slot(t)] = 1;
+      scrub_redo(t);
+    endfunction
+
+    // Register held in cycle t: 0 MODEL_SCRUB, 1 MODEL_SCRUB_COUNT, 2 MODEL_SCRUB_LAST
+    function bit [31:0] scrub_register(int index, longint t);
+      case (index)
+        0: return {4'h0, pointer_hist[slot(t)], 15'h0, enable_hist[slot(t)]};
+        1: return 32'(count_hist[slot(t)]);
+        2: return last_hist[slot(t)];
+        default: return '0;
+      endcase
     endfunction
 
     function mzg_ref_bank shadow(longint t);
@@ -460,6 +791,13 @@ package mzg_ref_chip_pkg;
     int          swaps_fired;      // of ensemble 0
     int          joint_fires;      // crossings at which both stores fired
 
+    // triplication
+    mzg_ref_scrub_action scrub_actions[$];  // landing in the cycle not yet stepped
+    mzg_ref_out  in_engines[$];    // crossings computed, until their candidates have left the engines
+    int          voted_changes;    // image words whose voted value an injection changed
+    int          unpredictable;    // crossings in the engines with seeds when a voted bit they read changed
+    int          unpredictable_tags[$];
+
     // per-cycle outputs
     bit          out_valid[REF_OUT_LANES];
     bit          out_sof[REF_OUT_LANES];
@@ -537,6 +875,11 @@ package mzg_ref_chip_pkg;
       stores[1].reset();
       swaps_fired = 0;
       joint_fires = 0;
+      scrub_actions.delete();
+      in_engines.delete();
+      voted_changes = 0;
+      unpredictable = 0;
+      unpredictable_tags.delete();
       for (int i = 0; i < REF_OUT_LANES; i++) begin
         out_valid[i] = 0;
         out_sof[i] = 0;
@@ -561,6 +904,7 @@ package mzg_ref_chip_pkg;
       end
       if (reset_hold > 0) begin
         reset_hold--;
+        for (int e = 0; e < REF_ENSEMBLES; e++) stores[e].scrub_idle(cycle);
         drive_outputs();
         latch_registers();
         cycle++;
@@ -608,6 +952,12 @@ package mzg_ref_chip_pkg;
       // A window write is dated one cycle back, so a swap seen now can still fire for the
       // crossing that entered in the previous cycle.
       while (entering.size() > 0 && entry_of(entering[0]) < cycle - 1) void'(entering.pop_front());
+      while (in_engines.size() > 0 && entry_of(in_engines[0]) + REF_DRAIN < cycle - 1) void'(in_engines.pop_front());
+
+      // scrubbers, then the scrub writes and injections that land in this cycle
+      for (int e = 0; e < REF_ENSEMBLES; e++)
+        if (stores[e].scrub_step(cycle)) status[ST_SCRUB + e] = 1;
+      while (scrub_actions.size() > 0 && scrub_actions[0].at <= cycle) scrub_apply(scrub_actions.pop_front());
 
       // fast commands and counters
       fast_command(fc_valid, fc_code);
@@ -723,6 +1073,7 @@ package mzg_ref_chip_pkg;
           if (issued[i].start > cycle + 1) issued.delete(i);
         end
         entering.delete();
+        in_engines.delete();
         // a swap tied to a crossing the flush drops before it enters stays pending
         for (int e = 0; e < REF_ENSEMBLES; e++) if (stores[e].fire_at > cycle) stores[e].fire_at = -1;
         foreach (played[key]) if (key < abs_crossing) stale.push_back(key);
@@ -933,6 +1284,7 @@ package mzg_ref_chip_pkg;
       o.regs = slot.regs;
       outputs.push_back(o);
       entering.push_back(o);
+      in_engines.push_back(o);
       if (snoop) issued.push_back(o);
     endfunction
 
@@ -1521,6 +1873,9 @@ package mzg_ref_chip_pkg;
         return swap_request(request);
       end
 
+      // scrub registers: ensemble 0 at 0x6020, ensemble 1 at 0x7020
+      if ((addr & 32'hFFFF_EFF0) == A_MODEL_SCRUB) return access_scrub(write, addr, wdata, rdata);
+
       // store registers: ensemble 0 at 0x6000, ensemble 1 at 0x7000
       if (addr >= A_MODEL_STATUS && addr < A_MODEL_STATUS + 16) e = 0;
       else if (addr >= A_MODEL1_STATUS && addr < A_MODEL1_STATUS + 16) e = 1;
@@ -1567,11 +1922,213 @@ package mzg_ref_chip_pkg;
         else if (index < REF_NODES + REF_WPS) shadow.wp[index - REF_NODES] = value[17:0];
         else shadow.leaf[index - REF_NODES - REF_WPS] = value[11:0];
         stores[e].sealed = 0;
+        stores[e].scrub_write((shadow == stores[e].banks[0]) ? 0 : 1, image_address(index), cycle - access_lag);
       end
       if (index < REF_NODES) rdata = 32'(shadow.node[index]);
       else if (index < REF_NODES + REF_WPS) rdata = 32'(shadow.wp[index - REF_NODES]);
       else rdata = 32'(shadow.leaf[index - REF_NODES - REF_WPS]);
       return 0;
+    endfunction
+
+    // SCRUB REGISTERS
+    // A read samples its register one cycle before the store answers, the cycle before the
+    // access is made here. Writes and injections land in the cycle the store answers. One
+    // that lands in a cycle already stepped is applied at once, and one that lands in the
+    // cycle not yet stepped waits for the end of its step.
+    function bit access_scrub(bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata);
+      int                  e;
+      int                  index;
+      longint              sample;
+      mzg_ref_scrub_action action;
+      rdata = '0;
+      e = (addr >= A_MODEL1_STATUS) ? 1 : 0;
+      index = int'(addr[3:2]);
+      sample = cycle - access_lag - 1;
+      if (!write) begin
+        if (index == 3) return 0;
+        rdata = stores[e].scrub_register(index, sample);
+        if (index == 2) stores[e].scrub_last_read(sample);
+        return 0;
+      end
+      if (index == 2) return 1;
+      if (index == 3 && inject_refused(wdata)) return !snoop;
+      action = new();
+      action.ensemble = e;
+      action.addr = addr;
+      action.data = wdata;
+      action.at = cycle - access_lag;
+      if (action.at < cycle) scrub_apply(action);
+      else scrub_actions.push_back(action);
+      return 0;
+    endfunction
+
+    // Scrub write or injection, after the step of the cycle it lands in
+    function void scrub_apply(mzg_ref_scrub_action action);
+      mzg_ref_store store;
+      bit [31:0]    data;
+      store = stores[action.ensemble];
+      data = action.data;
+      case (int'(action.addr[3:2]))
+        0: store.scrub_enable_write(data[0], action.at);
+        1: store.scrub_count_clear(action.at);
+        default: begin
+          if (data[31]) begin
+            store.inject_state_copy(int'(data[10:0]), int'(data[25:24]));
+          end else if (store.inject_word_copy(int'(data[11]), int'(data[10:0]), int'(data[20:16]), int'(data[25:24]))) begin
+            voted_changes++;
+            upset_rebank(action.ensemble, int'(data[11]), action.at + 1);
+          end
+        end
+      endcase
+    endfunction
+
+    // A voted word of bank b of store e changed for the crossings entering from cycle t on.
+    // Those not yet in the engines are computed again. A crossing with seeds already in the
+    // engines reads the word at stages the model does not keep, so it is counted as
+    // unpredictable.
+    function void upset_rebank(int e, int b, longint t);
+      for (int i = 0; i < entering.size(); i++)
+        if (entry_of(entering[i]) >= t && entering[i].detail.bank_index[e] == b)
+          recompute(i, entering[i].detail.bank_index);
+      foreach (in_engines[i]) begin
+        longint entry;
+        entry = entry_of(in_engines[i]);
+        if (entry < t && entry + REF_DRAIN >= t && in_engines[i].detail.bank_index[e] == b &&
+            in_engines[i].detail.candidates() > 0) begin
+          unpredictable++;
+          unpredictable_tags.push_back(in_engines[i].tag);
+        end
+      end
+    endfunction
+
+    // TRIPLICATION QUERIES
+    // Voted pointer of store e in cycle t, {bank, word address}. Cycles up to SCRUB_HISTORY-1
+    // back come from the history, later ones assume the enable held now. -1 further back.
+    function int scrub_pointer_at(int e, longint t);
+      mzg_ref_store store;
+      longint       last;
+      bit [11:0]    pointer;
+      store = stores[e];
+      last = store.registers_until;
+      if (t <= last - SCRUB_HISTORY) return -1;
+      if (t <= last) return int'(store.pointer_hist[store.slot(t)]);
+      pointer = store.pointer_hist[store.slot(last)];
+      if (!store.enable_hist[store.slot(last)]) return int'(pointer);
+      return int'(scrub_pointer_of(int'((longint'(scrub_position(pointer)) + t - last) % SCRUB_PASS)));
+    endfunction
+
+    function bit scrub_enable_at(int e, longint t);
+      mzg_ref_store store;
+      store = stores[e];
+      if (t > store.registers_until) t = store.registers_until;
+      return store.enable_hist[store.slot(t)];
+    endfunction
+
+    // First cycle from cycle `from` on in which word addr of bank b is visited, with the enable
+    // held now. -1 when the scrubber is stopped and no visit is on its way, or for an address
+    // outside the image.
+    function longint scrub_visit_at(int e, int b, int addr, longint from);
+      mzg_ref_store store;
+      longint       last;
+      longint       visit;
+      int           key;
+      int           step_count;
+      store = stores[e];
+      last = store.registers_until;
+      key = b * BANK_ADDRESSES + addr;
+      if (image_index(addr) < 0) return -1;
+      for (longint u = last; u < last + SCRUB_VISIT; u++)
+        if (u >= from && store.select_hist[store.slot(u - SCRUB_VISIT)] == key) return u;
+      if (!store.enable_hist[store.slot(last)]) return -1;
+      step_count = (scrub_position(12'(key)) - scrub_position(store.pointer_hist[store.slot(last)]) + SCRUB_PASS) % SCRUB_PASS;
+      visit = last + step_count + SCRUB_VISIT;
+      while (visit < from) visit += SCRUB_PASS;
+      return visit;
+    endfunction
+
+    // Register of store e held in cycle t (0 MODEL_SCRUB, 1 MODEL_SCRUB_COUNT, 2
+    // MODEL_SCRUB_LAST), known up to SCRUB_HISTORY-1 cycles back and two cycles ahead, where
+    // it assumes no clear. Returns 0 when t is out of that range.
+    function bit scrub_register_at(int e, int index, longint t, output bit [31:0] value);
+      mzg_ref_store store;
+      longint       last;
+      store = stores[e];
+      last = store.registers_until;
+      value = '0;
+      if (t <= last - SCRUB_HISTORY || t > last + SCRUB_RECORD) return 0;
+      if (index == 0) begin
+        value = {4'h0, 12'(scrub_pointer_at(e, t)), 15'h0, scrub_enable_at(e, t)};
+        return 1;
+      end
+      value = store.scrub_register(index, (t < last) ? t : last);
+      for (longint u = last; u < t; u++) begin
+        int events;
+        events = store.event_count(u - SCRUB_RECORD);
+        if (index == 1) begin
+          value = (value + 32'(events) > 32'hFFFF) ? 32'hFFFF : value + 32'(events);
+        end else if (events > 0) begin
+          int  from;
+          bit  more;
+          from = store.slot(u - SCRUB_RECORD);
+          more = value[LAST_SEEN] || events == 2;
+          value[18:0] = '0;
+          if (store.word_event[from] >= 0) value[18:0] = {store.word_copies[from], 4'h0, 12'(store.word_event[from])};
+          else value[18:0] = {store.state_copies[from], 3'h0, 1'b1, 1'b0, 11'(store.state_event[from])};
+          value[LAST_SEEN] = 1;
+          if (more) value[LAST_MORE] = 1;
+        end
+      end
+      return 1;
+    endfunction
+
+    // What a read of a scrub register completing in cycle t returns
+    function bit [31:0] scrub_read_value(int e, int index, longint t);
+      bit [31:0] value;
+      if (index == 3) return '0;
+      void'(scrub_register_at(e, index, t - 2, value));
+      return value;
+    endfunction
+
+    // A MODEL_SCRUB_LAST read of store e completing in cycle t clears bits 31:30 where it sampled
+    function void scrub_last_read(int e, longint t);
+      stores[e].scrub_last_read(t - 2);
+    endfunction
+
+    // Correction events of store e in cycle t, counted at the end of t+2
+    function int scrub_events_at(int e, longint t);
+      return stores[e].event_count(t);
+    endfunction
+
+    function bit [95:0] scrub_copies(int e, int b, int addr);
+      return stores[e].copies_of(b, addr);
+    endfunction
+
+    function bit [31:0] voted_word(int e, int b, int addr);
+      return stores[e].voted_word(b, addr);
+    endfunction
+
+    // Candidates of both ensembles enter the engines together. Crossing N's are there from
+    // its entry cycle to the end of the drain that follows it.
+    function bit seeded_in_engines(longint t0, longint t1);
+      foreach (in_engines[i]) begin
+        longint entry;
+        entry = entry_of(in_engines[i]);
+        if (in_engines[i].detail.candidates() > 0 && entry <= t1 && entry + REF_DRAIN >= t0) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Last cycle up to which every crossing that can be in the engines is known
+    function longint engines_known_until();
+      return cycle + REF_ENTRY - 1;
+    endfunction
+
+    // First cycle from `from` on that begins `length` cycles with no seeded candidate in the
+    // engines, within the known cycles, or -1
+    function longint engines_quiet_from(longint from, int length);
+      for (longint u = from; u + length - 1 <= engines_known_until(); u++)
+        if (!seeded_in_engines(u, u + length - 1)) return u;
+      return -1;
     endfunction
 
     // Swap or cancel of the named stores, all of them or none. The request is accepted in the

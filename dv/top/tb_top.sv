@@ -133,6 +133,11 @@ module tb_top;
   bit        track_transfers;
   longint    transfer_done[$];
 
+  // scrub register reads and writes against the model, and the crossings it could not predict
+  int        scrub_reads;
+  int        scrub_writes;
+  int        unpredictable_seen;
+
   // calibration window reads, each against the model in the cycle it completes
   int        calib_reads;
   // the same for the pileup window
@@ -256,6 +261,8 @@ module tb_top;
       pu_overruns = predictor.pu_overruns;
       void'(predictor.access(1'b1, 32'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, rdata, apb_bus.pslverr, 1'b1));
       if (!apb_bus.pslverr) note_write(c, int'(apb_bus.paddr), apb_bus.pwdata);
+      if (is_scrub_address(int'(apb_bus.paddr)))
+        check_scrub_write(c, int'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, apb_bus.pslverr === 1'b1);
       if (predictor.calib_overruns != overruns) begin
         fail($sformatf("calibration write %04h took effect in cycle %0d while the holding register was full",
                        apb_bus.paddr, c - 1), 1);
@@ -272,6 +279,9 @@ module tb_top;
     if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pwrite &&
         apb_bus.paddr >= 16'(A_PU_EDGE) && apb_bus.paddr < 16'(A_MODEL_NODE))
       check_pileup_read(c, int'(apb_bus.paddr), apb_bus.prdata, apb_bus.pslverr === 1'b1);
+    if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pwrite &&
+        is_scrub_address(int'(apb_bus.paddr)))
+      check_scrub_read(c, int'(apb_bus.paddr), apb_bus.prdata, apb_bus.pslverr === 1'b1);
 
     // A tag error is the one STATUS bit the model never sets. The check starts two cycles
     // after the enable, to allow for the interrupt register.
@@ -283,6 +293,7 @@ module tb_top;
 
     predictor.step(rst_n, link_valid, link_sof, data, fc_valid, fc_code);
     compare_cycle(c, in_valid, in_sof, in_data, model_valid, model_sof, model_data);
+    check_predictable(c);
 
     if (!rst_n) begin
       expected_frames.delete();
@@ -379,6 +390,59 @@ module tb_top;
     end else begin
       pass("pileup read");
     end
+  endfunction
+
+  // SCRUB REGISTER CHECKS
+  // MODEL_SCRUB to MODEL_INJECT of either store, misaligned addresses included
+  function automatic bit is_scrub_address(int addr);
+    return (addr & 32'hEFF0) == 32'h6020;
+  endfunction
+
+  // A scrub register read returns the register as it stood two cycles before it completes,
+  // and a MODEL_SCRUB_LAST read clears bits 31:30 in that cycle
+  function automatic void check_scrub_read(longint c, int addr, bit [31:0] data, bit err);
+    int        e;
+    int        index;
+    bit [31:0] expected;
+    bit        expected_err;
+    e = addr[12];
+    index = (addr >> 2) & 3;
+    expected_err = addr[1:0] != 2'b00;
+    expected = expected_err ? 32'h0 : predictor.scrub_read_value(e, index, c);
+    scrub_reads++;
+    if (!err && !expected_err && index == 2) predictor.scrub_last_read(e, c);
+    if (err != expected_err) begin
+      fail($sformatf("scrub register read %04h in cycle %0d: PSLVERR %0b, expected %0b", addr, c, err, expected_err), 1);
+    end else if (!err && data !== expected) begin
+      fail($sformatf("scrub register read %04h in cycle %0d returned %08h, model %08h", addr, c, data, expected), 1);
+    end else begin
+      pass("scrub register read");
+    end
+  endfunction
+
+  // MODEL_SCRUB_LAST is read-only, and MODEL_INJECT refuses what the model's rules refuse
+  function automatic void check_scrub_write(longint c, int addr, bit [31:0] data, bit [3:0] strb, bit err);
+    int index;
+    bit expected_err;
+    index = (addr >> 2) & 3;
+    expected_err = addr[1:0] != 2'b00 || strb != 4'hF || index == 2 || (index == 3 && inject_refused(data));
+    scrub_writes++;
+    if (err != expected_err) begin
+      fail($sformatf("scrub register write %04h <= %08h in cycle %0d: PSLVERR %0b, expected %0b", addr, data, c,
+                     err, expected_err), 1);
+    end else begin
+      pass("scrub register write");
+    end
+  endfunction
+
+  // An injection that changed a voted word read by seeded crossings already in the engines
+  function automatic void check_predictable(longint c);
+    while (unpredictable_seen < predictor.unpredictable) begin
+      fail($sformatf("cycle %0d: a voted model word changed while crossing %0d had seeds in the engines", c,
+                     predictor.unpredictable_tags[unpredictable_seen]), 1);
+      unpredictable_seen++;
+    end
+    if (predictor.unpredictable == 0) unpredictable_seen = 0;
   endfunction
 
   function automatic int register_kind(int addr);
@@ -1097,6 +1161,9 @@ module tb_top;
     last_write_phase = 0;
     calib_reads = 0;
     pileup_reads = 0;
+    scrub_reads = 0;
+    scrub_writes = 0;
+    unpredictable_seen = 0;
     track_transfers = 0;
     for (int i = 0; i < REF_OUT_LANES; i++) begin
       model_start[i] = -1;
