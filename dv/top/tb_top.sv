@@ -1114,6 +1114,7 @@ module tb_top;
   `include "tests/pileup_tests.svh"
   `include "tests/pileup_study.svh"
   `include "tests/cancel_tests.svh"
+  `include "tests/tmr_tests.svh"
 
   // WATCHDOG
   initial begin
