@@ -895,3 +895,72 @@ other top-level tests and ``make coverage`` were not part of that run.
 The same run of ``make vl-unit-cluster`` covered every line of ``rtl/mzg_cluster.sv``, the
 subtraction stage included, and 35 of its 36 branches. The branch left is the false side of
 the constant test that trims the last group of blocks.
+
+Triplicated model registers
+---------------------------
+
+The top-level tests of the triplication and the scrubber sit in
+``dv/top/tests/tmr_tests.svh``. They run with traffic, every frame compared with the
+reference model, and cause every upset through MODEL_INJECT and MODEL1_INJECT. Each
+scrub register read is checked against the model by the scoreboard and against the tests'
+own account of the events from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Test
+   * - one upset in each field kind (threshold, feature index, class bit, working point,
+       score select, leaf) of the active bank of both stores, with random models, the count
+       and record read in the cycles around each visit, STATUS bits 16 and 17 read to the
+       cycle, the interrupt with each enable
+     - ``tmr_field_upsets``, ``tmr_field_short`` (sparse models, about 7,600 cycles)
+   * - each state bit of both stores, the scrub enable and pointer while the pass goes on,
+       the swap items again while a joint swap waits
+     - ``tmr_state_upsets``
+   * - upsets in a sealed shadow, during its check, while the swap waits and in the drain,
+       the check passing and the swap firing as predicted
+     - ``tmr_sealed_shadow``
+   * - two copies of one threshold bit upset with the scrubber stopped, in the sealed
+       shadow, which is then swapped in, so decisions change as predicted, and the scrubber
+       started again keeping the wrong value and counting it
+     - ``tmr_double_upset``
+   * - a shadow write and an injection each landing in the visit cycle of their word, and a
+       write landing one cycle after it
+     - ``tmr_visit_collide``
+   * - state injections in the fire cycle of a swap, 4 cycles before and 6 cycles after
+       the accept of a swap and of a cancel, the nearest a single APB port allows
+     - ``tmr_swap_state``
+   * - a word and a state correction in one cycle
+     - ``tmr_shared_cycle``
+   * - reset in mid-pass, an access in the first cycle after it, the pass from word 0
+       again
+     - ``tmr_reset_pass``
+   * - every refused injection, with no effect on any output or register
+     - ``tmr_refused``
+
+The review of the triplication maps to these top-level tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Test
+   * - S1
+     - ``tmr_state_upsets``, every bit of the scrub enable and the pointer upset in traffic
+       with a word upset planned past them found at its visit
+   * - S2
+     - ``tmr_swap_state``, state injections around accept, fire and cancel
+   * - S3
+     - ``tmr_visit_collide``
+   * - S5
+     - ``tmr_shared_cycle`` and ``tmr_visit_collide``
+
+The cover statements of these tests, counted by ``make coverage``, are set once a case took
+place at its planned cycle: every field kind of both stores, every state item of both
+stores, a shadow write and an injection in a visit cycle, a shared cycle, a double upset
+kept, a state injection at a fire, an accept and a cancel, a count clear in the cycle an
+event is counted, a record read in the cycle an event is recorded, every refused injection,
+a reset in mid-pass and injections into a sealed shadow.
