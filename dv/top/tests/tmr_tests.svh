@@ -68,38 +68,40 @@ int        tmr_active[REF_ENSEMBLES];
 int        tmr_events_planned;
 int        tmr_reads_checked;
 
-function automatic int unsigned tmr_address(int e, int index);
+function automatic int unsigned tmr_address(int e, int index);  /*verilator no_inline_task*/
   return ((e == 0) ? A_MODEL_SCRUB : A_MODEL1_SCRUB) + 32'(4 * index);
 endfunction
 
-function automatic int unsigned tmr_word_address(int e, int addr);
+function automatic int unsigned tmr_word_address(int e, int addr);  /*verilator no_inline_task*/
   return ((e == 0) ? A_MODEL_NODE : A_MODEL1_NODE) + 32'(4 * addr);
 endfunction
 
 function automatic bit [31:0] tmr_word_injection(int b, int addr, int bit_index, int copy);
+  /*verilator no_inline_task*/
   return {6'h0, 2'(copy), 3'h0, 5'(bit_index), 4'h0, 1'(b), 11'(addr)};
 endfunction
 
 function automatic bit [31:0] tmr_state_injection(int code, int bit_index, int copy);
+  /*verilator no_inline_task*/
   return {1'b1, 5'h0, 2'(copy), 3'h0, 5'(bit_index), 5'h0, 11'(code)};
 endfunction
 
-function automatic int tmr_state_width(int code);
+function automatic int tmr_state_width(int code);  /*verilator no_inline_task*/
   return (code == 4 || code == 6) ? 12 : 1;
 endfunction
 
 // Place of a word in the pass: nodes, working points, then leaves of bank 0, then of bank 1
-function automatic int tmr_position_of(int b, int addr);
+function automatic int tmr_position_of(int b, int addr);  /*verilator no_inline_task*/
   return b * TMR_WORDS + ((addr < 32'h400) ? addr : addr - 32'h400 + 996);
 endfunction
 
-function automatic bit [11:0] tmr_pointer_of(int position);
+function automatic bit [11:0] tmr_pointer_of(int position);  /*verilator no_inline_task*/
   int index;
   index = position % TMR_WORDS;
   return {1'(position / TMR_WORDS), 11'((index < 996) ? index : index - 996 + 32'h400)};
 endfunction
 
-function automatic void tmr_forget();
+function automatic void tmr_forget();  /*verilator no_inline_task*/
   tmr_event_store.delete();
   tmr_event_at.delete();
   tmr_event_record.delete();
@@ -114,6 +116,7 @@ function automatic void tmr_forget();
 endfunction
 
 function automatic void tmr_note_event(int e, longint t, bit [18:0] record, bit word);
+  /*verilator no_inline_task*/
   tmr_event_store.push_back(e);
   tmr_event_at.push_back(t);
   tmr_event_record.push_back(record);
@@ -121,21 +124,22 @@ function automatic void tmr_note_event(int e, longint t, bit [18:0] record, bit 
   tmr_events_planned++;
 endfunction
 
-function automatic bit [18:0] tmr_word_record(int b, int addr, bit [2:0] copies);
+function automatic bit [18:0] tmr_word_record(int b, int addr, bit [2:0] copies);  /*verilator no_inline_task*/
   return {copies, 4'h0, 1'(b), 11'(addr)};
 endfunction
 
-function automatic bit [18:0] tmr_state_record(int code, bit [2:0] copies);
+function automatic bit [18:0] tmr_state_record(int code, bit [2:0] copies);  /*verilator no_inline_task*/
   return {copies, 3'h0, 1'b1, 1'b0, 11'(code)};
 endfunction
 
 // MODEL_SCRUB_COUNT held in cycle s: an event of cycle t counts at the end of t+2, and a clear
 // landing in cycle w keeps the events counted at the end of w
-function automatic bit [31:0] tmr_spec_count(int e, longint s);
+function automatic bit [31:0] tmr_spec_count(int e, longint s);  /*verilator no_inline_task*/
   longint from;
   int     count;
   from = -1;
-  foreach (tmr_clear_at[i]) if (tmr_clear_store[i] == e && tmr_clear_at[i] < s && tmr_clear_at[i] > from) from = tmr_clear_at[i];
+  foreach (tmr_clear_at[i])
+    if (tmr_clear_store[i] == e && tmr_clear_at[i] < s && tmr_clear_at[i] > from) from = tmr_clear_at[i];
   count = 0;
   foreach (tmr_event_at[i])
     if (tmr_event_store[i] == e && tmr_event_at[i] + 2 >= from && tmr_event_at[i] + 2 < s) count++;
@@ -144,14 +148,15 @@ endfunction
 
 // MODEL_SCRUB_LAST held in cycle s: the latest event recorded, the word of a shared cycle, and
 // bits 30 and 31 for one and for more events recorded since the read that sampled last
-function automatic bit [31:0] tmr_spec_last(int e, longint s);
+function automatic bit [31:0] tmr_spec_last(int e, longint s);  /*verilator no_inline_task*/
   longint    from;
   longint    latest;
   bit        latest_word;
   bit [18:0] record;
   int        seen;
   from = -1;
-  foreach (tmr_read_at[i]) if (tmr_read_store[i] == e && tmr_read_at[i] < s && tmr_read_at[i] > from) from = tmr_read_at[i];
+  foreach (tmr_read_at[i])
+    if (tmr_read_store[i] == e && tmr_read_at[i] < s && tmr_read_at[i] > from) from = tmr_read_at[i];
   latest = -1;
   latest_word = 0;
   record = '0;
@@ -170,24 +175,25 @@ endfunction
 
 // STATUS bit 16+e in a read set up in cycle s: set at the end of t+3, and an event that sets
 // it in the cycle a write of 1 completes wins
-function automatic bit tmr_spec_status(int e, longint s);
+function automatic bit tmr_spec_status(int e, longint s);  /*verilator no_inline_task*/
   longint from;
   from = -1;
-  foreach (tmr_status_at[i]) if (tmr_status_store[i] == e && tmr_status_at[i] < s && tmr_status_at[i] > from) from = tmr_status_at[i];
+  foreach (tmr_status_at[i])
+    if (tmr_status_store[i] == e && tmr_status_at[i] < s && tmr_status_at[i] > from) from = tmr_status_at[i];
   foreach (tmr_event_at[i])
     if (tmr_event_store[i] == e && tmr_event_at[i] + 3 >= from && tmr_event_at[i] + 3 < s) return 1;
   return 0;
 endfunction
 
 // Position the pointer names in cycle t, from the anchor
-function automatic int tmr_position_at(int e, longint t);
+function automatic int tmr_position_at(int e, longint t);  /*verilator no_inline_task*/
   if (!tmr_anchor_moving[e]) return tmr_anchor_position[e];
   return int'((longint'(tmr_anchor_position[e]) + t - tmr_anchor_cycle[e]) % TMR_PASS);
 endfunction
 
 // First visit of word addr of bank b in cycle from or later: the word named in cycle t is
 // visited in t+2. -1 while the scrubber is stopped.
-function automatic longint tmr_spec_visit(int e, int b, int addr, longint from);
+function automatic longint tmr_spec_visit(int e, int b, int addr, longint from);  /*verilator no_inline_task*/
   longint named;
   longint visit;
   if (!tmr_anchor_moving[e]) return -1;
@@ -199,7 +205,7 @@ function automatic longint tmr_spec_visit(int e, int b, int addr, longint from);
 endfunction
 
 // The visit as the specification places it, checked against the model's helper
-function automatic longint tmr_visit(int e, int b, int addr, longint from);
+function automatic longint tmr_visit(int e, int b, int addr, longint from);  /*verilator no_inline_task*/
   longint spec_visit;
   longint model_visit;
   spec_visit = tmr_spec_visit(e, b, addr, from);
@@ -211,7 +217,7 @@ function automatic longint tmr_visit(int e, int b, int addr, longint from);
 endfunction
 
 // Nearest word of bank b whose visit comes at least lead cycles from now
-function automatic int tmr_word_ahead(int e, int b, int lead);
+function automatic int tmr_word_ahead(int e, int b, int lead);  /*verilator no_inline_task*/
   int position;
   position = tmr_position_at(e, predictor.cycle + longint'(lead));
   if (position / TMR_WORDS != b) position = b * TMR_WORDS;
@@ -219,13 +225,14 @@ function automatic int tmr_word_ahead(int e, int b, int lead);
 endfunction
 
 // Word visited lead cycles from now, in whichever bank, as {bank, address}
-function automatic int tmr_any_word_ahead(int e, int lead);
+function automatic int tmr_any_word_ahead(int e, int lead);  /*verilator no_inline_task*/
   return int'(tmr_pointer_of(tmr_position_at(e, predictor.cycle + longint'(lead))));
 endfunction
 
 // A MODEL_SCRUB read that completed in cycle done. The first read after a reset or in a test
 // sets the anchor, and every later one must agree with it.
 function automatic void tmr_check_pointer(int e, longint done, bit [31:0] value, string what);
+  /*verilator no_inline_task*/
   longint sample;
   int     position;
   sample = done - 2;
@@ -244,6 +251,7 @@ function automatic void tmr_check_pointer(int e, longint done, bit [31:0] value,
 endfunction
 
 function automatic void tmr_check_read(int e, int index, longint done, bit [31:0] value, string what);
+  /*verilator no_inline_task*/
   bit [31:0] expected;
   longint    sample;
   sample = done - 2;
@@ -266,15 +274,35 @@ function automatic void tmr_check_read(int e, int index, longint done, bit [31:0
 endfunction
 
 // ACCESSES
+// Waits for the low half of cycle at-1, so that a transfer the host starts next has its
+// setup phase in cycle at. For at 0 the setup comes in the next cycle.
+task automatic tmr_wait_setup(inout longint at);  /*verilator no_inline_task*/
+  if (clk !== 1'b0) @(negedge clk);
+  if (at == 0) at = predictor.cycle + 1;
+  while (predictor.cycle < at - 1) @(negedge clk);
+  check(predictor.cycle == at - 1, $sformatf("transfer planned for cycle %0d, now %0d", at, predictor.cycle + 1));
+endtask
+
+// One transfer set up in cycle at (0: in the next cycle, and at returns it), with the cycle
+// it completed in
+task automatic tmr_access_at(inout longint at, input bit write, int unsigned addr, bit [31:0] wdata, output bit [31:0] rdata,
+                             output bit err, output longint done);  /*verilator no_inline_task*/
+  bit timed_out;
+  tmr_wait_setup(at);
+  track_transfers = 1;
+  transfer_done.delete();
+  host.transfer(write, addr, wdata, write ? 4'hF : 4'h0, rdata, err, timed_out);
+  track_transfers = 0;
+  check(!timed_out && transfer_done.size() == 1, $sformatf("transfer %04h set up in cycle %0d completed", addr, at));
+  done = (transfer_done.size() > 0) ? transfer_done[0] : -1;
+endtask
+
 // Scrub register read set up in cycle at, or at once for 0
 task automatic tmr_read(int e, int index, longint at, output bit [31:0] value, input string what);
+  /*verilator no_inline_task*/
   bit     err;
   longint done;
-  if (at == 0) begin
-    wait_for_step();
-    at = predictor.cycle + 1;
-  end
-  mon_access_at(at, 0, tmr_address(e, index), 32'h0, value, err, done);
+  tmr_access_at(at, 0, tmr_address(e, index), 32'h0, value, err, done);
   check(!err && done == at + TMR_WINDOW,
         $sformatf("%s: scrub register read set up in cycle %0d completed in %0d, err %0b", what, at, done, err));
   tmr_check_read(e, index, done, value, what);
@@ -282,15 +310,14 @@ endtask
 
 // Window write landing in cycle landing (0: at once), the cycle before it completes
 task automatic tmr_write_at(int unsigned addr, bit [31:0] data, longint landing, output longint landed,
-                            input string what);
+                            input string what);  /*verilator no_inline_task*/
   bit [31:0] rdata;
   bit        err;
   longint    done;
-  if (landing == 0) begin
-    wait_for_step();
-    landing = predictor.cycle + 1 + TMR_WINDOW - 1;
-  end
-  mon_access_at(landing - TMR_WINDOW + 1, 1, addr, data, rdata, err, done);
+  longint    at;
+  at = (landing == 0) ? 0 : landing - TMR_WINDOW + 1;
+  tmr_access_at(at, 1, addr, data, rdata, err, done);
+  if (landing == 0) landing = at + TMR_WINDOW - 1;
   landed = done - 1;
   check(!err && landed == landing,
         $sformatf("%s: write %04h <= %08h landed in cycle %0d, planned %0d, err %0b", what, addr, data, landed,
@@ -300,7 +327,7 @@ endtask
 // One copy of one bit of an image word upset. Its copies must agree before, so the event comes
 // at the first visit after the landing cycle: a visit in the landing cycle finds them equal.
 task automatic tmr_upset_word(int e, int b, int addr, int bit_index, int copy, longint landing, output longint visit,
-                              input string what);
+                              input string what);  /*verilator no_inline_task*/
   longint landed;
   tmr_write_at(tmr_address(e, TMR_REG_INJECT), tmr_word_injection(b, addr, bit_index, copy), landing, landed, what);
   wait_for_step();
@@ -310,43 +337,46 @@ endtask
 
 // One copy of one state bit upset, found and corrected in the cycle after it lands
 task automatic tmr_upset_state(int e, int code, int bit_index, int copy, longint landing, output longint landed,
-                               input string what);
+                               input string what);  /*verilator no_inline_task*/
   tmr_write_at(tmr_address(e, TMR_REG_INJECT), tmr_state_injection(code, bit_index, copy), landing, landed, what);
   tmr_note_event(e, landed + 1, tmr_state_record(code, 3'(1 << copy)), 0);
 endtask
 
-// MODEL_SCRUB write: the enable of every copy from the cycle after it lands
-task automatic tmr_enable_write(int e, bit value, longint landing);
+// MODEL_SCRUB write: the enable of every copy from the cycle after it lands. Store 1 gets its
+// read-only pointer bits written as ones, which must change nothing.
+task automatic tmr_enable_write(int e, bit value, longint landing);  /*verilator no_inline_task*/
   longint landed;
   int     position;
-  tmr_write_at(tmr_address(e, TMR_REG_SCRUB), {31'h0, value}, landing, landed, "scrub enable written");
+  tmr_write_at(tmr_address(e, TMR_REG_SCRUB), {4'h0, {12{e == 1}}, 15'h0, value}, landing, landed, "scrub enable written");
   position = tmr_position_at(e, landed + 1);
   tmr_anchor_cycle[e] = landed + 1;
   tmr_anchor_position[e] = position;
   tmr_anchor_moving[e] = value;
 endtask
 
-task automatic tmr_count_clear(int e, longint landing, output longint landed);
-  tmr_write_at(tmr_address(e, TMR_REG_COUNT), 32'h0, landing, landed, "MODEL_SCRUB_COUNT cleared");
+task automatic tmr_count_clear(int e, longint landing, output longint landed);  /*verilator no_inline_task*/
+  tmr_write_at(tmr_address(e, TMR_REG_COUNT), 32'hFFFF_FFFF, landing, landed, "MODEL_SCRUB_COUNT cleared");
   tmr_clear_store.push_back(e);
   tmr_clear_at.push_back(landed);
 endtask
 
 // STATUS read set up in cycle at; the register file returns the value of the setup cycle
-task automatic tmr_status_at_cycle(longint at, output bit [31:0] value);
+task automatic tmr_status_at_cycle(input longint at, output bit [31:0] value);  /*verilator no_inline_task*/
   bit     err;
   longint done;
-  mon_access_at(at, 0, A_STATUS, 32'h0, value, err, done);
+  tmr_access_at(at, 0, A_STATUS, 32'h0, value, err, done);
   check(!err && done == at + 1, $sformatf("STATUS read set up in cycle %0d completed in %0d", at, done));
 endtask
 
 // STATUS bits 17:16 against the bookkeeping, then cleared
-task automatic tmr_status_clear(string what);
+task automatic tmr_status_clear(string what);  /*verilator no_inline_task*/
   bit [31:0] value;
+  bit        err;
+  longint    done;
   longint    at;
-  wait_for_step();
-  at = predictor.cycle + 1;
-  tmr_status_at_cycle(at, value);
+  at = 0;
+  tmr_access_at(at, 0, A_STATUS, 32'h0, value, err, done);
+  check(!err && done == at + 1, $sformatf("STATUS read set up in cycle %0d completed in %0d", at, done));
   for (int e = 0; e < REF_ENSEMBLES; e++)
     check(value[ST_SCRUB + e] == tmr_spec_status(e, at),
           $sformatf("%s: STATUS bit %0d is %0b in a read set up in cycle %0d, expected %0b", what, ST_SCRUB + e,
@@ -356,7 +386,7 @@ endtask
 
 // Transfers back to back, with the cycle each completed in
 task automatic tmr_chain(bit write[$], int unsigned addr[$], bit [31:0] data[$], output longint done[$],
-                         output bit [31:0] rdata[$], output bit err[$]);
+                         output bit [31:0] rdata[$], output bit err[$]);  /*verilator no_inline_task*/
   int access[$];
   track_transfers = 1;
   transfer_done.delete();
@@ -368,14 +398,13 @@ endtask
 
 // The same, the first transfer set up in cycle at
 task automatic tmr_chain_at(longint at, bit write[$], int unsigned addr[$], bit [31:0] data[$], output longint done[$],
-                            output bit [31:0] rdata[$], output bit err[$]);
-  do @(negedge clk); while (predictor.cycle < at - 1);
-  check(predictor.cycle == at - 1, $sformatf("chain planned for cycle %0d, now %0d", at, predictor.cycle + 1));
+                            output bit [31:0] rdata[$], output bit err[$]);  /*verilator no_inline_task*/
+  tmr_wait_setup(at);
   tmr_chain(write, addr, data, done, rdata, err);
 endtask
 
 // STATUS bits written 1, noted for the bookkeeping of bits 17:16
-task automatic tmr_status_write(bit [31:0] bits);
+task automatic tmr_status_write(bit [31:0] bits);  /*verilator no_inline_task*/
   track_transfers = 1;
   transfer_done.delete();
   apb_write(A_STATUS, bits);
@@ -392,7 +421,7 @@ endtask
 // 0) and reaches leaf 31 of every tree. Leaf 31, the class bits of the roots and the working
 // points are all that is written. Tree 0 carries most of score 0, so a threshold of 0x8000 at
 // its root takes 600 off every candidate and fails working point 2.
-function automatic void tmr_sparse_model(mzg_ref_bank bank, int e, bit negative);
+function automatic void tmr_sparse_model(mzg_ref_bank bank, int e, bit negative);  /*verilator no_inline_task*/
   int sums[2];
   sums[0] = 0;
   sums[1] = 0;
@@ -414,7 +443,7 @@ function automatic void tmr_sparse_model(mzg_ref_bank bank, int e, bit negative)
 endfunction
 
 // Writes the words in which the shadow of store e differs from bank, back to back
-task automatic tmr_fill_shadow(int e, mzg_ref_bank bank);
+task automatic tmr_fill_shadow(int e, mzg_ref_bank bank);  /*verilator no_inline_task*/
   mzg_ref_bank shadow;
   int unsigned addr[$];
   bit [31:0]   data[$];
@@ -447,7 +476,7 @@ task automatic tmr_fill_shadow(int e, mzg_ref_bank bank);
 endtask
 
 // Checks and seals the shadows of the named stores, the checks running side by side
-task automatic tmr_seal(bit [1:0] named);
+task automatic tmr_seal(bit [1:0] named);  /*verilator no_inline_task*/
   bit [31:0] status;
   int        polls;
   for (int e = 0; e < REF_ENSEMBLES; e++) begin
@@ -472,7 +501,7 @@ endtask
 // Both stores loaded (random models, or the sparse ones) and swapped in jointly in traffic,
 // the datapath set so that working point 2 of each ensemble fills its list. Bank 0 of each
 // store keeps the sparse model with negative leaves for a later load.
-task automatic tmr_bring_up(bit full);
+task automatic tmr_bring_up(bit full);  /*verilator no_inline_task*/
   for (int e = 0; e < REF_ENSEMBLES; e++) begin
     for (int b = 0; b < 2; b++) tmr_model[e][b] = new();
     if (full) random_ensemble_model(test_rng, tmr_model[e][1]);
@@ -510,6 +539,7 @@ endtask
 // Frames of crossings classified by bank b of store e that the clean bank would classify
 // otherwise, over the given cycles
 task automatic tmr_count_changed(int e, int b, mzg_ref_bank clean, int cycles, output int changed, output int seen);
+  /*verilator no_inline_task*/
   bit done[longint];
   changed = 0;
   seen = 0;
@@ -536,7 +566,7 @@ task automatic tmr_count_changed(int e, int b, mzg_ref_bank clean, int cycles, o
   end
 endtask
 
-task automatic tmr_end(string name, int voted_changes);
+task automatic tmr_end(string name, int voted_changes);  /*verilator no_inline_task*/
   check(predictor.voted_changes == voted_changes,
         $sformatf("%0d voted words changed by injections, expected %0d", predictor.voted_changes, voted_changes));
   $display("%s: %0d correction events planned, %0d scrub register reads checked against the specification", name,
@@ -547,7 +577,7 @@ endtask
 // Reads around an event of store e in cycle t, in one of four patterns: the count in the cycle
 // before it counts, the record in the first cycle it holds the event, the record sampled in
 // the cycle the event is recorded, and the count cleared in the cycle the event is counted
-task automatic tmr_reads_around(int e, longint t, int pattern, string what);
+task automatic tmr_reads_around(int e, longint t, int pattern, string what);  /*verilator no_inline_task*/
   bit [31:0] value;
   longint    landed;
   case (pattern)
@@ -579,6 +609,12 @@ endtask
 // is in bank 0 and visited in address order in the next half pass
 task automatic test_tmr_field(bit full);
   string     kinds[6] = '{"threshold", "feature index", "class bit", "working point", "score select", "leaf"};
+  // words of each kind for store 0, the step to those of store 1, and the bits each may take
+  int        base[6] = '{64, 256, 31 * 15, 32'h3E0, 32'h3E2, 32'h480};
+  int        step[6] = '{96, 96, 31 * 3, 1, 1, 256};
+  int        spread[6] = '{30, 30, 1, 1, 1, 64};
+  int        low_bit[6] = '{0, 16, 20, 0, 17, 0};
+  int        bits[6] = '{16, 4, 1, 17, 1, 12};
   int        store[12];
   int        kind[12];
   int        addr[12];
@@ -600,14 +636,9 @@ task automatic test_tmr_field(bit full);
   // the plan, in the order of the visits
   for (int j = 0; j < 12; j++) begin
     store[j] = j % 2;
-    case (j / 2)
-      0: begin kind[j] = 0; addr[j] = 64 + 96 * store[j] + int'(test_rng.below(30)); bit_index[j] = int'(test_rng.below(16)); end
-      1: begin kind[j] = 1; addr[j] = 256 + 96 * store[j] + int'(test_rng.below(30)); bit_index[j] = 16 + int'(test_rng.below(4)); end
-      2: begin kind[j] = 2; addr[j] = 31 * (15 + 3 * store[j]); bit_index[j] = 20; end
-      3: begin kind[j] = 3; addr[j] = 32'h3E0 + store[j]; bit_index[j] = int'(test_rng.below(17)); end
-      4: begin kind[j] = 4; addr[j] = 32'h3E2 + store[j]; bit_index[j] = 17; end
-      default: begin kind[j] = 5; addr[j] = 32'h480 + 256 * store[j] + int'(test_rng.below(64)); bit_index[j] = int'(test_rng.below(12)); end
-    endcase
+    kind[j] = j / 2;
+    addr[j] = base[kind[j]] + step[kind[j]] * store[j] + int'(test_rng.below(spread[kind[j]]));
+    bit_index[j] = low_bit[kind[j]] + int'(test_rng.below(bits[kind[j]]));
   end
 
   // wait for the pointer to enter bank 0, well ahead of the first word
@@ -1331,7 +1362,7 @@ task automatic test_tmr_refused();
   tmr_end("tmr_refused", 0);
 endtask
 
-task automatic tmr_print_cover();
+task automatic tmr_print_cover();  /*verilator no_inline_task*/
   $display("triplication cover flags: fields %012b, state %014b, write/inject on visit %0b%0b, shared %0b, double %0b, fire/accept/cancel %0b%0b%0b, clear/read in the event cycle %0b%0b, refused %0b, reset %0b, sealed %0b",
            tmr_cover_field, tmr_cover_state, tmr_cover_write_visit, tmr_cover_inject_visit, tmr_cover_shared,
            tmr_cover_double, tmr_cover_fire, tmr_cover_accept, tmr_cover_cancel, tmr_cover_count_clear,
