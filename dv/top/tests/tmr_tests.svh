@@ -920,6 +920,7 @@ task automatic test_tmr_double_upset();
   for (int e = 0; e < REF_ENSEMBLES; e++) begin
     tmr_count_changed(e, 0, tmr_model[e][0], 9 * 24, changed, seen);
     check(changed > 0, $sformatf("store %0d: %0d of %0d crossings decided otherwise than by the loaded bank", e, changed, seen));
+    $display("store %0d: %0d of %0d crossings with seeds decided otherwise than by the loaded bank", e, changed, seen);
   end
   for (int e = 0; e < REF_ENSEMBLES; e++) tmr_read(e, TMR_REG_COUNT, 0, value, "nothing visited while stopped");
 
