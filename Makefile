@@ -40,11 +40,13 @@ VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1
 # with the same check counts and the same coverage points hit, and the other unit benches about
 # as long as before. The top-level bench took 820 s of CPU instead of 1,046 s (make vl-top-build)
 # and six of its tests about 2% longer to run, with the same check counts and coverage points hit.
-# -fno-dfg-peephole alone saved less of Verilator's own step.
+# -fno-dfg-peephole alone saved less of Verilator's own step. The cluster, pileup and tree
+# benches draw their stimulus from generators of their own, so at seed 1 they made the same
+# draws and the same 766, 12,191 and 442,237 checks both ways and in the simulator
+# (make vl-unit-cluster, make vl-unit-pileup, make vl-unit-tree and their unit- targets).
+# The pileup bench is therefore built like the others, in 33 s of Verilator and C++ build and
+# a 5 s run on a machine at load 14.
 VL_PASS_FLAGS  := -fno-dfg -fno-reorder
-# The pileup bench keeps both passes. Its check count follows the random stimulus, and without
-# them it made 12,132 checks instead of 12,166 (make vl-unit-pileup).
-VL_PASS_KEEP   := pileup
 # The C++ of the unit benches is compiled without optimization: the builds take minutes at -Os,
 # far longer than the short runs they speed up.
 VL_UNIT_OPT    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -145,13 +147,14 @@ vl-top-build: $(BUILD)/vl_top/Vtb_top
 units: $(addprefix unit-,$(UNIT_TESTS))
 vl-units: $(addprefix vl-unit-,$(UNIT_TESTS))
 
+# A bench that draws its own stimulus seeds it from +SEED, so both simulators draw the same values
 unit-%:
-	$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),)
+	$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),+SEED=$(SEED))
 
 vl-unit-%:
 	@mkdir -p $(BUILD)/vl_$*
-	$(VERILATOR) $(VL_SIM_FLAGS) $(if $(filter $*,$(VL_PASS_KEEP)),,$(VL_PASS_FLAGS)) $(or $(VL_OPT_$*),$(VL_UNIT_OPT)) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
-	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED)
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_PASS_FLAGS) $(or $(VL_OPT_$*),$(VL_UNIT_OPT)) -j $(NPROC) $(VL_CONFIG_$*) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/vl_$* >$(BUILD)/vl_$*/build.log 2>&1 || (tail -n 40 $(BUILD)/vl_$*/build.log; exit 1)
+	bash dv/coverage/run_bench.sh $(COV_DIR) unit_$* $(BUILD)/vl_$*/Vtb_$* +verilator+seed+$(SEED) +SEED=$(SEED)
 
 top-random-%:
 	$(call sim_run_random_state,dv/top/tb.f,tb_top,$(SEED),mzg_top) +TEST=$* +SEED=$(SEED)

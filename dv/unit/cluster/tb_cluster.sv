@@ -34,7 +34,7 @@ module tb_cluster;
   } result_t;
 
   // DUT
-  logic                         clk;
+  logic                         clk = 1'b0;
   logic                         rst_n;
   mzg_timing_t                  timing;
   mzg_cal_word_t                cal;
@@ -54,7 +54,7 @@ module tb_cluster;
       .cluster_o (event_out)
   );
 
-  initial clk = 1'b0;
+  // The clock starts at 0 without an edge, so no process sees a falling edge at time 0
   always #1 clk = ~clk;
 
   int cycle = 0;
@@ -275,6 +275,55 @@ module tb_cluster;
     end
   end
 
+  // STIMULUS GENERATORS
+  // Every draw comes from a generator of the bench, one for the driver and one for the test
+  // thread, both seeded from +SEED. A seed then gives the same stimulus in every simulator and
+  // build, whatever order the processes are evaluated in.
+  class stimulus_random;
+    local longint unsigned state;
+    int unsigned           draws;  // count and digest of the draws, printed to compare runs
+    int unsigned           digest;
+
+    function new(int unsigned seed, int unsigned stream);
+      longint unsigned mixed;
+      mixed = {32'(stream), 32'(seed)} + 64'h9E37_79B9_7F4A_7C15;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      state = mixed ^ (mixed >> 31);
+      if (state == 0) state = 64'd1;
+      draws = 0;
+      digest = 32'h811C_9DC5;
+    endfunction
+
+    // xorshift64*, upper word
+    function int unsigned next();
+      int unsigned value;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      value = 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+      draws++;
+      digest = (digest ^ value) * 32'h0100_0193;
+      return value;
+    endfunction
+
+    // low to high, both included
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + next() % (high - low + 1);
+    endfunction
+  endclass
+
+  int             seed;
+  stimulus_random driver_rng;
+  stimulus_random test_rng;
+
+  // Ends each falling edge of the driver, so the test thread acts after it
+  event           driven;
+
+  task automatic tick();
+    @(driven);
+  endtask
+
   // DRIVER
   // Tests fill stim and queue it. One process drives the queue back to back and keeps the
   // reference result of every crossing, so the wide reference code exists once.
@@ -389,8 +438,8 @@ module tb_cluster;
         offsets_word = '0;
         offsets_word.valid = 1'b1;
         offsets_word.tag = TAG_W'(x.tag);
-        offsets_word.count = PU_COUNT_W'($urandom());
-        offsets_word.bin = PU_BIN_W'($urandom());
+        offsets_word.count = PU_COUNT_W'(driver_rng.next());
+        offsets_word.bin = PU_BIN_W'(driver_rng.next());
         offsets_word.offsets = x.offsets;
         pileup_at[word0+PILEUP_OFFSET] = offsets_word;
         // A flush in the output cycle leaves the event at the port for the consumers to drop.
@@ -410,7 +459,7 @@ module tb_cluster;
         end
       end
       if (marker_at.exists(cycle)) begin
-        marker_depth = $urandom_range(0, MAX_SKEW);
+        marker_depth = driver_rng.range(0, MAX_SKEW);
         marker_request = 1'b1;
       end
       // The reset drops what the unit holds, and the rest of the crossing is not sent.
@@ -429,6 +478,7 @@ module tb_cluster;
         pileup = pileup_at[cycle];
         pileup_at.delete(cycle);
       end
+      ->driven;
     end
   end
 
@@ -443,17 +493,18 @@ module tb_cluster;
   task automatic send(output result_t r);
     int index = queued;
     queue_crossing();
-    wait (result_log.size() > index);
+    while (result_log.size() <= index) tick();
     r = result_log[index];
   endtask
 
   task automatic drain();
-    wait (pending.size() == 0);
-    repeat (FRAME_WORDS + MAX_SKEW + WORD0_OFFSET + STAGES + 2) @(negedge clk);
+    while (pending.size() != 0) tick();
+    repeat (FRAME_WORDS + MAX_SKEW + WORD0_OFFSET + STAGES + 2) tick();
     if (expected.size() != 0) fail("events left in the scoreboard after drain");
   endtask
 
   function automatic void clear_stim();
+    /*verilator no_inline_task*/
     stim.grid = '0;
     stim.lane_good = '1;
     stim.unlocked = 1'b0;
@@ -467,6 +518,7 @@ module tb_cluster;
   endfunction
 
   function automatic void put(int eta, int phi, int et);
+    /*verilator no_inline_task*/
     stim.grid[eta][phi].et = CAL_ET_W'(et);
   endfunction
 
@@ -679,7 +731,7 @@ module tb_cluster;
     end
     clear_stim();
     for (int eta = 0; eta < ETA_ROWS; eta++) begin
-      for (int phi = 0; phi < PHI_COLS; phi++) stim.grid[eta][phi] = 18'($urandom());
+      for (int phi = 0; phi < PHI_COLS; phi++) stim.grid[eta][phi] = 18'(test_rng.next());
     end
     stim.lane_good = '0;
     stim.unlocked  = 1'b1;
@@ -715,33 +767,46 @@ module tb_cluster;
   endtask
 
   function automatic void random_offsets(int largest);
+    /*verilator no_inline_task*/
     for (int eta = 0; eta < ETA_ROWS; eta++) begin
-      stim.offsets[eta] = PU_OFFSET_W'($urandom_range(0, largest));
+      stim.offsets[eta] = PU_OFFSET_W'(test_rng.range(0, largest));
     end
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] random_lanes();
+    /*verilator no_inline_task*/
+    logic [NUM_LANES-1:0] lanes;
+    lanes[31:0] = test_rng.next();
+    lanes[NUM_LANES-1:32] = (NUM_LANES - 32)'(test_rng.next());
+    return lanes;
   endfunction
 
   // Styles: sparse clusters, dense 0 to 3, full range, dense 0 and 1.
   function automatic void random_stim(int style);
+    /*verilator no_inline_task*/
     clear_stim();
     for (int eta = 0; eta < ETA_ROWS; eta++) begin
       for (int phi = 0; phi < PHI_COLS; phi++) begin
-        stim.grid[eta][phi] = 18'($urandom());
+        stim.grid[eta][phi] = 18'(test_rng.next());
         case (style)
-          0:
-          stim.grid[eta][phi].et = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(0, 40)) : 12'd0;
-          1: stim.grid[eta][phi].et = 12'($urandom_range(0, 3));
-          2: stim.grid[eta][phi].et = 12'($urandom());
-          default: stim.grid[eta][phi].et = 12'($urandom_range(0, 1));
+          0: begin
+            if (test_rng.range(0, 9) == 0) stim.grid[eta][phi].et = 12'(test_rng.range(0, 40));
+            else stim.grid[eta][phi].et = 12'd0;
+          end
+          1: stim.grid[eta][phi].et = 12'(test_rng.range(0, 3));
+          2: stim.grid[eta][phi].et = 12'(test_rng.next());
+          default: stim.grid[eta][phi].et = 12'(test_rng.range(0, 1));
         endcase
       end
     end
     if (style == 0) begin
-      repeat ($urandom_range(
-          5, 40
-      )) begin
-        int eta = $urandom_range(0, ETA_ROWS - 1);
-        int phi = $urandom_range(0, PHI_COLS - 1);
-        int peak = $urandom_range(1, 4095);
+      repeat (test_rng.range(5, 40)) begin
+        int eta;
+        int phi;
+        int peak;
+        eta = test_rng.range(0, ETA_ROWS - 1);
+        phi = test_rng.range(0, PHI_COLS - 1);
+        peak = test_rng.range(1, 4095);
         for (int de = -2; de <= 2; de++) begin
           for (int dp = -2; dp <= 2; dp++) begin
             if (eta + de >= 0 && eta + de < ETA_ROWS) begin
@@ -752,28 +817,27 @@ module tb_cluster;
         end
       end
     end
-    if ($urandom_range(0, 3) == 0) begin
-      stim.lane_good = {16'($urandom()), 32'($urandom())} | {16'($urandom()), 32'($urandom())};
+    if (test_rng.range(0, 3) == 0) begin
+      stim.lane_good = random_lanes();
+      stim.lane_good |= random_lanes();
     end
-    stim.unlocked  = 1'($urandom());
-    stim.bad_frame = 1'($urandom());
-    case ($urandom_range(
-        0, 3
-    ))
+    stim.unlocked  = 1'(test_rng.next());
+    stim.bad_frame = 1'(test_rng.next());
+    case (test_rng.range(0, 3))
       0: stim.thr = 0;
       1: stim.thr = 1;
-      2: stim.thr = $urandom_range(0, 3);
-      default: stim.thr = $urandom_range(0, 300);
+      2: stim.thr = test_rng.range(0, 3);
+      default: stim.thr = test_rng.range(0, 300);
     endcase
     if (style == 2) begin
-      repeat ($urandom_range(0, 4)) begin
-        put($urandom_range(0, ETA_ROWS - 1), $urandom_range(0, PHI_COLS - 1), 4095);
+      repeat (test_rng.range(0, 4)) begin
+        int eta;
+        eta = test_rng.range(0, ETA_ROWS - 1);
+        put(eta, test_rng.range(0, PHI_COLS - 1), 4095);
       end
     end
     // zero offsets, offsets of the dense styles' size, of cluster tails, and the full range
-    case ($urandom_range(
-        0, 3
-    ))
+    case (test_rng.range(0, 3))
       0: stim.offsets = '0;
       1: random_offsets(3);
       2: random_offsets(40);
@@ -822,7 +886,7 @@ module tb_cluster;
     stim.offsets[9] = 8'd40;
     stim.offsets[4] = 8'd255;
     for (int k = 0; k < 7; k++) begin
-      stim.grid[9][2*k] = 18'($urandom());
+      stim.grid[9][2*k] = 18'(test_rng.next());
       put(9, 2 * k, energies[k]);
     end
     put(4, 20, 255);
@@ -830,7 +894,7 @@ module tb_cluster;
     put(4, 24, 4095);
     stim.grid[4][24].had = 3'd5;
     stim.grid[4][24].fine_grain = 1'b1;
-    stim.grid[2][12] = 18'($urandom());
+    stim.grid[2][12] = 18'(test_rng.next());
     stim.lane_good[13] = 1'b0;
     send(r);
     ok = 1'b1;
@@ -912,7 +976,7 @@ module tb_cluster;
     drain();
     orbit_length = 1;
     marker_request = 1'b1;
-    @(negedge clk);
+    tick();
     for (int k = 0; k < 60; k++) begin
       random_stim(k % 4);
       queue_crossing();
@@ -925,7 +989,7 @@ module tb_cluster;
     else passed++;
     orbit_length = ORBIT_LEN_RESET;
     marker_request = 1'b1;
-    @(negedge clk);
+    tick();
   endtask
 
   // SEED_THR seen in cycle P(N) is the one crossing N uses. Setting it in P(N) stands for a
@@ -936,7 +1000,7 @@ module tb_cluster;
       drain();
       marker_depth = depth;
       marker_request = 1'b1;
-      @(negedge clk);
+      tick();
       clear_stim();
       put(6, 3, 5);
       put(6, 12, 9);
@@ -961,7 +1025,7 @@ module tb_cluster;
       // back to back with changes in every crossing
       for (int k = 0; k < 40; k++) begin
         random_stim(0);
-        stim.thr_at = $urandom_range(0, FRAME_WORDS - 1);
+        stim.thr_at = test_rng.range(0, FRAME_WORDS - 1);
         queue_crossing();
       end
       drain();
@@ -969,13 +1033,16 @@ module tb_cluster;
   endtask
 
   initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    driver_rng = new(seed, 1);
+    test_rng = new(seed, 2);
     timing = '0;
     seed_thr = 12'd1;
     rst_n = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (4) tick();
     rst_n = 1'b1;
     marker_request = 1'b1;
-    @(negedge clk);
+    tick();
 
     test_equal_neighbours();
     test_plateaus();
@@ -991,7 +1058,9 @@ module tb_cluster;
     test_reset();
     test_short_orbit();
 
-    repeat (4) @(negedge clk);
+    repeat (4) tick();
+    $display("stimulus of seed %0d: driver %0d draws, digest %08h; test %0d draws, digest %08h", seed,
+             driver_rng.draws, driver_rng.digest, test_rng.draws, test_rng.digest);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "cluster finder bench failed");
     $finish;

@@ -36,7 +36,7 @@ module tb_pileup;
   } port_values_t;
 
   // CLOCK, RESET AND DUT
-  logic                         clk;
+  logic                         clk = 1'b0;
   logic                         rst_n;
   mzg_timing_t                  timing;
   mzg_release_t                 release_word;
@@ -67,10 +67,8 @@ module tb_pileup;
       .rbus_rsp_o (bus_rsp)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // The clock starts at 0 without an edge, so no process sees a falling edge at time 0
+  initial forever #5 clk = ~clk;
 
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -158,92 +156,159 @@ module tb_pileup;
     resync_request <= 1'b0;
   end
 
+  // STIMULUS GENERATORS
+  // Every draw comes from a generator of the bench, one for the stream process and one for
+  // the test thread, both seeded from +SEED. A seed then gives the same stimulus in every
+  // simulator and build, whatever order the processes are evaluated in.
+  class stimulus_random;
+    local longint unsigned state;
+    int unsigned           draws;  // count and digest of the draws, printed to compare runs
+    int unsigned           digest;
+
+    function new(int unsigned seed, int unsigned stream);
+      longint unsigned mixed;
+      mixed = {32'(stream), 32'(seed)} + 64'h9E37_79B9_7F4A_7C15;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      state = mixed ^ (mixed >> 31);
+      if (state == 0) state = 64'd1;
+      draws = 0;
+      digest = 32'h811C_9DC5;
+    endfunction
+
+    // xorshift64*, upper word
+    function int unsigned next();
+      int unsigned value;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      value = 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+      draws++;
+      digest = (digest ^ value) * 32'h0100_0193;
+      return value;
+    endfunction
+
+    // low to high, both included
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + next() % (high - low + 1);
+    endfunction
+  endclass
+
+  int             seed;
+  stimulus_random stream_rng;
+  stimulus_random test_rng;
+
+  // Ends each falling edge of the stream process, so the test thread acts after it
+  event           driven;
+
+  task automatic tick();
+    @(driven);
+  endtask
+
   // STIMULUS
-  function automatic logic [RAW_ET_W-1:0] random_threshold();
-    case ($urandom_range(0, 5))
+  function automatic logic [RAW_ET_W-1:0] random_threshold(stimulus_random rng);
+    case (rng.range(0, 5))
       0: return RAW_ET_W'(1);
       1: return RAW_ET_W'(MAX_RAW);
-      default: return RAW_ET_W'($urandom_range(1, MAX_RAW));
+      default: return RAW_ET_W'(rng.range(1, MAX_RAW));
     endcase
   endfunction
 
-  function automatic logic [ETA_ROWS-1:0] random_ring_mask();
+  function automatic logic [ETA_ROWS-1:0] random_ring_mask(stimulus_random rng);
     logic [ETA_ROWS-1:0] mask;
-    case ($urandom_range(0, 5))
+    case (rng.range(0, 5))
       0: mask = '1;
       1: mask = '0;
       2: begin
         mask = '0;
-        mask[$urandom_range(0, ETA_ROWS-1)] = 1'b1;
+        mask[rng.range(0, ETA_ROWS-1)] = 1'b1;
       end
       3: begin
         mask = '1;
-        mask[$urandom_range(0, ETA_ROWS-1)] = 1'b0;
+        mask[rng.range(0, ETA_ROWS-1)] = 1'b0;
       end
-      default: mask = ETA_ROWS'($urandom());
+      default: mask = ETA_ROWS'(rng.next());
     endcase
     return mask;
   endfunction
 
-  function automatic logic [NUM_LANES-1:0] random_keep();
+  function automatic logic [NUM_LANES-1:0] random_lanes(stimulus_random rng);
+    logic [NUM_LANES-1:0] lanes;
+    lanes[31:0] = rng.next();
+    lanes[NUM_LANES-1:32] = (NUM_LANES - 32)'(rng.next());
+    return lanes;
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] random_keep(stimulus_random rng);
     logic [NUM_LANES-1:0] keep;
-    case ($urandom_range(0, 5))
+    case (rng.range(0, 5))
       0: keep = '1;
       1: keep = '0;
       2: begin
         keep = '0;
-        keep[$urandom_range(0, NUM_LANES-1)] = 1'b1;
+        keep[rng.range(0, NUM_LANES-1)] = 1'b1;
       end
       3: begin
         keep = '1;
-        keep[$urandom_range(0, NUM_LANES-1)] = 1'b0;
+        keep[rng.range(0, NUM_LANES-1)] = 1'b0;
       end
-      default: keep = {16'($urandom()), 32'($urandom())};
+      default: keep = random_lanes(rng);
     endcase
     return keep;
   endfunction
 
   // Raw ETs cluster at the threshold, one below and one above it
-  function automatic int raw_near(int threshold);
-    case ($urandom_range(0, 7))
+  function automatic int raw_near(stimulus_random rng, int threshold);
+    case (rng.range(0, 7))
       0: return threshold;
       1: return (threshold > 0) ? threshold - 1 : 0;
       2: return (threshold < MAX_RAW) ? threshold + 1 : MAX_RAW;
       3: return 0;
       4: return MAX_RAW;
-      default: return $urandom_range(0, MAX_RAW);
+      default: return rng.range(0, MAX_RAW);
     endcase
   endfunction
 
   // The bits above the ET are random, so a unit that reads them into the count fails.
-  function automatic logic [15:0] tower(int et);
-    logic [15:0] bits = 16'($urandom());
+  function automatic logic [15:0] tower(stimulus_random rng, int et);
+    logic [15:0] bits;
+    bits = 16'(rng.next());
     bits[RAW_ET_W-1:0] = RAW_ET_W'(et);
     return bits;
   endfunction
 
-  function automatic stimulus_t random_stimulus();
+  // A lane word of two towers, each drawn near the threshold, the lower half first
+  function automatic logic [LANE_W-1:0] word_near(stimulus_random rng, int threshold);
+    logic [LANE_W-1:0] word;
+    for (int half = 0; half < 2; half++) begin
+      int et;
+      et = raw_near(rng, threshold);
+      word[16*half+:16] = tower(rng, et);
+    end
+    return word;
+  endfunction
+
+  function automatic stimulus_t random_stimulus(stimulus_random rng);
     stimulus_t s;
     int threshold;
     s.from_register = 1'b0;
-    s.threshold = random_threshold();
-    s.ring_mask = random_ring_mask();
-    s.keep = random_keep();
+    s.threshold = random_threshold(rng);
+    s.ring_mask = random_ring_mask(rng);
+    s.keep = random_keep(rng);
     threshold = int'(s.threshold);
     for (int j = 0; j < TOWER_WORDS; j++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        s.words[j][lane] = {tower(raw_near(threshold)), tower(raw_near(threshold))};
-      end
+      for (int lane = 0; lane < NUM_LANES; lane++) s.words[j][lane] = word_near(rng, threshold);
     end
     return s;
   endfunction
 
   // Exactly count towers at or above the threshold on kept lanes and counted rings, and any
   // ET elsewhere.
-  function automatic stimulus_t exact_stimulus(int count, int threshold, bit wide_open);
+  function automatic stimulus_t exact_stimulus(stimulus_random rng, int count, int threshold,
+                                               bit wide_open);
     stimulus_t s;
     int eligible[$];
-    s = random_stimulus();
+    s = random_stimulus(rng);
     s.threshold = RAW_ET_W'(threshold);
     if (wide_open) begin
       s.keep = '1;
@@ -265,43 +330,56 @@ module tb_pileup;
       s.ring_mask = '1;
     end
     for (int i = eligible.size() - 1; i > 0; i--) begin
-      int k = $urandom_range(0, i);
-      int swap = eligible[i];
+      int k;
+      int swap;
+      k = rng.range(0, i);
+      swap = eligible[i];
       eligible[i] = eligible[k];
       eligible[k] = swap;
     end
     for (int j = 0; j < TOWER_WORDS; j++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        s.words[j][lane] = {tower($urandom_range(0, MAX_RAW)), tower($urandom_range(0, MAX_RAW))};
+        for (int half = 0; half < 2; half++) begin
+          int et;
+          et = rng.range(0, MAX_RAW);
+          s.words[j][lane][16*half+:16] = tower(rng, et);
+        end
       end
     end
     foreach (eligible[i]) begin
       int half = eligible[i] % 2;
       int lane = (eligible[i] / 2) % NUM_LANES;
       int j = eligible[i] / (2 * NUM_LANES);
-      int et = (i < count) ? $urandom_range(threshold, MAX_RAW) : $urandom_range(0, threshold - 1);
-      if (i < count && $urandom_range(0, 3) == 0) et = threshold;
-      if (i >= count && threshold > 1 && $urandom_range(0, 3) == 0) et = threshold - 1;
-      s.words[j][lane][16*half+:16] = tower(et);
+      int et;
+      if (i < count) begin
+        et = rng.range(threshold, MAX_RAW);
+        if (rng.range(0, 3) == 0) et = threshold;
+      end else begin
+        et = rng.range(0, threshold - 1);
+        if (threshold > 1 && rng.range(0, 3) == 0) et = threshold - 1;
+      end
+      s.words[j][lane][16*half+:16] = tower(rng, et);
     end
     return s;
   endfunction
 
-  function automatic mzg_release_t noise_release();
+  function automatic mzg_release_t noise_release(stimulus_random rng);
     mzg_release_t w;
     w.valid = 1'b0;
-    w.word = WORD_IDX_W'($urandom());
-    w.tag = TAG_W'($urandom());
-    for (int lane = 0; lane < NUM_LANES; lane++) w.data[lane] = $urandom();
-    w.lane_good = {16'($urandom()), 32'($urandom())};
-    w.unlocked = 1'($urandom());
-    w.bad_frame = 1'($urandom());
+    w.word = WORD_IDX_W'(rng.next());
+    w.tag = TAG_W'(rng.next());
+    for (int lane = 0; lane < NUM_LANES; lane++) w.data[lane] = rng.next();
+    w.lane_good = random_lanes(rng);
+    w.unlocked = 1'(rng.next());
+    w.bad_frame = 1'(rng.next());
     return w;
   endfunction
 
   // Words 0 to 7 carry random keep bits and word 8 random lane data; neither may count.
-  function automatic mzg_release_t release_of(stimulus_t s, int j, logic [TAG_W-1:0] tag);
-    mzg_release_t w = noise_release();
+  function automatic mzg_release_t release_of(stimulus_random rng, stimulus_t s, int j,
+                                              logic [TAG_W-1:0] tag);
+    mzg_release_t w;
+    w = noise_release(rng);
     w.valid = 1'b1;
     w.word = WORD_IDX_W'(j);
     w.tag = tag;
@@ -336,10 +414,11 @@ module tb_pileup;
     // Register writes complete two cycles apart at the closest, and none lands in the cycle
     // before phase 0, where the crossing's own values take the ports.
     if (port_noise) begin
-      if (!port_changed && !(timing.running && timing.phase == PHASE_W'(FRAME_WORDS - 1))
-          && $urandom_range(0, 1)) begin
-        tower_thr = random_threshold();
-        ring_mask = ETA_ROWS'($urandom());
+      if (port_changed || (timing.running && timing.phase == PHASE_W'(FRAME_WORDS - 1))) begin
+        port_changed = 1'b0;
+      end else if (stream_rng.range(0, 1) != 0) begin
+        tower_thr = random_threshold(stream_rng);
+        ring_mask = ETA_ROWS'(stream_rng.next());
         port_changed = 1'b1;
       end else begin
         port_changed = 1'b0;
@@ -350,14 +429,14 @@ module tb_pileup;
     end
     if (rst_n !== 1'b1) begin
       scheduled.delete();
-      release_word = noise_release();
+      release_word = noise_release(stream_rng);
     end else begin
       if (timing.flush) begin
         foreach (scheduled[c]) if (c > cycle || (c == cycle && !word_in_flush)) dropped_words.push_back(c);
         foreach (dropped_words[i]) scheduled.delete(dropped_words[i]);
       end
       if (timing.running && timing.crossing_start) begin
-        s = (plan.size() != 0) ? plan.pop_front() : random_stimulus();
+        s = (plan.size() != 0) ? plan.pop_front() : random_stimulus(stream_rng);
         if (!s.from_register) begin
           tower_thr = s.threshold;
           ring_mask = s.ring_mask;
@@ -365,15 +444,16 @@ module tb_pileup;
         end
         crossings_started++;
         base = cycle + int'(timing.align_depth) + RELEASE;
-        for (int j = 0; j < FRAME_WORDS; j++) scheduled[base+j] = release_of(s, j, timing.crossing);
+        for (int j = 0; j < FRAME_WORDS; j++) scheduled[base+j] = release_of(stream_rng, s, j, timing.crossing);
       end
       if (scheduled.exists(cycle)) begin
         release_word = scheduled[cycle];
         scheduled.delete(cycle);
       end else begin
-        release_word = noise_release();
+        release_word = noise_release(stream_rng);
       end
     end
+    ->driven;
   end
 
   // REFERENCE MODEL
@@ -750,14 +830,14 @@ module tb_pileup;
   task automatic bus_access(bit write, int addr, logic [31:0] wdata);
     int waited = 0;
     bus_aborted = 1'b0;
-    while (cycle < last_answer + BUS_GAP || rst_n !== 1'b1) @(negedge clk);
+    while (cycle < last_answer + BUS_GAP || rst_n !== 1'b1) tick();
     bus_req.valid = 1'b1;
     bus_req.write = write;
     bus_req.addr  = 14'(addr);
     bus_req.wdata = wdata;
     bus_first = cycle;
     forever begin
-      @(negedge clk);
+      tick();
       if (rst_n !== 1'b1) begin
         bus_req = '0;
         bus_aborted = 1'b1;
@@ -770,7 +850,7 @@ module tb_pileup;
     end
     bus_answer  = cycle;
     last_answer = cycle;
-    @(negedge clk);
+    tick();
     bus_req = '0;
   endtask
 
@@ -787,16 +867,16 @@ module tb_pileup;
     if (effect - 1 < cycle || effect - 1 < last_answer + BUS_GAP) begin
       fail($sformatf("bench: write for cycle %0d planned too late", effect));
     end
-    while (cycle < effect - 1) @(negedge clk);
+    while (cycle < effect - 1) tick();
     write_reg(addr, data);
   endtask
 
   task automatic wait_cycle(int target);
-    while (cycle < target) @(negedge clk);
+    while (cycle < target) tick();
   endtask
 
   task automatic wait_entry_free();
-    while (entry_full || request_active) @(negedge clk);
+    while (entry_full || request_active) tick();
   endtask
 
   // Phase 0 of the current crossing, read from the timing at a falling edge
@@ -813,19 +893,25 @@ module tb_pileup;
   endfunction
 
   function automatic logic [31:0] random_word32();
-    return $urandom();
+    return test_rng.next();
+  endfunction
+
+  function automatic int random_offset_addr();
+    int ring;
+    ring = test_rng.range(0, ETA_ROWS - 1);
+    return offset_addr(ring, test_rng.range(0, PU_BINS - 1));
   endfunction
 
   // TIMING CONTROL
   task automatic marker(int depth);
     marker_depth   = depth;
     marker_request = 1'b1;
-    @(negedge clk);
+    tick();
   endtask
 
   task automatic retime(int depth);
     resync_request = 1'b1;
-    repeat ($urandom_range(2, 12)) @(negedge clk);
+    repeat (test_rng.range(2, 12)) tick();
     marker(depth);
   endtask
 
@@ -842,11 +928,11 @@ module tb_pileup;
   endtask
 
   task automatic run_plan();
-    while (plan.size() != 0) @(negedge clk);
+    while (plan.size() != 0) tick();
   endtask
 
   task automatic settle();
-    repeat (ESTIMATE_DELAY + MAX_SKEW + FRAME_WORDS) @(negedge clk);
+    repeat (ESTIMATE_DELAY + MAX_SKEW + FRAME_WORDS) tick();
   endtask
 
   task automatic write_edges(int edges[PU_EDGES]);
@@ -896,12 +982,13 @@ module tb_pileup;
       read_reg(EDGE_ADDR + i);
     end
     for (int k = 0; k < 64; k++) begin
-      int addr = offset_addr($urandom_range(0, ETA_ROWS - 1), $urandom_range(0, PU_BINS - 1));
+      int addr;
+      addr = random_offset_addr();
       write_reg(addr, random_word32());
       read_reg(addr);
     end
     for (int r = 0; r < ETA_ROWS; r++) begin
-      for (int b = 0; b < PU_BINS; b++) write_reg(offset_addr(r, b), $urandom_range(0, 255));
+      for (int b = 0; b < PU_BINS; b++) write_reg(offset_addr(r, b), test_rng.range(0, 255));
     end
     write_edges('{96, 192, 288, 384, 480, 576, 672});
   endtask
@@ -912,17 +999,22 @@ module tb_pileup;
     port_noise = 1'b1;
     while (crossings_started < target) begin
       int addr;
-      repeat ($urandom_range(0, 14)) @(negedge clk);
-      case ($urandom_range(0, 9))
-        0, 1, 2: write_reg(offset_addr($urandom_range(0, ETA_ROWS - 1), $urandom_range(0, PU_BINS - 1)),
-                           random_word32());
-        3: write_reg(EDGE_ADDR + $urandom_range(0, PU_EDGES - 1), $urandom_range(0, MAX_COUNT + 40));
+      repeat (test_rng.range(0, 14)) tick();
+      case (test_rng.range(0, 9))
+        0, 1, 2: begin
+          addr = random_offset_addr();
+          write_reg(addr, random_word32());
+        end
+        3: begin
+          addr = EDGE_ADDR + test_rng.range(0, PU_EDGES - 1);
+          write_reg(addr, test_rng.range(0, MAX_COUNT + 40));
+        end
         4, 5: read_reg(LAST_ADDR);
-        6: read_reg(offset_addr($urandom_range(0, ETA_ROWS - 1), $urandom_range(0, PU_BINS - 1)));
-        7: read_reg(EDGE_ADDR + $urandom_range(0, PU_EDGES - 1));
+        6: read_reg(random_offset_addr());
+        7: read_reg(EDGE_ADDR + test_rng.range(0, PU_EDGES - 1));
         8: begin
-          addr = $urandom_range(0, WINDOW_WORDS - 1);
-          if ($urandom_range(0, 1)) write_reg(addr, random_word32());
+          addr = test_rng.range(0, WINDOW_WORDS - 1);
+          if (test_rng.range(0, 1)) write_reg(addr, random_word32());
           else read_reg(addr);
         end
         default: write_reg(LAST_ADDR, random_word32());
@@ -939,9 +1031,9 @@ module tb_pileup;
     for (int r = 0; r < ETA_ROWS; r += 5) masks.push_back(~(ETA_ROWS'(1) << r));
     masks.push_back(24'h555555);
     masks.push_back(24'hAAAAAA);
-    repeat (8) masks.push_back(ETA_ROWS'($urandom()));
+    repeat (8) masks.push_back(ETA_ROWS'(test_rng.next()));
     foreach (masks[i]) begin
-      s = random_stimulus();
+      s = random_stimulus(test_rng);
       s.ring_mask = masks[i];
       if (i % 2 == 0) s.keep = '1;
       plan.push_back(s);
@@ -955,13 +1047,13 @@ module tb_pileup;
     stimulus_t s;
     for (int pass = 0; pass < 2; pass++) begin
       for (int threshold = 1; threshold <= MAX_RAW; threshold++) begin
-        s = random_stimulus();
+        s = random_stimulus(test_rng);
         s.threshold = RAW_ET_W'(threshold);
         for (int j = 0; j < TOWER_WORDS; j++) begin
           for (int lane = 0; lane < NUM_LANES; lane++) begin
             for (int half = 0; half < 2; half++) begin
-              int et = (pass == 0) ? raw_near(threshold) : threshold - $urandom_range(0, 1);
-              s.words[j][lane][16*half+:16] = tower(et);
+              int et = (pass == 0) ? raw_near(test_rng, threshold) : threshold - test_rng.range(0, 1);
+              s.words[j][lane][16*half+:16] = tower(test_rng, et);
             end
           end
         end
@@ -980,9 +1072,9 @@ module tb_pileup;
     patterns.push_back('0);
     for (int lane = 0; lane < NUM_LANES; lane++) patterns.push_back(NUM_LANES'(1) << lane);
     for (int lane = 0; lane < NUM_LANES; lane += 7) patterns.push_back(~(NUM_LANES'(1) << lane));
-    repeat (8) patterns.push_back({16'($urandom()), 32'($urandom())});
+    repeat (8) patterns.push_back(random_lanes(test_rng));
     foreach (patterns[i]) begin
-      s = random_stimulus();
+      s = random_stimulus(test_rng);
       s.keep = patterns[i];
       if (i % 2 == 0) s.ring_mask = '1;
       plan.push_back(s);
@@ -993,20 +1085,20 @@ module tb_pileup;
   // N at 0 three ways and at 768 three ways
   task automatic test_extremes();
     stimulus_t s;
-    s = exact_stimulus(0, MAX_RAW, 1'b1);
+    s = exact_stimulus(test_rng, 0, MAX_RAW, 1'b1);
     plan.push_back(s);
-    s = random_stimulus();
+    s = random_stimulus(test_rng);
     s.keep = '0;
     s.threshold = RAW_ET_W'(1);
     plan.push_back(s);
-    s = random_stimulus();
+    s = random_stimulus(test_rng);
     s.keep = '1;
     s.ring_mask = '0;
     s.threshold = RAW_ET_W'(1);
     plan.push_back(s);
-    plan.push_back(exact_stimulus(MAX_COUNT, 1, 1'b1));
-    plan.push_back(exact_stimulus(MAX_COUNT, MAX_RAW, 1'b1));
-    plan.push_back(exact_stimulus(MAX_COUNT, $urandom_range(2, MAX_RAW - 1), 1'b1));
+    plan.push_back(exact_stimulus(test_rng, MAX_COUNT, 1, 1'b1));
+    plan.push_back(exact_stimulus(test_rng, MAX_COUNT, MAX_RAW, 1'b1));
+    plan.push_back(exact_stimulus(test_rng, MAX_COUNT, test_rng.range(2, MAX_RAW - 1), 1'b1));
     run_plan();
   endtask
 
@@ -1024,7 +1116,7 @@ module tb_pileup;
     sets[5] = '{0, 0, 0, 0, 0, 0, 0};
     sets[6] = '{1, 767, 768, 2, 766, 0, 769};
     for (int n = FIXED_SETS; n < EDGE_SETS; n++) begin
-      for (int i = 0; i < PU_EDGES; i++) sets[n][i] = $urandom_range(0, MAX_COUNT);
+      for (int i = 0; i < PU_EDGES; i++) sets[n][i] = test_rng.range(0, MAX_COUNT);
     end
     for (int n = 0; n < EDGE_SETS; n++) begin
       int counts[$];
@@ -1036,9 +1128,9 @@ module tb_pileup;
           if (sets[n][i] + d >= 0 && sets[n][i] + d <= MAX_COUNT) counts.push_back(sets[n][i] + d);
         end
       end
-      repeat (3) counts.push_back($urandom_range(0, MAX_COUNT));
+      repeat (3) counts.push_back(test_rng.range(0, MAX_COUNT));
       foreach (counts[i]) begin
-        plan.push_back(exact_stimulus(counts[i], $urandom_range(1, MAX_RAW), i % 3 == 0));
+        plan.push_back(exact_stimulus(test_rng, counts[i], test_rng.range(1, MAX_RAW), i % 3 == 0));
         if (plan.size() > 4) run_plan();
       end
       run_plan();
@@ -1048,7 +1140,7 @@ module tb_pileup;
   // Steady crossings of every tower counted, so every crossing shows the bin-7 offsets
   // unless edge 6 is written above 768
   function automatic stimulus_t full_stimulus();
-    return exact_stimulus(MAX_COUNT, 1, 1'b1);
+    return exact_stimulus(test_rng, MAX_COUNT, 1, 1'b1);
   endfunction
 
   task automatic plan_full(int count);
@@ -1066,8 +1158,9 @@ module tb_pileup;
         wait_entry_free();
         p = next_phase0(k);
         if (round == 0) begin
-          write_at(p + k, offset_addr($urandom_range(0, ETA_ROWS - 1), 6 + (k + 1) % 2),
-                   $urandom_range(1, 255));
+          int ring;
+          ring = test_rng.range(0, ETA_ROWS - 1);
+          write_at(p + k, offset_addr(ring, 6 + (k + 1) % 2), test_rng.range(1, 255));
         end else begin
           write_at(p + k, EDGE_ADDR + 6, ((k + 1) % 2) ? 1000 : 672);
         end
@@ -1088,8 +1181,8 @@ module tb_pileup;
       plan_full(4);
       wait_entry_free();
       p = next_phase0(k);
-      write_at(p + k, offset_addr(k, 7), $urandom_range(1, 255));
-      write_reg(offset_addr(ETA_ROWS - 1 - k, 7), $urandom_range(1, 255));
+      write_at(p + k, offset_addr(k, 7), test_rng.range(1, 255));
+      write_reg(offset_addr(ETA_ROWS - 1 - k, 7), test_rng.range(1, 255));
       expected = p + depth + SELECT_DELAY + 1;
       if (bus_answer != expected) begin
         fail($sformatf("second write (first in %0d, sampled from %0d) took effect in %0d, expected %0d",
@@ -1113,7 +1206,7 @@ module tb_pileup;
       plan_full(4);
       wait_entry_free();
       p = next_phase0(0);
-      write_at(p, addr, (k == 1) ? 700 : $urandom_range(1, 255));
+      write_at(p, addr, (k == 1) ? 700 : test_rng.range(1, 255));
       read_reg(addr);
       read_reg(LAST_ADDR);
       write_reg(LAST_ADDR, random_word32());
@@ -1133,7 +1226,7 @@ module tb_pileup;
       reset_block(3);
       write_reg(EDGE_ADDR + 0, 96);
       plan.delete();
-      repeat (3) plan.push_back(exact_stimulus(300, $urandom_range(1, MAX_RAW), 1'b0));
+      repeat (3) plan.push_back(exact_stimulus(test_rng, 300, test_rng.range(1, MAX_RAW), 1'b0));
       marker_cycle = cycle + 8;
       fork
         write_at(marker_cycle + late, EDGE_ADDR + 0, 400);
@@ -1155,7 +1248,7 @@ module tb_pileup;
       int flush_cycle;
       retime(MAX_SKEW);
       plan_full(8);
-      repeat (3 * FRAME_WORDS) @(negedge clk);
+      repeat (3 * FRAME_WORDS) tick();
       wait_entry_free();
       flush_cycle = cycle + 14;
       fork
@@ -1171,13 +1264,13 @@ module tb_pileup;
       int flush_cycle;
       retime(MAX_SKEW);
       plan_full(8);
-      repeat (3 * FRAME_WORDS) @(negedge clk);
+      repeat (3 * FRAME_WORDS) tick();
       wait_entry_free();
       flush_cycle = cycle + 12;
       fork
         begin
-          write_at(flush_cycle - 6 - gap, offset_addr(3, 7), $urandom_range(1, 255));
-          write_reg(offset_addr(4, 7), $urandom_range(1, 255));
+          write_at(flush_cycle - 6 - gap, offset_addr(3, 7), test_rng.range(1, 255));
+          write_reg(offset_addr(4, 7), test_rng.range(1, 255));
           if (bus_answer != flush_cycle + 1) begin
             fail($sformatf("write waiting at the flush in %0d took effect in %0d, expected %0d",
                            flush_cycle, bus_answer, flush_cycle + 1));
@@ -1221,14 +1314,14 @@ module tb_pileup;
     for (int phase = 0; phase < FRAME_WORDS; phase++) begin
       for (int d = 0; d < 3; d++) begin
         int flush_cycle;
-        repeat ($urandom_range(2 * FRAME_WORDS, 4 * FRAME_WORDS)) @(negedge clk);
+        repeat (test_rng.range(2 * FRAME_WORDS, 4 * FRAME_WORDS)) tick();
         flush_cycle = last_p() + 2 * FRAME_WORDS + phase;
         word_in_flush = (phase + d) % 2 == 0;
         wait_cycle(flush_cycle - 1);
         marker(depths[(d + phase) % 3]);
         read_reg(LAST_ADDR);
         read_reg(LAST_ADDR);
-        repeat (FRAME_WORDS) @(negedge clk);
+        repeat (FRAME_WORDS) tick();
         read_reg(LAST_ADDR);
       end
     end
@@ -1243,14 +1336,14 @@ module tb_pileup;
       for (int round = 0; round < 4; round++) begin
         port_values_t change;
         int p;
-        s = random_stimulus();
+        s = random_stimulus(test_rng);
         s.from_register = 1'b1;
         s.keep = '1;
         plan.push_back(s);
         plan.push_back(s);
         p = last_p() + 2 * FRAME_WORDS;
-        change.threshold = (round % 2) ? RAW_ET_W'($urandom_range(1, MAX_RAW)) : register_thr;
-        change.ring_mask = (round % 2) ? register_mask : ETA_ROWS'($urandom());
+        change.threshold = (round % 2) ? RAW_ET_W'(test_rng.range(1, MAX_RAW)) : register_thr;
+        change.ring_mask = (round % 2) ? register_mask : ETA_ROWS'(test_rng.next());
         port_change[p+offset] = change;
         run_plan();
         wait_cycle(p + FRAME_WORDS);
@@ -1265,7 +1358,7 @@ module tb_pileup;
     for (int variant = 0; variant < 3; variant++) begin
       int p;
       retime(MAX_SKEW);
-      repeat (4 * FRAME_WORDS) @(negedge clk);
+      repeat (4 * FRAME_WORDS) tick();
       wait_entry_free();
       p = next_phase0(2);
       write_at(p + 2, offset_addr(9, 7), 200 + variant);
@@ -1298,7 +1391,7 @@ module tb_pileup;
       read_reg(LAST_ADDR);
       marker(variant * 4);
       plan_full(2);
-      repeat (6 * FRAME_WORDS) @(negedge clk);
+      repeat (6 * FRAME_WORDS) tick();
     end
   endtask
 
@@ -1351,17 +1444,20 @@ module tb_pileup;
   endtask
 
   initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    stream_rng = new(seed, 1);
+    test_rng = new(seed, 2);
     first_use = new();
     applied = new();
     foreach (cover_bin[b]) cover_bin[b] = 0;
     foreach (cover_in_flight[n]) cover_in_flight[n] = 0;
     bus_req = '0;
-    release_word = noise_release();
+    release_word = noise_release(test_rng);
     tower_thr = RAW_ET_W'(1);
     ring_mask = '1;
     rst_n = 1'b0;
     model_reset();
-    repeat (4) @(negedge clk);
+    repeat (4) tick();
     reset_block(1);
 
     test_reference();
@@ -1392,11 +1488,13 @@ module tb_pileup;
     test_reset_traffic();
     settle();
     reset_block(2);
-    repeat (4) @(negedge clk);
+    repeat (4) tick();
 
     check_cover();
     $display("checks: %0d pileup outputs, %0d estimates, %0d window answers, %0d held cycles, %0d crossings",
              pulses_checked, estimates_checked, answers_checked, holds_checked, crossings_started);
+    $display("stimulus of seed %0d: stream %0d draws, digest %08h; test %0d draws, digest %08h", seed,
+             stream_rng.draws, stream_rng.digest, test_rng.draws, test_rng.digest);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pileup bench failed");
     $finish;
