@@ -46,7 +46,7 @@ module tb_tree;
   localparam int WINDOW_BASE = 'h1000;
 
   // DUT
-  logic                                                            clk;
+  logic                                                            clk = 1'b0;
   logic                                                            rst_n;
   mzg_timing_t                                                     timing;
   mzg_rbus_req_t                                                   bus_req;
@@ -181,10 +181,8 @@ module tb_tree;
   // CLOCK AND CYCLE COUNT
   int cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // The clock starts at 0 without an edge, so no process sees a falling edge at time 0
+  initial forever #5 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -222,7 +220,43 @@ module tb_tree;
   int last_fire_cycle;
   int check_fails_seen;
 
-  // Model contents and load orders come from a fixed generator, not from the simulator seed
+  // STIMULUS GENERATORS
+  // The traffic driver and the test thread draw from generators of the bench, each seeded from
+  // +SEED, so a seed gives the same traffic and read-backs in every simulator and build.
+  class stimulus_random;
+    local longint unsigned state;
+    int unsigned           draws;  // count and digest of the draws, printed to compare runs
+    int unsigned           digest;
+
+    function new(int unsigned seed, int unsigned stream);
+      longint unsigned mixed;
+      mixed = {32'(stream), 32'(seed)} + 64'h9E37_79B9_7F4A_7C15;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      state = mixed ^ (mixed >> 31);
+      if (state == 0) state = 64'd1;
+      draws = 0;
+      digest = 32'h811C_9DC5;
+    endfunction
+
+    // xorshift64*, upper word
+    function int unsigned next();
+      int unsigned value;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      value = 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+      draws++;
+      digest = (digest ^ value) * 32'h0100_0193;
+      return value;
+    endfunction
+  endclass
+
+  int             seed;
+  stimulus_random traffic_rng;
+  stimulus_random test_rng;
+
+  // Model contents and load orders come from a fixed generator of their own, not from the seed
   function automatic int unsigned next_random(inout int unsigned state);
     state = state ^ (state << 13);
     state = state ^ (state >> 17);
@@ -273,10 +307,8 @@ module tb_tree;
   // The reference walk and the model builders take their tree, level, node and leaf counts
   // from variables, because Verilator unrolls a loop of constant count, which would put every
   // tree and level of the walk into the traffic driver and every leaf into the test sequence.
-  // The driver's engine loops keep a variable count as well: Verilator reorders the
-  // independent statements of an unrolled loop, and with them the driver's random draws.
-  // The test sets the counts at time 0. An initializer in the declaration would not do,
-  // because the simulator seeds each process in order and counts an initializer as one.
+  // The driver's engine loops keep a variable count as well, so the driver holds one copy of
+  // its loop body. The test sets the counts at time 0.
   int tree_count;
   int level_count;
   int tree_node_count;
@@ -469,7 +501,7 @@ module tb_tree;
     int mismatches;
     mismatches = 0;
     for (int i = 0; i < count; i++) begin
-      a = image_addr($urandom % IMAGE_WORDS);
+      a = image_addr(test_rng.next() % IMAGE_WORDS);
       bus_read(a, rdata, 1'b0, what);
       if (rdata != image[1-ref_active][a]) begin
         mismatches++;
@@ -585,13 +617,13 @@ module tb_tree;
     int node;
     int unsigned word;
     for (int i = 0; i < NUM_FEATURES; i++) begin
-      f[i] = FEATURE_W'($urandom);
+      f[i] = FEATURE_W'(traffic_rng.next());
     end
     if (bias_features) begin
       for (int i = 0; i < 6; i++) begin
-        node = $urandom % NUM_NODES;
+        node = traffic_rng.next() % NUM_NODES;
         word = image[b][node];
-        f[(word>>16)&15] = FEATURE_W'(int'(word & 32'hFFFF) + int'($urandom % 3) - 1);
+        f[(word>>16)&15] = FEATURE_W'(int'(word & 32'hFFFF) + int'(traffic_rng.next() % 3) - 1);
       end
     end
     return f;
@@ -694,8 +726,8 @@ module tb_tree;
     // Inputs for this cycle
     timing.flush = flush_request;
     xing_enter = 1'b0;
-    noise_bank_sel = 1'($urandom);
-    noise_bank_valid = 1'($urandom);
+    noise_bank_sel = 1'(traffic_rng.next());
+    noise_bank_valid = 1'(traffic_rng.next());
     if (running) begin
       timing.phase = PHASE_W'(phase);
       timing.crossing = TAG_W'(crossing);
@@ -726,12 +758,13 @@ module tb_tree;
           cand[q].valid = 1'b1;
         end else begin
           f = random_features(ref_active);
-          cand[q].valid = traffic_on && ($urandom % 8 != 0);
+          cand[q].valid = 1'b0;
+          if (traffic_on) cand[q].valid = traffic_rng.next() % 8 != 0;
         end
         cand[q].slot = SLOT_W'(phase);
         cand[q].tag = TAG_W'(crossing);
-        cand[q].eta = ETA_W'($urandom % ETA_ROWS);
-        cand[q].phi = PHI_W'($urandom % PHI_COLS);
+        cand[q].eta = ETA_W'(traffic_rng.next() % ETA_ROWS);
+        cand[q].phi = PHI_W'(traffic_rng.next() % PHI_COLS);
         cand[q].features = f;
         ref_eval(crossing_bank, f, score_value, pass);
         e.due = cycle + STAGES;
@@ -993,6 +1026,9 @@ module tb_tree;
     int dir_score1[$];
     logic [NUM_WP-1:0] dir_pass[$];
 
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    traffic_rng = new(seed, 1);
+    test_rng = new(seed, 2);
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -1265,6 +1301,8 @@ module tb_tree;
     wait_cycles(2 * FRAME_WORDS);
     check(fires_seen == fires_expected && fire_cycle_q.size() == 0, $sformatf(
           "%0d swaps fired, %0d expected", fires_seen, fires_expected));
+    $display("stimulus of seed %0d: traffic %0d draws, digest %08h; test %0d draws, digest %08h", seed,
+             traffic_rng.draws, traffic_rng.digest, test_rng.draws, test_rng.digest);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
     $finish;
@@ -1325,8 +1363,6 @@ module tb_tree;
   cp_model_invalid_bank: cover property (@(posedge clk) cover_invalid_bank);
 
   // BUS HOST PROCESS
-  // Every process takes its random seed in the order of declaration, so the host comes last
-  // and the traffic above draws the same numbers with or without it.
   initial begin
     host_step = HOST_IDLE;
     forever begin
