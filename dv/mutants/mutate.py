@@ -41,14 +41,26 @@ def code_part(text):
     return text.split("//")[0].rstrip()
 
 
+def listed_rtl(root, path):
+    """RTL files of a file list, with the lists it includes by -f."""
+    files = []
+    with open(os.path.join(root, path)) as src:
+        for line in src:
+            word = line.strip()
+            if word.startswith("-f "):
+                files += listed_rtl(root, word[3:].strip())
+            elif word.startswith("rtl/"):
+                files.append(word)
+    return list(dict.fromkeys(files))
+
+
 def unit_tests(root):
     """Unit bench of every RTL file: the smallest bench whose tb.f lists it."""
     owner = {}
     benches = []
     for path in sorted(glob.glob(os.path.join(root, "dv/unit/*/tb.f"))):
         name = os.path.basename(os.path.dirname(path))
-        with open(path) as src:
-            files = [line.strip() for line in src if line.strip().startswith("rtl/")]
+        files = listed_rtl(root, os.path.relpath(path, root))
         benches.append((len(files), name, files))
     for _, name, files in sorted(benches):
         for f in files:
@@ -321,7 +333,9 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as src:
             existing = [line.rstrip("\n").split("\t") for line in src if not line.startswith(("#", "id\t"))]
+    # A line is drawn once: by its number, or by its text where it moved since its row was drawn
     used = {(row[1], int(row[2])) for row in existing}
+    used_text = {(row[1], row[5]) for row in existing}
     next_id = 1 + max((int(row[0][1:]) for row in existing), default=0)
     # Rows that left the table stay drawn, so a later draw never picks their lines again
     removed = os.path.join(os.path.dirname(args.table), "removed.tsv")
@@ -329,6 +343,7 @@ def main():
         with open(removed) as src:
             gone = [line.rstrip("\n").split("\t") for line in src if not line.startswith(("#", "id\t"))]
         used |= {(row[1], int(row[2])) for row in gone}
+        used_text |= {(row[1], row[5]) for row in gone}
         next_id = max(next_id, 1 + max((int(row[0][1:]) for row in gone), default=0))
     added = []
     for pick in sys.stdin:
@@ -336,10 +351,10 @@ def main():
             break
         path, number = pick.strip().rsplit(":", 1)
         number = int(number)
-        if (path, number) in used:
-            continue
         with open(os.path.join(root, path)) as src:
             text = src.read().split("\n")[number - 1]
+        if (path, number) in used or (path, text.strip()) in used_text:
+            continue
         operator, new = mutate(text, next_id + len(added), enum_lookup(root, path))
         if operator is None:
             continue

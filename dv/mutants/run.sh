@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its unit test there.
+# Applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its test there.
 # Usage: dv/mutants/run.sh [ID ...]   (run from the repository root; no IDs runs every row)
 # Results: killed, survived, no-build (the copy does not elaborate), line-gone, line-ambiguous
 # (the line moved and its text occurs more than once), timeout, or baseline-fails (the unit
@@ -43,7 +43,30 @@ with open(path, "w") as out:
 EOF
 }
 
-# Unit test of a copy; the exit status tells pass (0), fail, or time-out (124)
+# RTL and memory models of a test's file list, with the lists it includes by -f. A row's test is
+# a unit test (unit-NAME, dv/unit/NAME/tb.f) or a top-level test (top-NAME, dv/top/tb.f).
+test_sources() {
+  local unit=$1 list
+  case "$unit" in
+    unit-*) list=dv/unit/${unit#unit-}/tb.f ;;
+    top-*) list=dv/top/tb.f ;;
+    *) echo "no file list for test $unit" >&2; return 1 ;;
+  esac
+  python3 - "$list" <<'EOF'
+import sys
+def sources(path):
+    with open(path) as src:
+        for line in src:
+            word = line.strip()
+            if word.startswith("-f "):
+                yield from sources(word[3:].strip())
+            elif word.startswith(("rtl/", "dv/models/")):
+                yield word
+print("\n".join(dict.fromkeys(sources(sys.argv[1]))))
+EOF
+}
+
+# Unit or top-level test of a copy; the exit status tells pass (0), fail, or time-out (124)
 run_unit() {
   local dest=$1 unit=$2 log=$3
   timeout "$LIMIT" make -C "$dest" "$unit" BUILD=build >"$log" 2>&1
@@ -69,7 +92,6 @@ one_mutant() {
   local start=$SECONDS
   rm -f "$dest/result"
   copy_tree "$dest/tree"
-  local name=${unit#unit-}
   local applied=0
   apply_row "$file" "$line" "$old" "$new" "$dest/tree" || applied=$?
   if [ $applied -eq 3 ]; then
@@ -79,7 +101,7 @@ one_mutant() {
   elif [ "$(cut -d' ' -f1 "$WORK/baseline_$unit/result")" != pass ]; then
     result=baseline-fails
   # The memory macro models in dv/models/ stand in for the macros, as they do in lint
-  elif ! (cd "$dest/tree" && slang -q $(grep -e '^rtl/' -e '^dv/models/' "dv/unit/$name/tb.f")) >"$dest/build.log" 2>&1; then
+  elif ! (cd "$dest/tree" && slang -q $(test_sources "$unit")) >"$dest/build.log" 2>&1; then
     result=no-build
   else
     local status=0
@@ -95,7 +117,7 @@ one_mutant() {
   printf '%s\t%s\t%s\t%s\t%d\n' "$id" "$file" "$unit" "$result" $((SECONDS - start)) >"$dest/result"
 }
 
-export -f copy_tree apply_row run_unit baseline one_mutant
+export -f copy_tree apply_row test_sources run_unit baseline one_mutant
 export WORK ROOT LIMIT
 
 # ROWS TO RUN
