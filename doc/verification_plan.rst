@@ -605,6 +605,64 @@ proved equivalent in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-proo
   copies differ only at cluster_stages 5, which the copy refuses at elaboration, and a build
   error is no kill.
 
+Release 1.4 removes rows m34, m66 and m72, whose lines left the model store with the
+triplicated copies, to ``dv/mutants/removed.tsv``, and moves rows m04, m60, m61, m63, m70 and
+m100 to m102 to their new lines in the register file, the swap unit and the store. Rows m113
+to m128 lie on the lines that the release added or changed. Twelve were drawn with
+``dv/mutants/draw.sh -s e3a0a5b`` on the store, its copies and scrubber, the swap unit, the
+register file and the top level, six in control logic and six in the datapath, and two more,
+one of each, on the register file and the swap unit alone, so that the draw reaches the units
+beside the store. All fourteen fell on the store and the register file. Row m119 does not
+build ('0 cannot be assigned to the unpacked array of section words), and the line of m116
+changed when each copy began to register the write it takes, so both left the table, and m127
+and m128 were drawn in their places. Of the fourteen rows the draw labels seven control logic.
+By what the lines do, m120 (the reset value of the event register), m122 and m127 (the
+scrubber's visit), m124 (the engines' bank select) and m126 (the answer select) are control as
+well, so only m121 and m123 (working points and class bits of a copy) are datapath.
+
+The draw names the smallest unit bench that lists a file, and now reads the lists a bench
+includes with ``-f``, so the lines of ``rtl/mzg_top.sv``, which only the regmap bench lists,
+can be drawn. The changed lines of the top level are a declaration and two port connections,
+which no operator of the list changes, so none was drawn there. The rows on the store, its
+copies and the scrubber run against the top-level test that reads what the line drives, and
+``dv/mutants/run.sh`` now takes a top-level test in a row (``top-NAME``). Row m128 runs
+against ``unit-tree``, which writes the shadow during a check and while a swap is pending.
+The register file's rows run against ``unit-regfile``.
+
+All fourteen rows are killed:
+
+- m113 (state and word injections told apart the wrong way round) by ``top-tmr_refused``,
+  where refused injections were answered without PSLVERR,
+- m114 (a write of MODEL_SCRUB_COUNT no longer clears it), m122 (no visit) and m127 (no
+  group select) by ``top-tmr_field_short``, through MODEL_SCRUB_COUNT and MODEL_SCRUB_LAST,
+- m115 (the sealed bit never kept), m121 (working points held at zero) and m123 (class bits
+  cleared in every cycle) by ``top-tmr_field_short``, whose seal check fails on the loaded
+  shadow,
+- m124 (the engines always on bank 0) by ``top-tmr_field_short``, through the frames,
+- m117 (every state correction recorded as code 0) by ``top-tmr_state_upsets``, through
+  MODEL_SCRUB_LAST,
+- m118 (a write or a check no longer unseals the shadow) by ``top-tmr_sealed_shadow``, which
+  reads the status of a sealed shadow while it is checked again,
+- m120 (the event register reset to 1) by ``top-tmr_reset_pass``, which reads STATUS bits 17
+  and 16 set after the reset,
+- m128 (the shadow left open during a check) by ``unit-tree``, which expects the shadow
+  locked and a shadow write refused while the check runs,
+- m125 (a window's error dropped) by ``unit-regfile``, through the register file's own
+  assertion on the error it forwards, and m126 (the counters' answer never taken) by the
+  bench's watchdog on the hanging transfer.
+
+The cluster, pileup and tree benches now draw their stimulus from generators of their own,
+so the 23 rows that run against them were run again. They gave the same verdicts as before:
+19 killed, m17, m106 and m112 surviving as proved and m63 as waived.
+
+One run of ``make mutants`` over the whole table of 83 rows (``MUTANT_JOBS=2``) took 24
+minutes and gave 74 killed, 8 proved equivalent and m63 waived. The baselines of its 19
+tests took the first 12 minutes. The five top-level baselines took 87 to 247 s each, and the
+unit baselines 44 s at most, so most of the run now goes to the top-level tests of the new
+rows. ``make mutant-proofs`` was not run again. None of the units its proofs
+read changed in this release, and the register file still takes a window's error flag only
+with its ready, as the proof of m106 assumes (read in its RTL).
+
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
