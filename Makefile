@@ -9,7 +9,7 @@ include tools/tools.mk
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 UNIT_TESTS := link_rx aligner calib cluster feature recip energy_sums tree sorter framer regfile ram_sp reset_sync \
-              regmap monitor jet pileup
+              regmap monitor jet pileup model_store
 
 # Top-level tests: dv/top/tb.f, top module tb_top, test chosen by +TEST=NAME
 TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames faults_mix slip_before_marker \
@@ -58,6 +58,10 @@ VL_TOP_OPT     := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The tree bench spent most of its CPU time in the run, in the four engines' logic. At -O1 its
 # run took a fifth of the time at -O0, for about 30 s more of compilation.
 VL_OPT_tree    := $(VL_TOP_OPT)
+# The model store bench spends its run in the store's three copies. Built both ways side by side,
+# its run took 13 s of CPU at -O1 and 66 s at -O0, for 18 s more of compilation (make
+# vl-unit-model_store).
+VL_OPT_model_store := $(VL_TOP_OPT)
 # Benches of the whole block, and the feature bench with its four lanes, compile each unit once
 # (dv/mzg_top.vlt)
 VL_BLOCK_CONFIG := dv/mzg_top.vlt
@@ -128,7 +132,8 @@ elab-%:
 # whose builds take longest, and a lock keeps the tests that need it waiting until it is done.
 # Coverage only merges the data of the Verilator runs, so it starts after every other test.
 # The three unit builds and the five simulator tests named first took longest in a timed run.
-LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster)
+# The model store bench, added later, starts with those builds, because its own takes over a minute.
+LONG_BUILDS = $(filter $(TEST_TARGETS),vl-unit-regmap vl-unit-tree vl-unit-cluster vl-unit-model_store)
 LONG_TESTS  = $(filter $(TEST_TARGETS),top-ens_swap top-ens_joint_entry top-ens_resync top-latency top-mon_play)
 TEST_ORDER  = vl-top-build $(LONG_BUILDS) $(filter-out $(LONG_BUILDS),$(filter vl-unit-%,$(TEST_TARGETS))) \
               $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(filter top-%,$(TEST_TARGETS))) \
