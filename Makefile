@@ -195,8 +195,9 @@ LOW_PRIORITY ?=
 formal:
 	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) $(LOW_PRIORITY) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
 
-# The aligner is checked to a bound only, because its k-induction does not close yet
-FORMAL_CHECK_aligner := bmc
+# The aligner is checked to a bound only, because its k-induction does not close yet. Its reach
+# task fails the target when the assumptions cannot all be met to that bound.
+FORMAL_TASKS_aligner := bmc reach
 
 # The crossing proof has a task for each ensemble's properties, one for the joint swap and a
 # bounded check of the two lists, run side by side. Its cover tasks (cover, cover_ensemble1, cover_joint) stay out of this

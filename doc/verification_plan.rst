@@ -351,6 +351,22 @@ which takes the first crossing through its word 8 at every ALIGN_DEPTH with the 
 offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
 its wrapper.
 
+A bounded check proves nothing past the step at which its assumptions stop being met, and
+abc bmc3 does not report that. ``make formal-aligner`` therefore runs a reach task beside the
+bmc task, on the same engine and bound. The reach task keeps every assumption, drops every
+property and asserts that step 22 is never reached, and it must fail at step 22. If no trace
+meets the assumptions through step 22, the task passes and the target fails. The cover task
+cannot stand in for it, because its last cover is reached at step 16. In one run of ``make
+formal-aligner`` on a shared machine the bmc task took 45 s of CPU, the reach task 3 s and the
+cover task 6 s, and the target took 51 s of wall clock and 56 s of CPU, against 33 s and 42 s
+before the reach task was added.
+
+Two rows of the planted table show the reach task at work. Each adds to a copy of the aligner
+wrapper an assumption that no trace meets, ``reach_unmet_in_reset`` from reset and
+``reach_unmet_in_last_step`` only in step 22. Run through ``make formal-aligner`` on a copy of
+the tree, the first left the bmc task passing with nothing checked and failed the target on
+the reach and cover tasks. The second failed the target on the reach task alone.
+
 The aligner proof takes the receiver's side as given: a locked lane writes word j
 rx_stages - 1 cycles after link word j (two with three receiver stages), gives its verdict
 rx_stages cycles after word 8, and drops its frames at a re-timing. The receiver itself is
@@ -396,8 +412,9 @@ writes meet a full entry. The bench fails when a property has no event to check.
 of 60,000 cycles took 2.5 s and checked 6,310 selections and 8,157 answers.
 
 ``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
-RTL file and expects the proof to fail on a named assertion. The rows are deliberate test
-bugs and never part of the product. A row may name a proof task after its unit. The rows
+RTL file or proof wrapper and expects the proof to fail on a named assertion, or a reach task
+to pass. The rows are deliberate test bugs and never part of the product. A row may name a
+proof task after its unit. The rows
 named ``crossing:prove_ensemble1`` run a task that asserts only ensemble 1's properties, so
 they show that ensemble 1's checks catch a fault in the engine module both ensembles use.
 

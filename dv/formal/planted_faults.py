@@ -26,7 +26,7 @@ def main():
         rows.append(fields)
 
     results = []
-    for fault_id, unit_task, rtl_file, original, replacement in rows:
+    for fault_id, unit_task, fault_file, original, replacement in rows:
         if only and fault_id not in only:
             continue
         # A unit may name its proof task after a colon, for example crossing:prove_ensemble1
@@ -34,19 +34,30 @@ def main():
         work = build / fault_id
         fault_dir = work / "fault"
         fault_dir.mkdir(parents=True, exist_ok=True)
-        text = strip_assertions.strip(pathlib.Path(rtl_file).read_text(), rtl_file)
+        # An RTL file is read without its assertions, a proof harness as it is
+        in_rtl = fault_file.startswith("rtl/")
+        text = pathlib.Path(fault_file).read_text()
+        if in_rtl:
+            text = strip_assertions.strip(text, fault_file)
         if text.count(original) != 1:
             results.append((fault_id, "not applied", "original text not found exactly once"))
             continue
-        name = pathlib.Path(rtl_file).name
+        name = pathlib.Path(fault_file).name
         copy = fault_dir / name
         copy.write_text(text.replace(original, replacement))
 
         stock_sby = pathlib.Path(f"dv/formal/{unit}/{unit}.sby")
-        if name not in prepare.stripped_names(stock_sby.read_text()):
+        stock_text = stock_sby.read_text()
+        if in_rtl and name not in prepare.stripped_names(stock_text):
             results.append((fault_id, "not applied", f"{name} is not read by {unit}.sby"))
             continue
-        sby_file = prepare.prepare(stock_sby, work, {name: copy})
+        if not in_rtl and not re.search(r"^" + re.escape(fault_file) + r"\s*$", stock_text, re.M):
+            results.append((fault_id, "not applied", f"{fault_file} is not read by {unit}.sby"))
+            continue
+        sby_file = prepare.prepare(stock_sby, work, {name: copy} if in_rtl else {})
+        if not in_rtl:
+            sby_file.write_text(re.sub(r"^" + re.escape(fault_file) + r"\s*$", str(copy),
+                                       sby_file.read_text(), flags=re.M))
         # The verdict needs no waveform, and the crossing proof wrote its induction trace for
         # more than 15 minutes after the failure was known, so traces stay off. An abc engine
         # names the failed assertion only from a replayed trace, so those proofs keep the trace
@@ -67,7 +78,12 @@ def main():
         if not proofs:
             results.append((fault_id, "not applied", f"no proof task {task} in {unit}.sby"))
             continue
-        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proofs[0].split()[0]]
+        proof = proofs[0].split()[0]
+        # A task that expects a failure, such as a reach check of a bound, catches the bug by
+        # passing: its assumptions could not be met to the last step
+        expects_fail = re.search(r"^(" + re.escape(proof) + r":\s*)?expect\s+fail\s*$",
+                                 sby_file.read_text(), re.M)
+        command = ["sby", "-f", "-d", str(work / "run"), str(sby_file), proof]
         # The proof runs in a session of its own, so a time-out also stops its solver processes
         run = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
                                start_new_session=True)
@@ -83,7 +99,14 @@ def main():
         done = re.search(r"DONE \((\w+)", log)
         status = done.group(1) if done else "no status"
         failed = sorted(set(re.findall(r"failed assertion \S+ at (\S+)", log)))
-        if status in ("FAIL", "UNKNOWN") and failed:
+        if expects_fail:
+            if status == "PASS":
+                results.append((fault_id, "caught", "PASS: the bound is not reached"))
+            elif status == "FAIL" and failed:
+                results.append((fault_id, "missed", "bound reached: " + ", ".join(failed[:3])))
+            else:
+                results.append((fault_id, "error", status))
+        elif status in ("FAIL", "UNKNOWN") and failed:
             results.append((fault_id, "caught", f"{status}: " + ", ".join(failed[:3])))
         elif status == "PASS":
             results.append((fault_id, "missed", "proof passed"))

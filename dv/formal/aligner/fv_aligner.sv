@@ -394,4 +394,21 @@ module fv_aligner
     end
   end
 
+`ifdef REACH_STEP
+  // BOUND
+  // A bounded check passes without checking anything past the step where its assumptions stop
+  // being met. The reach task keeps this assertion alone and must see it fail at its last step.
+  logic [4:0] steps_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (steps_q != '1) begin
+      steps_q <= steps_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    bound_reached : assert (steps_q != 5'(`REACH_STEP));
+  end
+`endif
+
 endmodule
