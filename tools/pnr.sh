@@ -54,7 +54,8 @@ unrouted = re.findall(r"^unrouted_nets (\d+)$", text, re.M)
 cells = re.findall(r"^cells (\d+) area_um2 (\S+)$", text, re.M)
 arrival = re.findall(r"^output_arrival ports (\d+) timed (\d+) budget_ps (\S+) worst_ps (\S+) late_ports (\d+) worst_port (\S+)$",
                      text, re.M)
-if len(corners) != 2 or len(unrouted) != 1 or len(cells) != 1 or len(arrival) != 1:
+copies = re.findall(r"^copy_distance (none|pitch_um (\S+) triples (\d+) incomplete (\d+) min_um (\S+) bit (\S+))$", text, re.M)
+if len(corners) != 2 or len(unrouted) != 1 or len(cells) != 1 or len(arrival) != 1 or len(copies) != 1:
     print(f"FAIL {unit} corner report incomplete")
     sys.exit(0)
 ports, timed, budget, worst, late, worst_port = arrival[0]
@@ -66,7 +67,13 @@ for name, setup, hold in corners:
     line += f" {name}_setup_ps {setup} {name}_hold_ps {hold}"
     ok = ok and float(setup) >= 0 and float(hold) >= 0
 line += f" out_arrival_ps {worst} budget_ps {budget} late_outputs {late} of {timed}/{ports} worst_output {worst_port}"
-line += f" drc {drc} unrouted {unrouted[0]} antenna_nets {antenna} layout_seconds {seconds}"
+line += f" drc {drc} unrouted {unrouted[0]} antenna_nets {antenna}"
+# A unit with copy arrays fails below the copy pitch, and on any bit without all three copies
+if copies[0][0] != "none":
+    pitch, triples, incomplete, least, bit = copies[0][1:]
+    ok = ok and int(triples) > 0 and int(incomplete) == 0 and float(least) >= float(pitch)
+    line += f" copy_distance_um {least} pitch_um {pitch} triples {triples} incomplete {incomplete} closest {bit}"
+line += f" layout_seconds {seconds}"
 print(("PASS " if ok else "FAIL ") + line)
 PY
 cat "$build/summary.txt"

@@ -1,5 +1,5 @@
 # gatesyn script: synthesis of one top with its timing reports, for make synth.
-# Words: TOP FILE_LIST SDC NETLIST THREADS LIBERTY..
+# Words: TOP FILE_LIST SDC NETLIST THREADS LIBERTY..; SYNTH_THROUGH may list pin patterns.
 lassign $argv top file_list sdc netlist threads
 set libs [lrange $argv 5 end]
 if {[llength $libs] == 0} {
@@ -12,15 +12,25 @@ foreach lib $libs {
 }
 
 # FILE LIST
-set sources [list]
-set list_file [open $file_list]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "//*" $line] && ![string match "#*" $line]} {
-    lappend sources $line
+# A line "-f LIST" reads another list, as the layout's list of stand-ins does
+proc read_file_list {file_list} {
+  set sources [list]
+  set list_file [open $file_list]
+  foreach line [split [read $list_file] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[read_file_list [string trim [string range $line 3 end]]]
+    } else {
+      lappend sources $line
+    }
   }
+  close $list_file
+  return $sources
 }
-close $list_file
+set sources [read_file_list $file_list]
 set_design_rules -same_polarity
 # Modules named in SYNTH_KEEP keep the ports of the text and are built once for all their instances
 if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
@@ -46,3 +56,15 @@ puts "=== worst paths"
 report_checks -path_count 12
 puts "=== worst slack"
 report_worst_slack -max
+puts "=== cells by module"
+report_cell_usage
+
+# Paths through named pins, such as the model outputs of a store into the engines. A pattern that
+# names no pin prints no endpoint, which the make target takes as a failure.
+if {[info exists ::env(SYNTH_THROUGH)]} {
+  foreach pins $::env(SYNTH_THROUGH) {
+    puts "=== paths through $pins"
+    report_checks -through $pins -path_count 20 -format end
+    report_checks -through $pins
+  }
+}

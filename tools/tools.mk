@@ -118,3 +118,11 @@ endef
 define eq_run
 GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SLOW_LIBS="$(ASAP7_SLOW_LIBS)" UNIT_FILES=$(PNR_F) bash tools/eq.sh $(1) $(2)
 endef
+
+# $(1) log of synth_report_run; every pattern of SYNTH_THROUGH must have reported an endpoint
+define synth_through_check
+awk '/^=== paths through /{ if (open && !seen) { print "synth: no path through " pins; bad = 1 } open = 1; seen = 0; pins = $$4; next } \
+     /^=== /{ if (open && !seen) { print "synth: no path through " pins; bad = 1 } open = 0 } \
+     open && /^Endpoint /{ seen = 1 } \
+     END { if (open && !seen) { print "synth: no path through " pins; bad = 1 } exit bad }' $(1)
+endef
