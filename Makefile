@@ -310,9 +310,28 @@ mutant-proofs:
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
 
+# Flop count of the model store. Every image bit (32,232 a bank, two banks) and each of the 29 store
+# state bits has three copies, matched by name below the copy instances, so a store holds
+# 3 x 64,493 flops and its untriplicated rest. The reduced stand-in keeps 8 of 32 trees, 8,112 image
+# bits a bank. The count fails when a bit lost a copy.
+SYNTH_COPY_PATTERNS ?= 'g_copy\[(?P<copy>[0-2])\]\.u_copy\.'
+SYNTH_COPY_MODULE_$(TOP) := mzg_model_store
+SYNTH_COPY_BITS_$(TOP) := 64493
+SYNTH_COPY_BITS_mzg_model_store := 64493
+SYNTH_COPY_BITS_mzg_model_store_reduced := 16253
+
+# Paths through the model outputs of both stores into the tree engines, and through the window response
+SYNTH_THROUGH_PINS := node_feature_o* node_threshold_o* leaf_o* wp_o* tree_class_o* wp_select_o* rbus_rsp_o*
+SYNTH_THROUGH_$(TOP) ?= $(foreach e,0 1,$(addprefix g_ensemble[$(e)].u_model_store/,$(SYNTH_THROUGH_PINS)))
+SYNTH_THROUGH_mzg_model_store ?= $(SYNTH_THROUGH_PINS)
+
 synth-%:
 	@mkdir -p $(BUILD)/synth
-	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
+	set -o pipefail; SYNTH_THROUGH='$(SYNTH_THROUGH_$*)' $(call synth_report_run,$(if $(filter %_reduced,$*),$(PNR_F),$(RTL_F)),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
+	$(if $(SYNTH_THROUGH_$*),$(call synth_through_check,$(BUILD)/synth/$*.log))
+	$(if $(SYNTH_COPY_BITS_$*),set -o pipefail; python3 syn/flop_count.py --netlist $(BUILD)/synth/$*.v \
+	  --module $(or $(SYNTH_COPY_MODULE_$*),$*) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) \
+	  $(addprefix --copy ,$(SYNTH_COPY_PATTERNS)) --bits $(SYNTH_COPY_BITS_$*) 2>&1 | tee -a $(BUILD)/synth/$*.log)
 
 # Paths of the whole-block estimate into named endpoints, with and without wires (outside CI), and the
 # same paths in a unit's layout. The first endpoints are those of the known issue on the whole-block

@@ -67,3 +67,6 @@ foreach inst [[ord::get_db_block] getInsts] {
   set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
 }
 puts [format "cells %d area_um2 %.2f" $cells $area]
+
+# COPY DISTANCE
+source [file join [file dirname [file normalize [info script]]] copy_distance.tcl]
