@@ -63,10 +63,17 @@ ifeq ($(DESIGN_NAME),mzg_tree_engine)
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -outputs
 endif
-ifneq ($(filter $(DESIGN_NAME),mzg_model_store_reduced mzg_tree_engine_reduced),)
+ifeq ($(DESIGN_NAME),mzg_tree_engine_reduced)
   export CORE_UTILIZATION =
   export DIE_AREA  = 0 0 300 300
   export CORE_AREA = 2 2 298 298
+endif
+# The triplicated reduced store synthesizes to about 337,000 cells in 43,400 um2, half of the
+# 300 um die that the single copy had, so it takes 400 um, about 28%.
+ifeq ($(DESIGN_NAME),mzg_model_store_reduced)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 400 400
+  export CORE_AREA = 2 2 398 398
 endif
 # The register file is among these: its 1,586 ports need two more pin places than every second
 # track of its die offers.

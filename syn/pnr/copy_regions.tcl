@@ -1,7 +1,9 @@
-# Fence regions of the store's three copy arrays, sourced after the floorplan (POST_FLOORPLAN_TCL).
+# Regions of the store's three copy arrays, sourced after the floorplan (POST_FLOORPLAN_TCL).
 # Each copy gets COPY_STRIPES full-height stripes, in the order copy 0, 1, 2, 0, 1, 2 across the
-# core. The gaps between stripes are at least COPY_PITCH_UM wide and hold the vote, the scrubber
-# and the rest of the store, so two copies of one bit always sit at least a gap apart.
+# core, and the gaps between stripes are at least COPY_PITCH_UM wide. The regions are inclusive:
+# a copy's cells must stay in its stripes, and other cells may sit there too. Synthesis names
+# only the copies' flops after their instance, so the next-value logic of a copy is free to sit
+# beside its flops instead of in the gaps.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set pitch_um $::env(COPY_PITCH_UM)
@@ -55,7 +57,7 @@ set gap [expr {int(floor($gap_um * $dbu / $site_width)) * $site_width}]
 # REGIONS
 foreach copy {0 1 2} {
   set region [odb::dbRegion_create $block "copy_$copy"]
-  $region setRegionType EXCLUSIVE
+  $region setRegionType INCLUSIVE
   dict set regions $copy $region
 }
 for {set index 0} {$index < $stripe_count} {incr index} {
