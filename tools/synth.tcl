@@ -1,5 +1,6 @@
 # gatesyn script: synthesis of one top with its timing reports, for make synth.
-# Words: TOP FILE_LIST SDC NETLIST THREADS LIBERTY..; SYNTH_THROUGH may list pin patterns.
+# Words: TOP FILE_LIST SDC NETLIST THREADS LIBERTY..; SYNTH_THROUGH may list pin patterns, SYNTH_CACHE
+# names a build cache.
 lassign $argv top file_list sdc netlist threads
 set libs [lrange $argv 5 end]
 if {[llength $libs] == 0} {
@@ -32,6 +33,10 @@ proc read_file_list {file_list} {
 }
 set sources [read_file_list $file_list]
 set_design_rules -same_polarity
+if {[info exists ::env(SYNTH_CACHE)] && $::env(SYNTH_CACHE) ne ""} {
+  file mkdir $::env(SYNTH_CACHE)
+  set_build_cache $::env(SYNTH_CACHE)
+}
 # Modules named in SYNTH_KEEP keep the ports of the text and are built once for all their instances
 if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
   set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)

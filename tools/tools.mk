@@ -46,9 +46,13 @@ ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 # In the whole block the eight tree engines and the two model stores stay modules, each built once for
 # all its instances, because the flat build of release 1.1 was stopped twice by the kernel for memory
 # on a shared machine.
-SYNTH_KEEP_TOP ?= mzg_tree_engine mzg_model_store
+# The store's copy arrays stay modules too: each is built once for its three instances, and nothing
+# passes their ports, so no copy can be merged with another.
+SYNTH_KEEP_TOP ?= mzg_tree_engine mzg_model_store mzg_model_copy
+# Each kept module's build is cached beside the netlist, so a run stopped by the kernel for memory
+# takes the modules it had finished when make is run again. The installed build has no checkpoints.
 define synth_report_run
-SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
+SYNTH_CACHE=$(dir $(4))cache SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
 endef
 
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) endpoint pins; paths into those pins with and
