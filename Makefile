@@ -314,7 +314,7 @@ synth: synth-$(TOP)
 # state bits has three copies, matched by name below the copy instances, so a store holds
 # 3 x 64,493 flops and its untriplicated rest. The reduced stand-in keeps 8 of 32 trees, 8,112 image
 # bits a bank. The count fails when a bit lost a copy.
-SYNTH_COPY_PATTERNS ?= 'g_copy\[(?P<copy>[0-2])\]\.u_copy\.'
+SYNTH_COPY_PATTERNS ?= 'g_copy\[(?P<copy>[0-2])\]\.u_copy[./]'
 SYNTH_COPY_MODULE_$(TOP) := mzg_model_store
 SYNTH_COPY_BITS_$(TOP) := 64493
 SYNTH_COPY_BITS_mzg_model_store := 64493
