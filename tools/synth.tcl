@@ -64,12 +64,12 @@ report_worst_slack -max
 puts "=== cells by module"
 report_cell_usage
 
-# Paths through named pins, such as the model outputs of a store into the engines. A pattern that
-# names no pin prints no endpoint, which the make target takes as a failure.
+# Paths through named pins, such as the model outputs of a store into the engines. Each word of
+# SYNTH_THROUGH is one report, its patterns joined by commas, and gives the four worst endpoints in
+# full. A report that names no pin prints no endpoint, which the make target takes as a failure.
 if {[info exists ::env(SYNTH_THROUGH)]} {
   foreach pins $::env(SYNTH_THROUGH) {
     puts "=== paths through $pins"
-    report_checks -through $pins -path_count 20 -format end
-    report_checks -through $pins
+    report_checks -through [split $pins ","] -path_count 4
   }
 }
