@@ -321,10 +321,13 @@ SYNTH_COPY_BITS_$(TOP) := 64493
 SYNTH_COPY_BITS_mzg_model_store := 64493
 SYNTH_COPY_BITS_mzg_model_store_reduced := 16253
 
-# Paths through the model outputs of both stores into the tree engines, and through the window response
-SYNTH_THROUGH_PINS := node_feature_o* node_threshold_o* leaf_o* wp_o* tree_class_o* wp_select_o* rbus_rsp_o*
-SYNTH_THROUGH_$(TOP) ?= $(foreach e,0 1,$(addprefix g_ensemble[$(e)].u_model_store/,$(SYNTH_THROUGH_PINS)))
-SYNTH_THROUGH_mzg_model_store ?= $(SYNTH_THROUGH_PINS)
+# Paths through the model outputs of each store into the tree engines, one report a store, and through
+# its window response
+comma := ,
+SYNTH_MODEL_PINS := node_feature_o* node_threshold_o* leaf_o* wp_o* tree_class_o* wp_select_o*
+SYNTH_THROUGH_$(TOP) ?= $(foreach e,0 1,$(subst $() ,$(comma),$(addprefix g_ensemble[$(e)].u_model_store/,$(SYNTH_MODEL_PINS))) \
+                        g_ensemble[$(e)].u_model_store/rbus_rsp_o*)
+SYNTH_THROUGH_mzg_model_store ?= $(subst $() ,$(comma),$(SYNTH_MODEL_PINS)) rbus_rsp_o*
 
 synth-%:
 	@mkdir -p $(BUILD)/synth
@@ -391,9 +394,11 @@ pnr-eq-%:
 # The whole-block netlist of make synth runs top-level tests, with every register starting unknown.
 # The reset test checks the control outputs after reset but writes no pileup register, so
 # pu_random also runs: it writes the ring offsets, bin edges, tower threshold and ring mask, and
-# the outputs then carry the subtraction, the estimate and the bin of non-zero settings. The
-# tests run one after the other, because one netlist run takes over 7 GB.
-NETLIST_TESTS ?= reset pu_random
+# the outputs then carry the subtraction, the estimate and the bin of non-zero settings.
+# tmr_field_short injects upsets into single copies of the model words of both stores and reads
+# the correction count and last record, so the netlist's copies, vote and scrubber are compared.
+# The tests run one after the other, because one netlist run takes over 7 GB.
+NETLIST_TESTS ?= reset pu_random tmr_field_short
 
 netlist-sim:
 	for test in $(NETLIST_TESTS); do $(MAKE) --no-print-directory netlist-sim-$$test || exit 1; done
