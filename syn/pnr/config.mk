@@ -69,11 +69,13 @@ ifeq ($(DESIGN_NAME),mzg_tree_engine_reduced)
   export CORE_AREA = 2 2 298 298
 endif
 # The triplicated reduced store synthesizes to about 337,000 cells in 43,400 um2, half of the
-# 300 um die that the single copy had, so it takes 400 um, about 28%.
+# 300 um die that the single copy had. On a 400 um die with four stripes a copy filled to 60%,
+# global routing was still about 150,000 tracks short after 15 rounds, so the die is 450 um
+# (about 22%) and the stripes are narrower, more of them and less full (COPY_REGION_FILL below).
 ifeq ($(DESIGN_NAME),mzg_model_store_reduced)
   export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 400 400
-  export CORE_AREA = 2 2 398 398
+  export DIE_AREA  = 0 0 450 450
+  export CORE_AREA = 2 2 448 448
 endif
 # The register file is among these: its 1,586 ports need two more pin places than every second
 # track of its die offers.
@@ -123,8 +125,8 @@ endif
 ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
   export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))copy_regions.tcl
   export COPY_PITCH_UM      = 10
-  export COPY_STRIPES       = 4
-  export COPY_REGION_FILL   = 0.6
+  export COPY_STRIPES       = 8
+  export COPY_REGION_FILL   = 0.3
   export COPY_SCOPE         = g_copy
   export COPY_INSTANCE      = u_copy
 endif
