@@ -312,9 +312,10 @@ mutant-proofs:
 synth: synth-$(TOP)
 
 # Flop count of the model store. Every image bit (32,232 a bank, two banks) and each of the 29 store
-# state bits has three copies, matched by name below the copy instances, so a store holds
-# 3 x 64,493 flops and its untriplicated rest. The reduced stand-in keeps 8 of 32 trees, 8,112 image
-# bits a bank. The count fails when a bit lost a copy.
+# state bits has three copies, matched by name below the copy instances, so a store holds at least
+# 3 x 64,493 flops in its copies (each copy also registers its own write and injection) and its
+# untriplicated rest. The reduced stand-in keeps 8 of 32 trees, 8,112 image bits a bank. The count
+# fails when a bit lost a copy or fewer bits than these have all three.
 SYNTH_COPY_PATTERNS ?= 'g_copy\[(?P<copy>[0-2])\]\.u_copy[./]'
 SYNTH_COPY_MODULE_$(TOP) := mzg_model_store
 SYNTH_COPY_BITS_$(TOP) := 64493
