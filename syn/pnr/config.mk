@@ -63,10 +63,19 @@ ifeq ($(DESIGN_NAME),mzg_tree_engine)
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -outputs
 endif
-ifneq ($(filter $(DESIGN_NAME),mzg_model_store_reduced mzg_tree_engine_reduced),)
+ifeq ($(DESIGN_NAME),mzg_tree_engine_reduced)
   export CORE_UTILIZATION =
   export DIE_AREA  = 0 0 300 300
   export CORE_AREA = 2 2 298 298
+endif
+# The triplicated reduced store synthesizes to about 337,000 cells in 43,400 um2, half of the
+# 300 um die that the single copy had. On a 400 um die with four stripes a copy filled to 60%,
+# global routing was still about 150,000 tracks short after 15 rounds, so the die is 450 um
+# (about 22%) and the stripes are narrower, more of them and less full (COPY_REGION_FILL below).
+ifeq ($(DESIGN_NAME),mzg_model_store_reduced)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 450 450
+  export CORE_AREA = 2 2 448 448
 endif
 # The register file is among these: its 1,586 ports need two more pin places than every second
 # track of its die offers.
@@ -103,4 +112,21 @@ ifeq ($(DESIGN_NAME),mzg_model_store)
   export IO_PLACER_H       = M4 M6
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -inputs
+endif
+
+# COPY REGIONS
+# The three copy arrays of a model store sit in fence regions of their own, made after the
+# floorplan by copy_regions.tcl: COPY_STRIPES full-height stripes a copy, interleaved 0, 1, 2 across
+# the core, with the vote and the rest of the store in the gaps. COPY_PITCH_UM is the least gap and
+# so the least distance between two copies of one bit, which the corner report measures and the
+# summary fails below. One particle upsets cells within a few micrometres of its track, about ten
+# rows of 0.27 um, and 10 um keeps the copies of a bit well clear of that while the vote's wires
+# stay within the stripes' own width. COPY_REGION_FILL is the share of a stripe that its copy fills.
+ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
+  export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))copy_regions.tcl
+  export COPY_PITCH_UM      = 10
+  export COPY_STRIPES       = 8
+  export COPY_REGION_FILL   = 0.3
+  export COPY_SCOPE         = g_copy
+  export COPY_INSTANCE      = u_copy
 endif
