@@ -480,9 +480,9 @@ Each copy registers its own write request. The three sets are equal and carry ke
 a single set would drive every word of all three copies and would be one point where an upset
 reaches all of them. The injection path is the only difference between the copies' next-state
 logic, and it is enough to keep synthesis from merging the copies. The reduced store
-synthesized alone has 16,253 image and state flops in each copy, exactly three times the
-triplicated bits of the 8-tree stand-in (``make synth-mzg_model_store_reduced`` with
-``RTL_F`` set to a list of the package, the three store files and the stand-in).
+synthesized alone has 16,253 image and state flops in each copy, exactly the triplicated bits
+of the 8-tree stand-in (``make synth-mzg_model_store_reduced`` with ``RTL_F`` set to a list
+of the package, the three store files and the stand-in).
 
 The state is corrected in every cycle: all three copies load ``state_next``, so a copy upset
 in cycle t agrees with the others again from t+2. The store asserts that the voted state
@@ -567,21 +567,25 @@ word, computed at elaboration from the loop form. The loop form synthesized into
 the 32 steps, which decided the slack of the check result and of the sealed flag's copies.
 The store asserts in simulation that both forms agree on every scanned word.
 
-Synthesized alone at 8 trees (``make synth-mzg_model_store_reduced`` with the file list
-above), the store has 51,198 registers and 347,081 cells, against 18,117 and 66,787 for the
-release 1.3 store, and no endpoint misses the clock on the ideal-clock figures. The latest
-path of the layout estimate is the injection address into a copy's leaf flops. The model
-outputs and ``rbus_rsp_o`` leave 655 ps and 732 ps of their 833 ps budget on the same
-figures.
+Synthesized alone at 8 trees (``make synth-paths-mzg_model_store_reduced`` with ``RTL_F`` as
+above and the ports below as ``SYNTH_PATHS_mzg_model_store_reduced``), the store has 51,255
+registers and 328,037 cells, against 18,117 and 66,787 for the release 1.3 store
+synthesized the same way. The worst slack by ideal clocks is +116 ps, and the least slack of
+the layout estimate is 53 ps, from a copy's write address register into that copy's node
+flops. Of the 833 ps output budget, ``rbus_rsp_o`` leaves 732 ps, ``node_threshold_o``
+674 ps, ``leaf_o`` 652 ps and ``bank_sel_o`` 677 ps unused on the estimate's wires. The
+full store has four times the image and was not synthesized alone.
 
 Simulation
 ~~~~~~~~~~
 
 Both stores run in every top-level test, so the copies are written for a simulator that
 does little work in a quiet cycle. Each copy computes its next image as a copy of the
-current one and changes only the words its write, visit or injection names, the group
+current one and changes only the groups its write, visit or injection names, the group
 compare walks only the selected group, and the read mux steps load only while a read is in
-them. The vote of the whole image is the one full-size computation left in a cycle.
+them. A clocked form that assigned only the named words ran an idle store faster in the
+simulator, but synthesized to 400,520 cells at 8 trees with the same target, so the
+combinational form was kept.
 
 Feature fan-out
 ---------------
