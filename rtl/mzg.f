@@ -25,6 +25,7 @@ rtl/mzg_jet_merge.sv
 rtl/mzg_jet_finder.sv
 rtl/mzg_model_copy.sv
 rtl/mzg_model_scrub.sv
+rtl/mzg_model_read.sv
 rtl/mzg_model_store.sv
 rtl/mzg_model_swap.sv
 rtl/mzg_tree_engine.sv

@@ -86,11 +86,9 @@ module mzg_model_store
   localparam logic [STATE_W-1:0] STATE_RESET = STATE_W'(1) << ITEM_LSB[ITEM_ENABLE];
 
   // Bank read mux in registered steps: a decoded select per word and bank, one word of every
-  // group, one group of every section, then the section
+  // Visit select of the scrubber: one select per group of 16 words and one per word of a group
   localparam int unsigned GROUP_WORDS = 16;
   localparam int unsigned NUM_GROUPS = BANK_WORDS / GROUP_WORDS;
-  localparam int unsigned SECTION_GROUPS = 8;
-  localparam int unsigned NUM_SECTIONS = NUM_GROUPS / SECTION_GROUPS;
   localparam int unsigned READ_STEPS = 5;  // port, select, group, section, word
 
   localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
@@ -513,92 +511,32 @@ module mzg_model_store
   assign read_last  = step_last_q[READ_STEPS-1];
 
   // READ MUX
-  // The address and the bank reach every word as a registered one-hot select, so no step after
-  // the select carries a decode across the die. Each step loads only when a read is in it. The
-  // bank is the shadow of the cycle after the read was accepted, from a register of its own, which
-  // keeps the select decode off the vote of the active bank and bank_sel_o.
-  logic                                 read_bank_q;
-  logic [NUM_BANKS-1:0][BANK_WORDS-1:0] word_sel_q;
-  logic [   WORD_W-1:0]                 group_word_q  [  NUM_GROUPS];
-  logic [   WORD_W-1:0]                 section_word_q[NUM_SECTIONS];
-  logic [   WORD_W-1:0]                 read_word_q;
-
-  // Voted register value of word a of bank b, zero-extended. Unmapped words read zero.
-  function automatic logic [WORD_W-1:0] vote_word(int unsigned b, int unsigned a);
-    logic [WORD_W-1:0] word;
-    word = '0;
-    if (a < NUM_NODES) begin
-      word = WORD_W'({node_feature_o[b][a], node_threshold_o[b][a]});
-      if (a % TREE_NODES == 0) begin
-        word[CLASS_BIT] = tree_class_o[b][a/TREE_NODES];
-      end
-    end
-    if ((a >= WP_BASE) && (a < WP_BASE + NUM_WP)) begin
-      word = WORD_W'({wp_select_o[b][a-WP_BASE], wp_o[b][a-WP_BASE]});
-    end
-    if ((a >= LEAF_BASE) && (a < LEAF_BASE + NUM_LEAVES)) begin
-      word = WORD_W'(leaf_o[b][a-LEAF_BASE]);
-    end
-    return word;
-  endfunction
-
-  logic [NUM_BANKS-1:0][BANK_WORDS-1:0] word_sel_next;
-  logic [   WORD_W-1:0]                 group_word_next  [  NUM_GROUPS];
-  logic [   WORD_W-1:0]                 section_word_next[NUM_SECTIONS];
-  logic [   WORD_W-1:0]                 read_word_next;
-
-  always_comb begin
-    word_sel_next = word_sel_q;
-    if (step_valid_q[0]) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        for (int unsigned a = 0; a < BANK_WORDS; a++) begin
-          word_sel_next[b][a] = (read_bank_q == 1'(b)) && (port_addr_q == BANK_ADDR_W'(a));
-        end
-      end
-    end
-
-    // Every step after the select is an OR, because at most one word carries a select
-    group_word_next = group_word_q;
-    if (step_valid_q[1]) begin
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        group_word_next[g] = '0;
-        for (int unsigned w = 0; w < GROUP_WORDS; w++) begin
-          for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-            if (word_sel_q[b][g*GROUP_WORDS+w]) begin
-              group_word_next[g] = group_word_next[g] | vote_word(b, g * GROUP_WORDS + w);
-            end
-          end
-        end
-      end
-    end
-
-    section_word_next = section_word_q;
-    if (step_valid_q[2]) begin
-      for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
-        section_word_next[s] = '0;
-        for (int unsigned i = 0; i < SECTION_GROUPS; i++) begin
-          section_word_next[s] = section_word_next[s] | group_word_q[s*SECTION_GROUPS+i];
-        end
-      end
-    end
-
-    read_word_next = read_word_q;
-    if (step_valid_q[3]) begin
-      read_word_next = '0;
-      for (int unsigned s = 0; s < NUM_SECTIONS; s++) begin
-        read_word_next = read_word_next | section_word_q[s];
-      end
-    end
-  end
+  // The bank is the shadow of the cycle after the read was accepted, from a register of its own,
+  // which keeps the select decode off the vote of the active bank and bank_sel_o.
+  logic              read_bank_q;
+  logic [WORD_W-1:0] read_word_q;
 
   always_ff @(posedge clk) begin
-    read_bank_q    <= fire ? active : shadow;
-    port_addr_q    <= port_addr;
-    word_sel_q     <= word_sel_next;
-    group_word_q   <= group_word_next;
-    section_word_q <= section_word_next;
-    read_word_q    <= read_word_next;
+    read_bank_q <= fire ? active : shadow;
+    port_addr_q <= port_addr;
   end
+
+  mzg_model_read #(
+      .CFG(CFG)
+  ) u_read (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load_i     (step_valid_q[READ_STEPS-2:0]),
+      .bank_i     (read_bank_q),
+      .addr_i     (port_addr_q),
+      .feature_i  (node_feature_o),
+      .threshold_i(node_threshold_o),
+      .leaf_i     (leaf_o),
+      .wp_i       (wp_o),
+      .class_i    (tree_class_o),
+      .select_i   (wp_select_o),
+      .word_o     (read_word_q)
+  );
 
   // SEAL CHECK
   // A rewrite of the expected CRC during a scan counts if it lands before the last word.
@@ -812,9 +750,6 @@ module mzg_model_store
   if (NUM_LEAVES > BANK_WORDS - LEAF_BASE) begin : g_leaves_fit
     $error("mzg_model_store: %0d leaves do not fit the leaf window", NUM_LEAVES);
   end
-  if (BANK_WORDS != NUM_SECTIONS * SECTION_GROUPS * GROUP_WORDS) begin : g_read_mux_size
-    $error("mzg_model_store: read mux steps do not cover %0d words", BANK_WORDS);
-  end
   if (WORD_BITS > WORD_W || SELECT_BIT >= WORD_BITS || LEAF_W > WORD_BITS) begin : g_field_width
     $error("mzg_model_store: a field lies outside the %0d image word bits", WORD_BITS);
   end
@@ -858,9 +793,6 @@ module mzg_model_store
 
   a_read_bank_is_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 read_bank_q == shadow);
-
-  a_one_word_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_sel_q));
 
   // The guard takes an arm only with the voted seal and no swap pending
   a_arm_needs_seal :

@@ -16,13 +16,14 @@ prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --unroll-limit 100000 --top fv_model_store mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_store.sv mzg_model_store_sva.sv fv_model_store.sv
+read_slang -DFORMAL --unroll-limit 100000 --top fv_model_store mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_store_sva.sv fv_model_store.sv
 prep -top fv_model_store
 
 [files]
 rtl/mzg_pkg.sv
 stripped/mzg_model_copy.sv
 stripped/mzg_model_scrub.sv
+stripped/mzg_model_read.sv
 stripped/mzg_model_store.sv
 dv/formal/model_store/mzg_model_store_sva.sv
 dv/formal/model_store/fv_model_store.sv
