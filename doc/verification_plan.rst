@@ -727,11 +727,12 @@ The cluster, pileup and tree benches now draw their stimulus from generators of 
 so the 23 rows that run against them were run again. They gave the same verdicts as before:
 19 killed, m17, m106 and m112 surviving as proved and m63 as waived.
 
-One run of ``make mutants`` over the whole table of 83 rows (``MUTANT_JOBS=2``) took 24
-minutes and gave 74 killed, 8 proved equivalent and m63 waived. The baselines of its 19
-tests took the first 12 minutes. The five top-level baselines took 87 to 247 s each, and the
-unit baselines 44 s at most, so most of the run now goes to the top-level tests of the new
-rows. ``make mutant-proofs`` was not run again. None of the units its proofs
+Two runs of ``make mutants`` over the whole table of 83 rows (``MUTANT_JOBS=2``) took 24
+and 28 minutes, the second on the final RTL of the release at a load of about 20, and each
+gave 74 killed, 8 proved equivalent and m63 waived. The baselines of the 19 tests took the
+first 12 minutes of the first run. Its five top-level baselines took 87 to 247 s each, and
+the unit baselines 44 s at most, so most of the run now goes to the top-level tests of the
+new rows. ``make mutant-proofs`` was not run again. None of the units its proofs
 read changed in this release, and the register file still takes a window's error flag only
 with its ready, as the proof of m106 assumes (read in its RTL).
 
