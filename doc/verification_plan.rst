@@ -719,8 +719,8 @@ All fourteen rows are killed:
   and 16 set after the reset,
 - m128 (the shadow left open during a check) by ``unit-tree``, which expects the shadow
   locked and a shadow write refused while the check runs,
-- m125 (a window's error dropped) by ``unit-regfile``, through the register file's own
-  assertion on the error it forwards, and m126 (the counters' answer never taken) by the
+- m125 (a window's error dropped) by ``unit-regfile``, whose check of every window answer
+  at the port finds PSLVERR missing, and m126 (the counters' answer never taken) by the
   bench's watchdog on the hanging transfer.
 
 The cluster, pileup and tree benches now draw their stimulus from generators of their own,
