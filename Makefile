@@ -42,11 +42,11 @@ VL_SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1
 # as long as before. The top-level bench took 820 s of CPU instead of 1,046 s (make vl-top-build)
 # and six of its tests about 2% longer to run, with the same check counts and coverage points hit.
 # -fno-dfg-peephole alone saved less of Verilator's own step. The cluster, pileup and tree
-# benches draw their stimulus from generators of their own, so at seed 1 they made the same
-# draws and the same 766, 12,191 and 442,237 checks both ways and in the simulator
-# (make vl-unit-cluster, make vl-unit-pileup, make vl-unit-tree and their unit- targets).
-# The pileup bench is therefore built like the others, in 33 s of Verilator and C++ build and
-# a 5 s run on a machine at load 14.
+# benches draw their stimulus from generators of their own, so at seed 1 each made the same
+# draws both ways and in the simulator, and the same 766, 12,191 and 442,237 checks
+# (make vl-unit-cluster, make vl-unit-pileup, make vl-unit-tree and their unit- targets; the
+# tree bench in Verilator with the model store of release 1.3). The pileup bench is therefore
+# built like the others, in 33 s of Verilator and C++ build and a 5 s run at a load of 14.
 VL_PASS_FLAGS  := -fno-dfg -fno-reorder
 # The C++ of the unit benches is compiled without optimization: the builds take minutes at -Os,
 # far longer than the short runs they speed up.
