@@ -286,10 +286,18 @@ runs a cover task, which must reach each of its cover statements.
      - Configuration and environment
      - Properties
    * - model store
-     - one tree per bank, legal bus traffic, crossings entering in orbit order, no re-timing
+     - one depth-3 tree per bank (19 image words a bank, a scrub pass of 38 cycles), legal
+       bus traffic, crossings entering in orbit order, no re-timing, arms in any cycle
+       without an open request, upsets as MODEL_INJECT writes (any number into the store
+       state and the other bits, at most one into the watched bit of each bank between two
+       visits or writes of its word)
      - bank select, swap firing (also for an arm in the cycle its crossing enters), cancel
        (also in the cycle the swap would fire), readiness and pending target from the swap
-       state, write lock
+       state, write lock; voted store state equal to a single-copy reference, no arm taken
+       without the voted seal or with a swap pending, the scrub pointer and visit select on
+       schedule, a visit keeping the vote and joining the copies, every word visited within
+       a pass, every voted bit equal to the last value written, correction events,
+       injection refusals and MODEL_SCRUB reads
    * - sorter
      - four slots per engine, 3x3 ET below 8, distinct seed towers, no flush
      - order, working point, pass count, place of a watched candidate, tag
@@ -366,6 +374,56 @@ wrapper an assumption that no trace meets, ``reach_unmet_in_reset`` from reset a
 ``reach_unmet_in_last_step`` only in step 22. Run through ``make formal-aligner`` on a copy of
 the tree, the first left the bmc task passing with nothing checked and failed the target on
 the reach and cover tasks. The second failed the target on the reach task alone.
+
+The model store proof runs at one depth-3 tree per bank, smaller than the other store checks,
+because at one depth-5 tree its base case had not reached step 6 after 4 minutes. The size
+keeps a seal check (19 words and the read steps) longer than the drain, as at full size. An
+upset is a MODEL_INJECT write, which the harness may send in any cycle the window is free:
+any number into the store state and into the other image bits, and at most one into the
+watched bit of each bank between two visits or writes of its word. An injection that takes
+effect in the visit or write cycle counts after it. The swap unit may send an arm in any
+cycle without an open request, as an upset decision register could, so the guard meets arms
+with the shadow unsealed or a swap pending. Next to the earlier properties the checker
+(``dv/formal/model_store/mzg_model_store_sva.sv``) proves:
+
+- the voted active bank, valid bit, sealed bit, pending bit, target, scrub enable and scrub
+  pointer equal in every cycle to a reference that keeps one copy and applies the next-state
+  rule, so no state correction or injection moves a voted state bit,
+- a swap pending or fired by an arm only when the voted sealed bit was set and the voted
+  pending bit clear in the arm cycle,
+- the visit select in every cycle naming the word the reference pointer named two cycles
+  before, and nothing while the enable was clear,
+- a visit of the watched word leaving its vote unchanged and its copies equal, unless an
+  injection landed on it in the visit cycle,
+- the watched word visited at least once in every 38 cycles with the enable set (one pass at
+  this size, 4,040 cycles at full size),
+- the watched bit's vote in both banks equal to the value last written to it,
+- a correction event on ``scrub_event_o`` three cycles after a visit of the watched word that
+  finds its copies apart with no write landing on it, or after a cycle with the state copies
+  apart, and none after a cycle with neither and no other visit,
+- MODEL_INJECT refused exactly in the specified cases, and MODEL_SCRUB reads returning the
+  enable and pointer of the cycle before the answer.
+
+The watched word and bit are free and held from reset, so each property covers every image
+bit. The wrapper adds the invariants that close the induction: the registers of a taken
+write, injection or MODEL_SCRUB write against the request the window still holds, the
+scrubber's visit steps against the reference, at most one copy of the watched bit apart from
+the value last written and only after an injection since the last visit or write, and the
+cycles since the last visit of the watched word against the place of the visited pointer in
+the pass.
+
+Its covers reach an injection into the watched bit before a visit that repairs it, an
+injection in the visit cycle of its word, a state injection, an arm ignored by the guard, a
+correction event and a scrub stopped by a MODEL_SCRUB write, all by step 10 of 12. A write
+landing in the visit cycle of its word is out of reach at that depth, because the shadow after
+reset is bank 1, which the pointer reaches only after bank 0. So is a second visit of a word,
+and the simulator form counts both instead.
+
+``make sva-model_store`` runs the same checks as concurrent assertions on every image word at
+one depth-5 tree, with random bus traffic, crossings, word and state injections that keep to
+the upset model, refused injections, MODEL_SCRUB stops and reads, writes and injections aimed
+at the visit cycle of their word, and stray arms. The bench fails when a property has no event
+to check.
 
 The aligner proof takes the receiver's side as given: a locked lane writes word j
 rx_stages - 1 cycles after link word j (two with three receiver stages), gives its verdict

@@ -1,4 +1,4 @@
-// Proof wrapper of the model store with one tree per bank.
+// Proof wrapper of the model store with one depth-3 tree per bank.
 module fv_model_store
   import mzg_pkg::*;
 (
@@ -11,13 +11,15 @@ module fv_model_store
     input logic                      swap_arm,
     input logic                      swap_cancel,
     input logic          [TAG_W-1:0] swap_target,
-    input logic          [     10:0] watch_bit
+    input logic          [     10:0] watch_addr,
+    input logic          [      4:0] watch_pos
 );
 
   function automatic mzg_cfg_t proof_cfg();
     mzg_cfg_t cfg;
     cfg = MZG_CFG_DEFAULT;
     cfg.num_trees = 1;
+    cfg.tree_depth = 3;
     return cfg;
   endfunction
 
@@ -26,8 +28,10 @@ module fv_model_store
   localparam int unsigned NUM_NODES = num_nodes(CFG);
   localparam int unsigned NUM_LEAVES = num_leaves(CFG);
   localparam int unsigned LEAF_W = CFG.leaf_w;
-  localparam int unsigned BANK_BITS = NUM_NODES * (FEAT_IDX_W + THRESH_W) + NUM_LEAVES * LEAF_W +
-      NUM_WP * (SCORE_W + 1) + NUM_TREES;
+  localparam int unsigned WP_BASE = 'h3E0;
+  localparam int unsigned LEAF_BASE = 'h400;
+  localparam int unsigned IMAGE_WORDS = NUM_NODES + NUM_WP + NUM_LEAVES;
+  localparam int unsigned PASS = 2 * IMAGE_WORDS;
 
   mzg_rbus_rsp_t                                       rbus_rsp;
   logic                                                bank_sel;
@@ -99,15 +103,30 @@ module fv_model_store
       .cancel_ready_i  (cancel_ready),
       .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
+      .scrub_event_i   (scrub_event),
       .fire_i          (dut.fire),
       .active_i        (dut.active),
       .pending_i       (dut.pending),
       .target_i        (dut.target),
-      .check_busy_i    (dut.check_busy_q),
       .sealed_i        (dut.sealed),
+      .scrub_enable_i  (dut.scrub_enable),
+      .scrub_pointer_i (dut.scrub_pointer),
+      .check_busy_i    (dut.check_busy_q),
+      .check_done_i    (dut.check_done),
+      .check_pass_i    (dut.check_pass),
       .drain_i         (dut.drain_q),
       .read_accept_i   (dut.bank_read),
-      .watch_bit_i     (watch_bit)
+      .copy_feature_i  (dut.copy_feature),
+      .copy_threshold_i(dut.copy_threshold),
+      .copy_leaf_i     (dut.copy_leaf),
+      .copy_wp_i       (dut.copy_wp),
+      .copy_class_i    (dut.copy_class),
+      .copy_select_i   (dut.copy_select),
+      .copy_state_i    (dut.copy_state),
+      .visit_group_i   (dut.visit_group),
+      .visit_word_i    (dut.visit_word),
+      .watch_addr_i    (watch_addr),
+      .watch_pos_i     (watch_pos)
   );
 
   // RESET
@@ -121,12 +140,31 @@ module fv_model_store
     assume (rst_n == !init_q);
   end
 
+  // WATCHED BIT
+  // Any bit of any image word, the same in both banks and held from reset
+  localparam int unsigned WORD_BITS = THRESH_W + FEAT_IDX_W + 1;
+  localparam int unsigned TREE_NODES = (1 << CFG.tree_depth) - 1;
+
+  logic [WORD_BITS-1:0] watch_mask;
+
+  always_comb begin
+    watch_mask = '0;
+    if (32'(watch_addr) < NUM_NODES) begin
+      watch_mask = (32'(watch_addr) % TREE_NODES == 0) ? '1 : WORD_BITS'((1 << (WORD_BITS - 1)) - 1);
+    end else if ((32'(watch_addr) >= WP_BASE) && (32'(watch_addr) < WP_BASE + NUM_WP)) begin
+      watch_mask = WORD_BITS'((1 << (SCORE_W + 1)) - 1);
+    end else if ((32'(watch_addr) >= LEAF_BASE) && (32'(watch_addr) < LEAF_BASE + NUM_LEAVES)) begin
+      watch_mask = WORD_BITS'((1 << LEAF_W) - 1);
+    end
+  end
+
   // ENVIRONMENT
   logic                      past_valid_q;
   mzg_rbus_req_t             req_q;
   logic                      held_q;
   logic          [TAG_W-1:0] orbit_len_q;
-  logic          [     10:0] watch_q;
+  logic          [     10:0] watch_addr_q;
+  logic          [      4:0] watch_pos_q;
   logic                      entered_q;
   logic          [TAG_W-1:0] last_tag_q;
   logic          [TAG_W-1:0] next_tag;
@@ -138,7 +176,8 @@ module fv_model_store
     req_q        <= rbus_req;
     held_q       <= rbus_req.valid && !rbus_rsp.ready;
     orbit_len_q  <= timing.orbit_len;
-    watch_q      <= watch_bit;
+    watch_addr_q <= watch_addr;
+    watch_pos_q  <= watch_pos;
     if (init_q) begin
       entered_q <= 1'b0;
     end else if (xing_enter) begin
@@ -156,25 +195,33 @@ module fv_model_store
       assume (rbus_req == req_q);
     end
 
-    // Swap unit rule: an arm or a cancel only when the store is ready for it, and never while
-    // the window has a request open on this store
+    // Swap unit rule: a cancel only when the store is ready for it, and neither an arm nor a
+    // cancel while the window has a request open on this store. An arm may come in any other
+    // cycle, as from an upset decision register, and the store's guard must ignore it unless
+    // the shadow is sealed with no swap pending.
     if (!rst_n || rbus_req.valid) begin
       assume (!swap_arm && !swap_cancel);
     end
     if (swap_arm) begin
-      assume (swap_ready && (swap_target < timing.orbit_len));
+      assume (swap_target < timing.orbit_len);
     end
     if (swap_cancel) begin
       assume (cancel_ready);
     end
 
+    // Upset model: injections through MODEL_INJECT, any number into the state and into other
+    // bits, and at most one into the watched bit of each bank between two visits or writes of
+    // its word
+    assume (u_sva.upset_rule_ok);
+
     // Timing in force does not change, and crossings enter in orbit order
     assume (timing.orbit_len != '0);
     if (past_valid_q) begin
       assume (timing.orbit_len == orbit_len_q);
-      assume (watch_bit == watch_q);
+      assume (watch_addr == watch_addr_q);
+      assume (watch_pos == watch_pos_q);
     end
-    assume (32'(watch_bit) < BANK_BITS);
+    assume ((32'(watch_pos) < WORD_BITS) && watch_mask[watch_pos]);
     if (xing_enter) begin
       assume (xing_tag < timing.orbit_len);
       if (entered_q) begin
@@ -221,7 +268,7 @@ module fv_model_store
         assert (!dut.sealed && !dut.pending);
         assert (dut.step_last_q == '0);
         assert (!dut.check_busy_q ||
-                (dut.scan_issue_q && (32'(dut.scan_addr_q) + 32'(dut.drain_q) < DRAIN)));
+                (dut.scan_issue_q && (pass_place({1'b0, dut.scan_addr_q}) + 32'(dut.drain_q) < DRAIN)));
       end
       if (dut.pending && (u_sva.misses_q != '0)) begin
         assert (entered_q);
@@ -237,9 +284,151 @@ module fv_model_store
     end
   end
 
+  // WINDOW INDUCTION HELPERS
+  // A register access is answered in the cycle after it was taken, with its request still
+  // held, and a write, an injection or a MODEL_SCRUB write takes effect from the registers the
+  // store loaded from that request
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert ((dut.bus_state_q == 2'd2) == rbus_rsp.ready);  // BUS_DONE
+      if (dut.bus_state_q != 2'd0) begin
+        assert (past_valid_q && held_q);
+      end
+      if (dut.bus_state_q == 2'd1) begin  // BUS_READ
+        assert (!rbus_req.write && u_sva.bank_word);
+      end
+      assert (dut.write_valid_q == u_sva.write_ok);
+      if (dut.write_valid_q) begin
+        assert ((dut.write_addr_q == rbus_req.addr[10:0]) && (dut.write_bank_q == !dut.active));
+      end
+      assert ((dut.inject_word_q || dut.inject_state_q) == u_sva.inject_ok);
+      if (u_sva.inject_ok) begin
+        assert ((dut.inject_state_q == rbus_req.wdata[31]) &&
+                (dut.inject_index_q == rbus_req.wdata[10:0]) &&
+                (dut.inject_bit_q == rbus_req.wdata[20:16]) &&
+                (dut.inject_copy_q == rbus_req.wdata[25:24]));
+      end
+      assert (dut.scrub_write_q == u_sva.scrub_write);
+      if (dut.scrub_write_q) begin
+        assert (dut.scrub_data_q == rbus_req.wdata[0]);
+      end
+      assert (dut.g_copy[0].u_copy.write_valid_q == dut.write_valid_q);
+      assert (dut.g_copy[1].u_copy.write_valid_q == dut.write_valid_q);
+      assert (dut.g_copy[2].u_copy.write_valid_q == dut.write_valid_q);
+      assert (dut.g_copy[0].u_copy.inject_valid_q == (dut.inject_word_q && (dut.inject_copy_q == 2'd0)));
+      assert (dut.g_copy[1].u_copy.inject_valid_q == (dut.inject_word_q && (dut.inject_copy_q == 2'd1)));
+      assert (dut.g_copy[2].u_copy.inject_valid_q == (dut.inject_word_q && (dut.inject_copy_q == 2'd2)));
+      if (dut.write_valid_q) begin
+        assert ((dut.g_copy[0].u_copy.write_bank_q == dut.write_bank_q) &&
+                (dut.g_copy[0].u_copy.write_addr_q == dut.write_addr_q) &&
+                (dut.g_copy[0].u_copy.write_data_q == rbus_req.wdata[WORD_BITS-1:0]));
+        assert ((dut.g_copy[1].u_copy.write_bank_q == dut.write_bank_q) &&
+                (dut.g_copy[1].u_copy.write_addr_q == dut.write_addr_q) &&
+                (dut.g_copy[1].u_copy.write_data_q == rbus_req.wdata[WORD_BITS-1:0]));
+        assert ((dut.g_copy[2].u_copy.write_bank_q == dut.write_bank_q) &&
+                (dut.g_copy[2].u_copy.write_addr_q == dut.write_addr_q) &&
+                (dut.g_copy[2].u_copy.write_data_q == rbus_req.wdata[WORD_BITS-1:0]));
+      end
+      if (dut.inject_word_q) begin
+        assert ((dut.g_copy[0].u_copy.inject_bank_q == rbus_req.wdata[11]) &&
+                (dut.g_copy[0].u_copy.inject_addr_q == rbus_req.wdata[10:0]) &&
+                (dut.g_copy[0].u_copy.inject_mask_q == WORD_BITS'(1) << rbus_req.wdata[20:16]));
+        assert ((dut.g_copy[1].u_copy.inject_bank_q == rbus_req.wdata[11]) &&
+                (dut.g_copy[1].u_copy.inject_addr_q == rbus_req.wdata[10:0]) &&
+                (dut.g_copy[1].u_copy.inject_mask_q == WORD_BITS'(1) << rbus_req.wdata[20:16]));
+        assert ((dut.g_copy[2].u_copy.inject_bank_q == rbus_req.wdata[11]) &&
+                (dut.g_copy[2].u_copy.inject_addr_q == rbus_req.wdata[10:0]) &&
+                (dut.g_copy[2].u_copy.inject_mask_q == WORD_BITS'(1) << rbus_req.wdata[20:16]));
+      end
+    end
+  end
+
+  // SCRUB INDUCTION HELPERS
+  // The reference pointer stays in the image and its two delayed copies follow it. Each bank's
+  // watched bit has at most one copy apart from the value last written, and only after an
+  // injection since the last visit or write of its word. The cycles counted since the last
+  // visit of the watched word follow from the place of the visited pointer in the pass.
+  function automatic int unsigned pass_place(logic [11:0] pointer);
+    int unsigned addr;
+    addr = 32'(pointer[10:0]);
+    if (addr >= LEAF_BASE) begin
+      addr = addr - LEAF_BASE + NUM_NODES + NUM_WP;
+    end else if (addr >= WP_BASE) begin
+      addr = addr - WP_BASE + NUM_NODES;
+    end
+    return 32'(pointer[11]) * IMAGE_WORDS + addr;
+  endfunction
+
+  // Steps from the word after place first to place last, round the pass
+  function automatic int unsigned pass_distance(int unsigned first, int unsigned last);
+    return (last > first) ? last - first - 1 : last + PASS - first - 1;
+  endfunction
+
+  function automatic logic in_image(logic [11:0] pointer);
+    return (32'(pointer[10:0]) < NUM_NODES) ||
+        ((32'(pointer[10:0]) >= WP_BASE) && (32'(pointer[10:0]) < WP_BASE + NUM_WP)) ||
+        ((32'(pointer[10:0]) >= LEAF_BASE) && (32'(pointer[10:0]) < LEAF_BASE + NUM_LEAVES));
+  endfunction
+
+  function automatic logic [11:0] pointer_step(logic [11:0] pointer);
+    if (32'(pointer[10:0]) == NUM_NODES - 1) begin
+      return {pointer[11], 11'(WP_BASE)};
+    end else if (32'(pointer[10:0]) == WP_BASE + NUM_WP - 1) begin
+      return {pointer[11], 11'(LEAF_BASE)};
+    end else if (32'(pointer[10:0]) == LEAF_BASE + NUM_LEAVES - 1) begin
+      return {!pointer[11], 11'(0)};
+    end
+    return {pointer[11], pointer[10:0] + 1'b1};
+  endfunction
+
+  logic [1:0] seen_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      seen_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (u_sva.watch_visit[b]) begin
+          seen_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (dut.u_scrub.visit_on_q == u_sva.visit_on_q);
+      assert (dut.u_scrub.visit_pointer_q[0] == u_sva.visit_pointer_q[0]);
+      assert (dut.u_scrub.visit_pointer_q[1] == u_sva.visit_pointer_q[1]);
+      assert (in_image(u_sva.pointer_q));
+      assert (in_image(u_sva.visit_pointer_q[0]));
+      assert (in_image(u_sva.visit_pointer_q[1]));
+      assert (u_sva.pointer_q == (u_sva.visit_on_q[0] ?
+          pointer_step(u_sva.visit_pointer_q[0]) : u_sva.visit_pointer_q[0]));
+      assert (u_sva.visit_pointer_q[0] == (u_sva.visit_on_q[1] ?
+          pointer_step(u_sva.visit_pointer_q[1]) : u_sva.visit_pointer_q[1]));
+      for (int b = 0; b < 2; b++) begin
+        if (u_sva.watch_copy[b] != {3{u_sva.written_q[b]}}) begin
+          assert (u_sva.upset_q[b]);
+          assert (((u_sva.watch_copy[b] ^ {3{u_sva.written_q[b]}}) &
+                   ((u_sva.watch_copy[b] ^ {3{u_sva.written_q[b]}}) - 1'b1)) == '0);
+        end
+        if (seen_q[b]) begin
+          assert (32'(u_sva.gap_q[b]) == pass_distance(pass_place({1'(b), watch_addr}),
+                                                        pass_place(u_sva.visit_pointer)));
+        end else begin
+          assert (32'(u_sva.gap_q[b]) == pass_place(u_sva.visit_pointer));
+          assert (pass_place(u_sva.visit_pointer) <= pass_place({1'(b), watch_addr}));
+        end
+      end
+    end
+  end
+
   // REACHABILITY
   // A seal takes a scan of the whole image, longer than the cover depth, so no arm, cancel or
-  // fire is reachable here. The simulator form counts those events instead.
+  // fire is reachable here. Nor is a write landing on its word's visit, because the shadow bank
+  // after reset is bank 1, which the pointer reaches after all of bank 0. The simulator form
+  // counts those events instead.
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (u_sva.bank_changed != '0);
@@ -248,6 +437,13 @@ module fv_model_store
       cover (u_sva.read_rsp && (rbus_rsp.rdata[SCORE_W] != 1'b0) && (rbus_req.addr >= 14'h3E0));
       cover (rbus_rsp.ready && rbus_rsp.err && (rbus_req.addr == 14'h804));
       cover (xing_enter && entered_q && bank_sel == u_sva.active_now);
+      cover (u_sva.watch_visit[0] && (u_sva.watch_copy[0] != '0) && (u_sva.watch_copy[0] != '1));
+      cover (u_sva.kept_q && u_sva.kept_injected_q);
+      cover (u_sva.state_apart && !dut.pending);
+      cover (swap_arm && !u_sva.arm_guard);
+      cover (scrub_event);
+      cover (!dut.scrub_enable && u_sva.visit_on_q[0]);
+      cover (u_sva.read_rsp && (rbus_req.addr[10:0] == watch_addr) && (rbus_rsp.rdata != '0));
     end
   end
 

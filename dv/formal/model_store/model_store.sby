@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 7
 cover: mode cover
 cover: depth 12
 # The cover traces are written by simulating each witness, because the solver's own VCD dump
@@ -12,7 +12,9 @@ cover: depth 12
 cover: vcd_sim on
 
 [engines]
-prove: smtbmc yices
+# With the copies, yices had not closed the induction step at depth 7 after 10 minutes, where
+# bitwuzla closed it in under 3 minutes on the same model.
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

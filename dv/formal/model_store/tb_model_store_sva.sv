@@ -1,8 +1,8 @@
-// Random legal bus traffic and crossings on the model store with its property checker attached.
+// Random legal bus traffic, crossings, upsets and stray arms on the model store with its property checker attached.
 module tb_model_store_sva
   import mzg_pkg::*;
 #(
-    parameter int unsigned CYCLES = 20000,
+    parameter int unsigned CYCLES = 40000,
     parameter int unsigned ORBIT  = 7
 );
 
@@ -25,6 +25,11 @@ module tb_model_store_sva
   localparam logic [13:0] REG_EXPECTED = 14'h801;
   localparam logic [13:0] REG_CHECK = 14'h802;
   localparam logic [13:0] REG_COMPUTED = 14'h803;
+  localparam logic [13:0] REG_SCRUB = 14'h808;
+  localparam logic [13:0] REG_SCRUB_COUNT = 14'h809;
+  localparam logic [13:0] REG_SCRUB_LAST = 14'h80A;
+  localparam logic [13:0] REG_INJECT = 14'h80B;
+  localparam int unsigned STATE_WIDTH[7] = '{1, 1, 1, 1, TAG_W, 1, 12};
   localparam int unsigned STATUS_BUSY = 3;
   localparam int unsigned WP_BASE = 'h3E0;
   localparam int unsigned LEAF_BASE = 'h400;
@@ -109,15 +114,30 @@ module tb_model_store_sva
       .cancel_ready_i  (cancel_ready),
       .pending_target_i(pending_target),
       .swap_fired_i    (swap_fired),
+      .scrub_event_i   (scrub_event),
       .fire_i          (dut.fire),
       .active_i        (dut.active),
       .pending_i       (dut.pending),
       .target_i        (dut.target),
-      .check_busy_i    (dut.check_busy_q),
       .sealed_i        (dut.sealed),
+      .scrub_enable_i  (dut.scrub_enable),
+      .scrub_pointer_i (dut.scrub_pointer),
+      .check_busy_i    (dut.check_busy_q),
+      .check_done_i    (dut.check_done),
+      .check_pass_i    (dut.check_pass),
       .drain_i         (dut.drain_q),
       .read_accept_i   (dut.bank_read),
-      .watch_bit_i     ('0)
+      .copy_feature_i  (dut.copy_feature),
+      .copy_threshold_i(dut.copy_threshold),
+      .copy_leaf_i     (dut.copy_leaf),
+      .copy_wp_i       (dut.copy_wp),
+      .copy_class_i    (dut.copy_class),
+      .copy_select_i   (dut.copy_select),
+      .copy_state_i    (dut.copy_state),
+      .visit_group_i   (dut.visit_group),
+      .visit_word_i    (dut.visit_word),
+      .watch_addr_i    ('0),
+      .watch_pos_i     ('0)
   );
 
   // CLOCK AND WATCHDOG
@@ -296,11 +316,108 @@ module tb_model_store_sva
     end
   endtask
 
+  // UPSETS
+  // Word injections keep to one upset per bit between visits of its word, as the checker
+  // tracks them. State injections need no such rule, because the state is corrected every cycle.
+  function automatic logic [4:0] random_word_bit(logic [13:0] addr);
+    logic [31:0] mask;
+    int unsigned bit_index;
+    mask = field_mask(addr);
+    do begin
+      bit_index = $urandom_range(20);
+    end while (!mask[bit_index]);
+    return 5'(bit_index);
+  endfunction
+
+  task automatic inject_word(input logic bank, input logic [13:0] addr);
+    logic [31:0] rdata;
+    logic        err;
+    logic [ 4:0] bit_index;
+    bit_index = random_word_bit(addr);
+    if (!u_sva.upset_q[bank][addr[10:0]][bit_index]) begin
+      access (1'b1, REG_INJECT, {6'b0, 2'($urandom_range(2)), 3'b0, bit_index, 4'b0, bank, addr[10:0]},
+              rdata, err);
+    end
+  endtask
+
+  task automatic inject_state();
+    logic [31:0] rdata;
+    logic        err;
+    int unsigned item;
+    item = $urandom_range(6);
+    access (1'b1, REG_INJECT, {1'b1, 5'b0, 2'($urandom_range(2)), 3'b0,
+                               5'($urandom_range(STATE_WIDTH[item] - 1)), 5'b0, 11'(item)},
+            rdata, err);
+  endtask
+
+  task automatic inject_refused();
+    logic [31:0] rdata;
+    logic        err;
+    unique case ($urandom_range(3))
+      0: access (1'b1, REG_INJECT, {6'b0, 2'd3, 8'b0, 16'(random_bank_word())}, rdata, err);
+      1: access (1'b1, REG_INJECT, {6'b0, 2'd0, 8'b0, 16'h03F0}, rdata, err);
+      2: access (1'b1, REG_INJECT, {6'b0, 2'd1, 3'b0, 5'd31, 16'h0400}, rdata, err);
+      default: access (1'b1, REG_INJECT, {1'b1, 5'b0, 2'd0, 8'b0, 16'd7}, rdata, err);
+    endcase
+  endtask
+
+  function automatic logic [11:0] pointer_step(logic [11:0] pointer);
+    if (32'(pointer[10:0]) == NUM_NODES - 1) begin
+      return {pointer[11], 11'(WP_BASE)};
+    end else if (32'(pointer[10:0]) == WP_BASE + NUM_WP - 1) begin
+      return {pointer[11], 11'(LEAF_BASE)};
+    end else if (32'(pointer[10:0]) == LEAF_BASE + NUM_LEAVES - 1) begin
+      return {!pointer[11], 11'(0)};
+    end
+    return {pointer[11], pointer[10:0] + 1'b1};
+  endfunction
+
+  // Aim a write or an injection at a word a few steps ahead of the pointer just read, so some
+  // land in the cycle their word is visited
+  task automatic hit_visit();
+    logic [31:0] rdata;
+    logic        err;
+    logic [11:0] pointer;
+    access (1'b0, REG_SCRUB, '0, rdata, err);
+    pointer = rdata[27:16];
+    // The next access lands four cycles after the read sampled the pointer, when the word two
+    // steps on is visited
+    repeat (($urandom_range(3) == 0) ? $urandom_range(1, 4) : 2) pointer = pointer_step(pointer);
+    if (pointer[11] == dut.active) begin
+      inject_word(pointer[11], {3'b0, pointer[10:0]});
+    end else if (pointer[11] == !dut.active) begin
+      access (1'b1, {3'b0, pointer[10:0]}, $urandom, rdata, err);
+    end
+  endtask
+
+  // The scrubber stops for a while and goes on
+  task automatic scrub_pause();
+    logic [31:0] rdata;
+    logic        err;
+    access (1'b1, REG_SCRUB, '0, rdata, err);
+    repeat ($urandom_range(1, 20)) @(posedge clk);
+    access (1'b0, REG_SCRUB, '0, rdata, err);
+    access (1'b1, REG_SCRUB, 32'd1, rdata, err);
+  endtask
+
+  // An arm from an upset swap unit, in any cycle without an open request
+  int unsigned stray_arms = 0;
+
+  task automatic stray_arm();
+    @(negedge clk);
+    stray_arms++;
+    swap_arm = 1'b1;
+    swap_target = TAG_W'($urandom_range(ORBIT - 1));
+    @(posedge clk);
+    swap_arm <= 1'b0;
+  endtask
+
   task automatic random_operation();
     logic        [31:0] rdata;
     logic               err;
     logic               taken;
     int unsigned        pick;
+    logic               whole_orbit;
     pick = $urandom_range(99);
     if (pick < 30) begin
       access (1'b1, random_bank_word(), $urandom, rdata, err);
@@ -309,11 +426,11 @@ module tb_model_store_sva
     end else if (pick < 52) begin
       seal();
     end else if (pick < 70) begin
-      arm(TAG_W'($urandom_range(ORBIT)), taken);
+      // A quarter of the arms name the crossing that entered last and wait a whole orbit
+      whole_orbit = ($urandom_range(3) == 0);
+      arm(whole_orbit ? xing_tag : TAG_W'($urandom_range(ORBIT)), taken);
       if (taken) begin
-        unique case ($urandom_range(
-            3
-        ))
+        unique case (whole_orbit ? 0 : $urandom_range(3))
           0: repeat ((ORBIT + 1) * CROSSING_CYCLES) @(posedge clk);
           1: cancel_at_fire();
           2: cancel();
@@ -324,10 +441,26 @@ module tb_model_store_sva
       cancel();
     end else if (pick < 85) begin
       access (1'b1, REG_CHECK, '0, rdata, err);
-    end else if (pick < 90) begin
+    end else if (pick < 88) begin
       access ($urandom_range(1), 14'($urandom), $urandom, rdata, err);
-    end else begin
+    end else if (pick < 91) begin
       repeat ($urandom_range(1, 12)) @(posedge clk);
+    end else if (pick < 94) begin
+      inject_word($urandom_range(1), random_bank_word());
+    end else if (pick < 95) begin
+      inject_state();
+    end else if (pick < 96) begin
+      inject_refused();
+    end else if (pick < 98) begin
+      hit_visit();
+    end else if (pick < 99) begin
+      if ($urandom_range(1) == 0) begin
+        scrub_pause();
+      end else begin
+        access (1'b0, 14'($urandom_range(REG_SCRUB, REG_SCRUB_LAST)), '0, rdata, err);
+      end
+    end else begin
+      stray_arm();
     end
   endtask
 
@@ -357,7 +490,10 @@ module tb_model_store_sva
     repeat (4) @(posedge clk);
 
     passed = u_sva.fired_count + u_sva.cancel_ok_count + u_sva.swap_ok_count +
-        u_sva.write_count + u_sva.change_count + u_sva.due_count + u_sva.read_count + crc_checks;
+        u_sva.write_count + u_sva.change_count + u_sva.due_count + u_sva.read_count + crc_checks +
+        u_sva.arm_ignored_count + u_sva.visit_count + u_sva.word_inject_count +
+        u_sva.state_upset_count + u_sva.inject_refused_count + u_sva.event_count +
+        u_sva.scrub_read_count + u_sva.scrub_write_count + u_sva.seal_count;
     failed = u_sva.failures + crc_errors;
     $display("swaps fired %0d, arms %0d (%0d refused), cancels %0d (%0d refused)",
              u_sva.fired_count, u_sva.swap_ok_count, arm_refused, u_sva.cancel_ok_count,
@@ -366,11 +502,25 @@ module tb_model_store_sva
              u_sva.write_count, u_sva.write_refused_count, u_sva.change_count, u_sva.due_count);
     $display("cancels that stopped a fire %0d, bank reads %0d, CRC checks %0d", cancel_in_fire,
              u_sva.read_count, crc_checks);
+    $display("arms ignored by the guard %0d (%0d stray), seals %0d", u_sva.arm_ignored_count,
+             stray_arms, u_sva.seal_count);
+    $display("visits %0d (%0d repaired, %0d a full pass apart), injections %0d (%0d refused)",
+             u_sva.visit_count, u_sva.repair_count, u_sva.full_gap_count, u_sva.word_inject_count,
+             u_sva.inject_refused_count);
+    $display("visits meeting an injection %0d, a write %0d, state cycles apart %0d, events %0d",
+             u_sva.visit_injected_count, u_sva.visit_written_count, u_sva.state_upset_count,
+             u_sva.event_count);
+    $display("MODEL_SCRUB reads %0d, writes %0d", u_sva.scrub_read_count, u_sva.scrub_write_count);
 
     // A property that never had an event to check is a failure of the bench
     if (u_sva.fired_count == 0 || u_sva.cancel_ok_count == 0 || u_sva.write_refused_count == 0 ||
         u_sva.change_count == 0 || u_sva.due_count == 0 || u_sva.swap_ok_count == 0 ||
-        cancel_in_fire == 0 || u_sva.read_count == 0 || crc_checks == 0) begin
+        cancel_in_fire == 0 || u_sva.read_count == 0 || crc_checks == 0 ||
+        u_sva.arm_ignored_count == 0 || u_sva.seal_count == 0 || u_sva.visit_count == 0 ||
+        u_sva.repair_count == 0 || u_sva.full_gap_count == 0 || u_sva.word_inject_count == 0 ||
+        u_sva.inject_refused_count == 0 || u_sva.visit_injected_count == 0 ||
+        u_sva.visit_written_count == 0 || u_sva.state_upset_count == 0 || u_sva.event_count == 0 ||
+        u_sva.scrub_read_count == 0 || u_sva.scrub_write_count == 0) begin
       $error("stimulus left a property without events");
       failed++;
     end
