@@ -365,7 +365,8 @@ frame before it failed, so it is not taken as good. A genuine frame whose CRC fi
 to equal a good predecessor's is still good.
 
 Classes are counted per lane (see the counter window) only for lanes that are locked for
-that frame and not masked.
+that frame and not masked. A counted frame whose word-8 slot is cycle x is held in its counter
+from cycle x+5 on.
 
 Lock and alignment
 ~~~~~~~~~~~~~~~~~~
@@ -905,6 +906,13 @@ or later. A swap accepted in the very cycle X enters takes effect in the cycle a
 fires an orbit later. A cancel is refused when a named store fires in the cycle the cancel
 is accepted, and it stops a swap that would fire in the cycle the cancel takes effect.
 
+A read of MODEL_STATUS or MODEL1_STATUS returns the store as it stood two cycles before the
+read completes. A swap fires in cycle F, the cycle its crossing's first candidate enters the
+engines, and changes the store at the end of F. A read completing in F+2 therefore returns
+the active bank, valid, sealed and pending bits from before the fire, and the first read to
+show the fire completes in F+3. STATUS bit 8 or 13 is set at the end of cycle F+1, so the
+first STATUS read to show the fire also completes in F+3.
+
 After reset bank 0 of each store is active and bank 1 is the shadow, and both are invalid,
 so MODEL_STATUS and MODEL1_STATUS read 0. Starting a check clears the sealed state, and the
 check compares against the expected CRC held when the last word is scanned. Host reads of
@@ -1196,6 +1204,12 @@ Outcomes where requests meet
      - returns the value from before the write, and the read does not wait
    * - counter increment in the cycle of its clear
      - the increment counts after the clear, so the counter reads 1
+   * - LANE_ERR_COUNT read around the count of a frame whose word-8 slot is cycle x
+     - a read completing in x+6 returns the count before the frame, one completing in x+7
+       includes it
+   * - MODEL_STATUS, MODEL1_STATUS or STATUS read around a swap that fires in cycle F
+     - a read completing in F+2 or earlier returns the state before the fire, one completing
+       in F+3 or later shows the fire
    * - STATUS bit written 1 in the cycle its event occurs
      - the event wins and the bit stays set
    * - CALIB_FACTOR or BIN_EDGE write taking effect in cycle t while crossing C is current
@@ -1277,6 +1291,33 @@ answers, one cycle before ``pready_o`` is high. The model window covers 0x4000 t
 window. The model window registers every request before a store or the swap and cancel
 register sees it, so each of its accesses has one wait state more than its unit's answer
 needs.
+
+The counter and monitor windows answer as follows, counted from the transfer's setup cycle s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Access
+     - Completes
+     - Value and effect
+   * - LANE_ERR_COUNT read
+     - s+3
+     - the counter as it stood in s+1, two cycles before the read completes
+   * - LANE_ERR_COUNT write
+     - s+3
+     - refused with PSLVERR
+   * - MON_MODE to MON_SLOT_STATUS, read or write
+     - s+3
+     - a read returns the register as it stood in s+1. A MON_ARM or MON_STOP write takes
+       effect in s+2, and a MON_MODE, MON_WINDOW or MON_LANE write is held from s+2 on
+   * - MON_DATA or MON_FLAGS, read or write
+     - s+4
+     - a read returns the slot word as it stood in s+1, and a write lands in the slot at the
+       end of s+2
+   * - MON_DATA or MON_FLAGS, slot not idle in s+1
+     - s+3
+     - refused with PSLVERR
 
 The C header ``sw/mzg_regs.h`` holds the same map for software.
 
