@@ -30,8 +30,8 @@ module mzg_top_ref
 );
 
   // Cycles a window waits before its unit is modelled to answer
-  localparam int MODEL_WAIT   = 1;
-  localparam int MONITOR_WAIT = 2;
+  localparam int MODEL_WAIT = 1;
+  localparam int SLOT_WAIT  = 1;
 
   mzg_ref_chip    chip;
   mzg_ref_monitor monitor;
@@ -40,10 +40,67 @@ module mzg_top_ref
   bit [31:0]      answer_rdata;
   bit             answer_err;
 
+  // A slot-window access to a slot that is not idle is refused as early as a monitoring register
   function automatic int window_wait(logic [15:0] addr);
     if ((addr >= 16'h4000 && addr < 16'h8000) || (addr >= 16'hA000 && addr < 16'hC000)) return MODEL_WAIT;
-    if (addr >= 16'h8000) return MONITOR_WAIT;
+    if (addr >= 16'(A_MON_DATA) && addr < 16'(A_MON_END) && !monitor.active(monitor.window)) return SLOT_WAIT;
     return 0;
+  endfunction
+
+  // WINDOW TIMING OF THE BLOCK
+  // The wrapper counts a frame in the cycle of its word-8 slot x and reads the store as it
+  // stands when the access is made. The block holds a counted frame from x+5 on, and both
+  // windows return the value held two cycles before the read completes, so the counters are
+  // kept here with the increments delayed, and a store status read takes the store of the
+  // cycle before the access.
+  localparam int COUNT_DELAY = 4;
+  localparam int COUNT_MAX   = 65535;
+
+  int        block_count[REF_LANES][5];     // LANE_ERR_COUNT as the block holds it
+  int        wrapper_count[REF_LANES][5];   // the wrapper's counters after the last step
+  bit [4:0]  count_line[COUNT_DELAY][REF_LANES];
+  bit [4:0]  count_due[REF_LANES];
+
+  function automatic void count_reset();
+    for (int l = 0; l < REF_LANES; l++) begin
+      for (int c = 0; c < 5; c++) begin
+        block_count[l][c] = 0;
+        wrapper_count[l][c] = 0;
+      end
+      for (int i = 0; i < COUNT_DELAY; i++) count_line[i][l] = '0;
+      count_due[l] = '0;
+    end
+  endfunction
+
+  // After the step: the frames the wrapper counted now enter the delay line
+  function automatic void count_step();
+    for (int l = 0; l < REF_LANES; l++) begin
+      count_due[l] = count_line[COUNT_DELAY-1][l];
+      for (int i = COUNT_DELAY - 1; i > 0; i--) count_line[i][l] = count_line[i-1][l];
+      for (int c = 0; c < 5; c++) count_line[0][l][c] = chip.class_count[l][c] != wrapper_count[l][c];
+    end
+  endfunction
+
+  // At the end of the cycle, after any COUNTER_CLEAR: an increment in the cycle of a clear
+  // counts after it
+  function automatic void count_commit(bit clear);
+    for (int l = 0; l < REF_LANES; l++)
+      for (int c = 0; c < 5; c++) begin
+        if (clear) block_count[l][c] = 0;
+        if (count_due[l][c] && block_count[l][c] < COUNT_MAX) block_count[l][c]++;
+        wrapper_count[l][c] = chip.class_count[l][c];
+      end
+  endfunction
+
+  function automatic bit [31:0] window_read(logic [15:0] addr, bit [31:0] rdata);
+    int index;
+    if (addr >= 16'(A_LANE_ERR) && addr < 16'(A_PU_EDGE)) begin
+      index = int'(addr - 16'(A_LANE_ERR)) / 4;
+      return 32'(block_count[index / 8][index % 8]);
+    end
+    if (addr == 16'(A_MODEL_STATUS)) return chip.stores[0].status_word(chip.cycle - 1);
+    if (addr == 16'(A_MODEL1_STATUS)) return chip.stores[1].status_word(chip.cycle - 1);
+    return rdata;
   endfunction
 
   initial begin
@@ -76,6 +133,7 @@ module mzg_top_ref
       irq_o       <= 1'b0;
       wait_count  <= 0;
       answered = 1'b0;
+      count_reset();
     end else begin
       holding = chip.reset_hold > 0;
       for (int l = 0; l < REF_LANES; l++) data[l] = link_data_i[l];
@@ -86,6 +144,7 @@ module mzg_top_ref
       file_access = !holding && psel_i && !pready_o && !answered && paddr_i < 16'h1000;
       if (file_access && !pwrite_i) file_err = chip.access(1'b0, 32'(paddr_i), pwdata_i, pstrb_i, file_rdata);
       chip.step(rst_n, link_valid_i, link_sof_i, data, fc_valid_i, fc_code_i);
+      count_step();
       if (file_access && pwrite_i) begin
         file_err = chip.access(1'b1, 32'(paddr_i), pwdata_i, pstrb_i, file_rdata);
         file_rdata = '0;
@@ -119,13 +178,14 @@ module mzg_top_ref
           err = chip.access(pwrite_i, 32'(paddr_i), pwdata_i, pstrb_i, rdata);
           wait_count <= 0;
           answered = 1'b1;
-          answer_rdata = pwrite_i ? 32'h0 : rdata;
+          answer_rdata = (pwrite_i || err) ? 32'h0 : window_read(paddr_i, rdata);
           answer_err = err;
         end
       end else begin
         pready_o  <= 1'b0;
         pslverr_o <= 1'b0;
       end
+      count_commit(file_access && pwrite_i && !file_err && paddr_i == 16'(A_COUNTER_CLEAR) && pwdata_i[0]);
 
       for (int i = 0; i < REF_OUT_LANES; i++) begin
         out_valid_o[i] <= chip.out_valid[i];
