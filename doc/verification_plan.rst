@@ -118,6 +118,13 @@ Top-level tests
   before the first lock, after a reset, with a marker frame beyond ALIGN_DEPTH, while lanes
   are unlocked by a slip, a mask or a resync, and after a re-timing and a re-lock at a new
   skew.
+- MODEL_STATUS, MODEL1_STATUS and STATUS read around a swap's fire F, so that the store
+  reads complete in F to F+3 and the STATUS reads in F+1 to F+3, against the specification
+  and the model, the first fire after reset included (``win_fire_status``).
+- The wait states of the counter window, the monitoring registers and the slot window,
+  reads and writes, and a slot access refused at once, against the specified numbers, and a
+  LANE_ERR_COUNT read sampling in the cycle before and in the first cycle a counted frame is
+  held (``win_wait_states``).
 
 Invariants checked on every top-level test:
 
