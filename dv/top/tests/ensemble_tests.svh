@@ -849,7 +849,7 @@ task automatic test_ens_reset();
     apb_expect(A_RATE_COUNT0 + 4 * k, 32'h0, 32'hFFFF_FFFF, $sformatf("RATE_COUNT%0d after reset", k));
   apb_write(A_MODEL_SWAP, swap_word(2'b11, 0), 1);
   apb_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-  apb_expect(A_IRQ_ENABLE, 32'hFFFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds bits 15:0");
+  apb_expect(A_IRQ_ENABLE, 32'h3_FFFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds bits 17:0");
   apb_write(A_IRQ_ENABLE, 32'h0);
 
   // set up again: both banks invalid at first, then a joint swap to crossing 0

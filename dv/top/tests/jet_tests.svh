@@ -681,7 +681,7 @@ task automatic test_jet_regs();
   bit [31:0] value;
   longint t;
   bit on_time;
-  apb_expect(A_VERSION, 32'h0001_0003, 32'hFFFF_FFFF, "VERSION of release 1.3");
+  apb_expect(A_VERSION, 32'h0001_0004, 32'hFFFF_FFFF, "VERSION of release 1.4");
   apb_expect(A_JET_SEED_THR, 32'h1, 32'hFFFF_FFFF, "JET_SEED_THR reset value");
   apb_expect(A_JET_PU_EN, 32'h0, 32'hFFFF_FFFF, "JET_PU_EN reset value");
   apb_expect(A_JET_HT_THR, 32'h0, 32'hFFFF_FFFF, "JET_HT_THR reset value");
@@ -702,7 +702,7 @@ task automatic test_jet_regs();
   apb_write(A_JET_HT_THR, 32'hFFFF_1234);
   apb_expect(A_JET_HT_THR, 32'h1234, 32'hFFFF_FFFF, "JET_HT_THR keeps bits 15:0");
   apb_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-  apb_expect(A_IRQ_ENABLE, 32'hFFFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds bits 15:0");
+  apb_expect(A_IRQ_ENABLE, 32'h3_FFFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds bits 17:0");
   apb_write(A_IRQ_ENABLE, 32'h0);
 
   // random crossings with clusters, jets of every size

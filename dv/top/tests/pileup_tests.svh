@@ -17,7 +17,7 @@ localparam int unsigned PU_A_EDGE       = 32'h3000;
 localparam int unsigned PU_A_LAST       = 32'h3020;
 localparam int unsigned PU_A_OFFSET     = 32'h3400;
 localparam int unsigned PU_A_WINDOW_END = 32'h4000;
-localparam bit [31:0]   PU_VERSION      = 32'h0001_0003;
+localparam bit [31:0]   PU_VERSION      = 32'h0001_0004;
 localparam bit [23:0]   PU_ALL_RINGS    = 24'hFF_FFFF;
 
 // register kinds of the history
@@ -1226,7 +1226,7 @@ task automatic test_pu_writes();
   pu_plan_all();
 
   // VERSION AND RESET VALUES
-  apb_expect(A_VERSION, PU_VERSION, 32'hFFFF_FFFF, "VERSION of release 1.3");
+  apb_expect(A_VERSION, PU_VERSION, 32'hFFFF_FFFF, "VERSION of release 1.4");
   apb_expect(PU_A_TOWER_THR, 32'h1, 32'hFFFF_FFFF, "PU_TOWER_THR reset value");
   apb_expect(PU_A_RING_MASK, 32'h00FF_FFFF, 32'hFFFF_FFFF, "PU_RING_MASK reset value");
   for (int i = 0; i < PU_NUM_EDGES; i++)
