@@ -1,5 +1,6 @@
 rtl/mzg_pkg.sv
 rtl/mzg_model_copy.sv
 rtl/mzg_model_scrub.sv
+rtl/mzg_model_read.sv
 rtl/mzg_model_store.sv
 dv/unit/model_store/tb_model_store.sv
