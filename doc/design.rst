@@ -486,8 +486,8 @@ of the package, the three store files and the stand-in).
 
 The state is corrected in every cycle: all three copies load ``state_next``, so a copy upset
 in cycle t agrees with the others again from t+2. The store asserts that the voted state
-always follows ``state_next`` and that the voted image changes only in the cycle after a
-shadow write lands.
+always follows ``state_next``, and that the voted image does not change after a cycle in which
+neither a shadow write nor a word injection landed.
 
 Scrubber
 ~~~~~~~~
@@ -569,12 +569,15 @@ The store asserts in simulation that both forms agree on every scanned word.
 
 Synthesized alone at 8 trees (``make synth-paths-mzg_model_store_reduced`` with ``RTL_F`` as
 above and the ports below as ``SYNTH_PATHS_mzg_model_store_reduced``), the store has 51,255
-registers and 328,037 cells, against 18,117 and 66,787 for the release 1.3 store
-synthesized the same way. The worst slack by ideal clocks is +116 ps, and the least slack of
-the layout estimate is 53 ps, from a copy's write address register into that copy's node
-flops. Of the 833 ps output budget, ``rbus_rsp_o`` leaves 732 ps, ``node_threshold_o``
-674 ps, ``leaf_o`` 652 ps and ``bank_sel_o`` 677 ps unused on the estimate's wires. The
-full store has four times the image and was not synthesized alone.
+registers and 328,032 cells, against 18,117 and 66,787 for the release 1.3 store
+synthesized the same way. By ideal clocks and before any repair the worst slack is -24.5 ps,
+from the window address at its input delay into the enables of MODEL_EXPECTED_CRC, where one
+unbuffered gate drives 34 loads. The release 1.3 store had +26.8 ps on the same kind of path
+into the CRC register, and its worst slack, -5.5 ps, was on the check result behind the loop
+form of the CRC-32 step. The least slack of the layout estimate is +33 ps, from a copy of the
+pending flag to ``swap_ready_o``. Of the 833 ps output budget, ``rbus_rsp_o`` leaves 732 ps,
+``node_threshold_o`` 674 ps, ``leaf_o`` 652 ps and ``bank_sel_o`` 631 ps unused on the
+estimate's wires. The full store has four times the image and was not synthesized alone.
 
 Simulation
 ~~~~~~~~~~
@@ -586,6 +589,29 @@ compare walks only the selected group, and the read mux steps load only while a 
 them. A clocked form that assigned only the named words ran an idle store faster in the
 simulator, but synthesized to 400,520 cells at 8 trees with the same target, so the
 combinational form was kept.
+
+Measured on the shared machine against release 1.3 built from the same checkout, each pair
+run back to back:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Release 1.3, CPU time
+     - Triplicated store, CPU time
+   * - ``make NPROC=2 vl-top-build``
+     - 365 s and 467 s
+     - 386 s
+   * - ``make vl-top-clean_a8`` (simulation alone)
+     - 7.5 s
+     - 8.5 s
+   * - ``make top-clean_a8``
+     - 29.4 s
+     - 45.5 s
+
+The simulator spends the difference in the stores, because the same bench with the release
+1.3 store in the new block took 34.5 s against 33.8 s for release 1.3.
 
 Feature fan-out
 ---------------
