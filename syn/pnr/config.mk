@@ -101,14 +101,16 @@ ifeq ($(DESIGN_NAME),mzg_monitor)
   export PLACE_PINS_ARGS     = -exclude top:* -min_distance 1 -min_distance_in_tracks
 endif
 
-# The full model store takes the tree engine's die and pin layers. Its 64,629 pins take 79% of the
-# 81,428 places there, where a 350 um die with pins on M3 to M7 took 92% and overflowed in global
-# routing within 20 um of the edges. Nearly every port is the output of a bank flop, which the
-# placer puts beside its pin, so only the inputs get port buffers.
+# The full model store takes the tree engine's pin layers. Its 64,630 pins took 79% of the
+# 81,428 places of a 560 um die, where a 350 um die with pins on M3 to M7 took 92% and
+# overflowed in global routing within 20 um of the edges. Triplicated, its cells come to about
+# four times the reduced stand-in's (some 190,000 um2), so the die is 800 um, about 30%, with
+# room for eight stripes a copy. Nearly every port is a model output driven by its vote gate,
+# so only the inputs get port buffers.
 ifeq ($(DESIGN_NAME),mzg_model_store)
   export CORE_UTILIZATION  =
-  export DIE_AREA          = 0 0 560 560
-  export CORE_AREA         = 2 2 558 558
+  export DIE_AREA          = 0 0 800 800
+  export CORE_AREA         = 2 2 798 798
   export IO_PLACER_H       = M4 M6
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -inputs
