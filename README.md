@@ -1,6 +1,6 @@
 # Merzig-BDT
 
-Merzig-BDT release 1.3 is the decision stage of a level-one calorimeter trigger, written in
+Merzig-BDT release 1.4 is the decision stage of a level-one calorimeter trigger, written in
 SystemVerilog for ASAP7 at 360 MHz. Every 40 MHz bunch crossing it takes 48 link frames
 (768 towers), checks each frame with a CRC seeded by the crossing number, deskews and
 calibrates the towers, and subtracts from each tower a pileup offset of its eta ring chosen
@@ -10,7 +10,9 @@ decision tree ensembles held in run-time registers: ensemble 0 of release 1.0 an
 for taus and photons. It sends the 12 highest passing objects, shared between the two
 ensembles' lists by a split, the energy sums and the pileup estimate on two output lanes,
 and up to seven jets of a 9x9 jet finder with pileup subtraction, their count and jet HT on
-a third lane, all at one fixed latency.
+a third lane, all at one fixed latency. Every model bit of both banks of both model stores is
+held in three copies read through a majority vote, and a scrubber in each store repairs the
+copies one word a cycle, so a single-event upset in a copy changes no decision.
 
 ```
  48 lanes                                                                                                                  3 lanes
@@ -19,7 +21,8 @@ a third lane, all at one fixed latency.
     |      classes       |    |   table      |        +-> energy sums -------------------------------------------+  (split)   |
     |                    |    |              |        +-> jet finder (9x9 seeds, donut, top seven) --------------+  lane 2    |
     |                    |    +-> pileup ----+--- N, bin (lane 1 word 6) ----------------------------------------+            |
-    |      played frames |                                    model store 0, model store 1 (2 banks each)                     |
+    |      played frames |                                    model store 0, model store 1 (2 banks each, 3 copies voted,     |
+    |                    |                                    scrubber one word a cycle)                                      |
     |                    |                                    swap unit: registered model window, joint swap                  |
     |   +-----------------------------------------------------+                                                               |
     +-->| monitoring block: 8 input and 3 output spy slots,   |<--------------------------------------------------------------+
@@ -30,7 +33,7 @@ a third lane, all at one fixed latency.
 
 ## Features
 
-Release 1.3. Every feature below is built in the RTL and run by the tests named beside it,
+Release 1.4. Every feature below is built in the RTL and run by the tests named beside it,
 all of which are part of `make ci` except where the row says otherwise.
 
 | Feature | Tested by |
@@ -43,6 +46,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | 3x3 local maxima on the corrected grid with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step, hadronic sums kept in eighths of a count with no rounding | `unit-feature`, `unit-recip` |
 | Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `agreement-ens1-f`, `formal-model_store`, `formal-crossing` |
+| Triplicated model registers: every image bit of both banks of both stores in three copy arrays, each its own instance, read only through a combinational majority by the engines, the host read-back and the CRC check; the store state (active bank and its valid bit, sealed, swap pending and its crossing, scrub enable and pointer) in three copies corrected every cycle; one next-value rule for every copy; a scrubber per store visiting the 4,040 image words of both banks one a cycle (11.2 us a pass); correction count and last record; MODEL_INJECT for in-system test of every field and state bit; each store arms a swap only with its own voted seal | `unit-model_store`, `top-tmr_field_upsets`, `top-tmr_field_short`, `top-tmr_state_upsets`, `top-tmr_sealed_shadow`, `top-tmr_double_upset`, `top-tmr_visit_collide`, `top-tmr_swap_state`, `top-tmr_shared_cycle`, `top-tmr_reset_pass`, `top-tmr_refused`, `formal-model_store`, `sva-model_store` |
 | Top 12 objects by 3x3 ET among those passing a selected working point, in each list | `unit-sorter`, `formal-sorter` |
 | Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both, a registered model window whose swap and cancel are decided from flops | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset`, `top-ens_cancel_window`, `formal-model_swap`, `formal-crossing` |
 | Two sorter lists (WP_SEL of ensemble 0, WP_MASK1 of ensemble 1) sharing the 12 objects by OBJ_SPLIT, each list's overflow against its own slots, the split sent on both lanes | `top-ens_split`, `top-ens_wp_mask`, `top-ens_overflow`, `top-ens_lane1_crc` |
@@ -52,7 +56,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | One rule for datapath register writes in traffic: a write that takes effect in cycle t is used by every crossing whose phase 0 comes after t | `top-reg_writes`, `top-calib_reads`, `top-retime_depths`, `top-calib_first_marker` |
 | Output framer with the CRC, flags and tag checker on three lanes, lane 1 word 6 carrying the pileup bin and N, lane 2 carrying the jets, jet HT, count and overflow, the jet list's own crossing tag checked beside the classifier's | `unit-framer`, every top-level test, `top-jet_lane2_crc`, `top-jet_status_cycle`; the tag checker of both paths by deliberate test bugs in `make planted-tag`, outside CI |
 | Monitoring block with eleven slots of 128 crossings: spy on eight selectable input lanes and all three output lanes, playback of stored frames after the aligner from the test-enable command, per-lane error counters and per-working-point rate counters | `unit-monitor`, `top-mon_spy`, `top-mon_spy_faults`, `top-mon_out`, `top-mon_play`, `top-mon_play_faults`, `top-mon_retime`, `top-mon_reset`, `top-mon_regs`, `top-jet_spy`, `formal-monitor` |
-| APB4 register file with an interrupt and the VERSION register reading 0x00010003 (release 1.3), eight rate counters, the jet registers JET_SEED_THR, JET_PU_EN and JET_HT_THR, the pileup registers PU_TOWER_THR, PU_RING_MASK and the pileup window (edges, PU_LAST, offsets), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `top-pu_writes`, `formal-regfile` |
+| APB4 register file with an interrupt and the VERSION register reading 0x00010004 (release 1.4), STATUS bits 16 and 17 for a correction in each model store, the wait states of every window stated in cycles, eight rate counters, the jet registers JET_SEED_THR, JET_PU_EN and JET_HT_THR, the pileup registers PU_TOWER_THR, PU_RING_MASK and the pileup window (edges, PU_LAST, offsets), C register header in `sw/mzg_regs.h` | `unit-regfile`, `unit-regmap`, `top-registers`, `top-pu_writes`, `top-win_wait_states`, `top-win_fire_status`, `formal-regfile` |
 | Asynchronous reset with every control output known after it | `top-reset`, `top-random-reset`, and `make netlist-sim` on the synthesized netlist, outside CI |
 
 The software header `sw/mzg_regs.h` is kept consistent with the RTL by `make unit-regmap`,
