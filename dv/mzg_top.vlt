@@ -21,6 +21,9 @@ no_inline -module "mzg_jet_merge"
 no_inline -module "mzg_jet_stream"
 no_inline -module "mzg_link_rx"
 no_inline -module "mzg_link_rx_lane"
+no_inline -module "mzg_model_copy"
+no_inline -module "mzg_model_read"
+no_inline -module "mzg_model_scrub"
 no_inline -module "mzg_model_store"
 no_inline -module "mzg_model_swap"
 no_inline -module "mzg_monitor"
