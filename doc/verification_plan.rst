@@ -354,7 +354,7 @@ runs a cover task, which must reach each of its cover statements.
        the values in force in the cycle the window sampled them
 
 The model store, sorter, register file, monitoring and pileup proofs close by k-induction at
-depths 8, 4, 4, 3 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
+depths 7, 4, 4, 3 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
 which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
 offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
 its wrapper.
@@ -375,9 +375,11 @@ wrapper an assumption that no trace meets, ``reach_unmet_in_reset`` from reset a
 the tree, the first left the bmc task passing with nothing checked and failed the target on
 the reach and cover tasks. The second failed the target on the reach task alone.
 
-The model store proof runs at one depth-3 tree per bank, smaller than the other store checks,
-because at one depth-5 tree its base case had not reached step 6 after 4 minutes. The size
-keeps a seal check (19 words and the read steps) longer than the drain, as at full size. An
+The model store proof runs at one depth-3 tree per bank, smaller than the store's other
+checks. At one depth-5 tree, with yices, its base case took over 4 minutes to reach step 5 and
+the induction step had not closed after 8 minutes. Bitwuzla, which closes the smaller proof,
+was not tried at that size. The smaller tree still keeps a seal check (19 words and the read
+steps) longer than the drain, as at full size. An
 upset is a MODEL_INJECT write, which the harness may send in any cycle the window is free:
 any number into the store state and into the other image bits, and at most one into the
 watched bit of each bank between two visits or writes of its word. An injection that takes
@@ -412,9 +414,17 @@ the value last written and only after an injection since the last visit or write
 cycles since the last visit of the watched word against the place of the visited pointer in
 the pass.
 
+The proof closes by k-induction at depth 7 with bitwuzla. In one run of ``make
+formal-model_store``, side by side with ``make formal-crossing`` on a machine at a load average
+of about 25, the prove task took 351 s of CPU, the cover task 135 s, and the target 14.5
+minutes of wall clock and 8.5 minutes of CPU. A run on the store's previous RTL, on a less
+loaded machine, took 5.3 minutes of wall clock and 5.9 minutes of CPU. The proof of release
+1.3 took about 1 minute of CPU.
+
 Its covers reach an injection into the watched bit before a visit that repairs it, an
 injection in the visit cycle of its word, a state injection, an arm ignored by the guard, a
-correction event and a scrub stopped by a MODEL_SCRUB write, all by step 10 of 12. A write
+correction event, a scrub stopped by a MODEL_SCRUB write and a read of the watched word, the
+last of them at step 10 of 12. A write
 landing in the visit cycle of its word is out of reach at that depth, because the shadow after
 reset is bank 1, which the pointer reaches only after bank 0. So is a second visit of a word,
 and the simulator form counts both instead.
@@ -423,7 +433,10 @@ and the simulator form counts both instead.
 one depth-5 tree, with random bus traffic, crossings, word and state injections that keep to
 the upset model, refused injections, MODEL_SCRUB stops and reads, writes and injections aimed
 at the visit cycle of their word, and stray arms. The bench fails when a property has no event
-to check.
+to check. One run of 40,000 cycles (seed 1) took 2 s and counted 39,983 visits (73 that
+repaired a word, 39,850 a full pass after the word's last visit), 75 word injections and 13
+refused ones, 12 visits meeting an injection and 12 meeting a write, 20 cycles with the state
+copies apart, 93 correction events, 12 arms ignored by the guard and 269 seals.
 
 The aligner proof takes the receiver's side as given: a locked lane writes word j
 rx_stages - 1 cycles after link word j (two with three receiver stages), gives its verdict
@@ -475,6 +488,46 @@ to pass. The rows are deliberate test bugs and never part of the product. A row 
 proof task after its unit. The rows
 named ``crossing:prove_ensemble1`` run a task that asserts only ensemble 1's properties, so
 they show that ensemble 1's checks catch a fault in the engine module both ensembles use.
+
+Eight rows are faults of the triplicated store, each run against the model store proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Row
+     - Fault
+     - Caught by
+   * - ``scrub_visit_loads_copy0_only``
+     - a visit loads copy 0 only
+     - counterexample from reset, copies of a visited word not joined
+   * - ``scrub_write_loses_to_visit``
+     - a shadow write landing in any visit cycle is dropped
+     - counterexample from reset, the watched bit's vote not the value last written (and the
+       wrapper's invariant on its copies)
+   * - ``scrub_skips_last_node``
+     - the pointer skips the last node word
+     - induction failure, voted pointer against the reference
+   * - ``scrub_counts_written_visit``
+     - a visit with a write landing on its word counts a correction
+     - induction failure, correction events
+   * - ``scrub_select_from_next_pointer``
+     - the top step of the visit select is decoded from the next pointer
+     - induction failure, visit select against the schedule
+   * - ``arm_without_seal``
+     - the guard takes an arm without the voted seal
+     - counterexample from reset, fire cause and arm guard
+   * - ``arm_while_pending``
+     - the guard takes an arm while a swap is pending
+     - induction failure, pending target against the reference
+   * - ``state_vote_follows_copy0``
+     - the state vote passes copy 0 whenever it is set
+     - counterexample from reset, valid bit against the reference
+
+The eight rows took 1,233 s together (2 to 3 minutes each), run through
+``dv/formal/planted_faults.py`` with their names while ``make formal-crossing`` ran, so ``make
+formal-planted`` as a whole was not run for them. The two earlier rows of the store proof
+(``no_drain_lock`` and ``fire_any_tag``) were not run against the triplicated store.
 
 Five rows are faults of the pileup holding entry and stage 2: the entry applied one cycle
 early, a write taking effect in the flush cycle applied at once, a second write taken while
