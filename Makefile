@@ -19,7 +19,8 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               ens_split ens_wp_mask ens_overflow ens_lane1_crc ens_invalid ens_reset jet_flat_below jet_flat_above \
               jet_edges jet_lattice jet_status_cycle jet_compact jet_saturate jet_regs jet_masked jet_lane2_crc jet_spy jet_reset \
               pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random \
-              ens_cancel_window
+              ens_cancel_window tmr_field_upsets tmr_field_short tmr_state_upsets tmr_sealed_shadow tmr_double_upset \
+              tmr_visit_collide tmr_swap_state tmr_shared_cycle tmr_reset_pass tmr_refused
 
 VERILATOR      ?= verilator
 SLANG          ?= slang
@@ -310,9 +311,32 @@ mutant-proofs:
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)
 
+# Flop count of the model store. Every image bit (32,232 a bank, two banks) and each of the 29 store
+# state bits has three copies, matched by name below the copy instances, so a store holds at least
+# 3 x 64,493 flops in its copies (each copy also registers its own write and injection) and its
+# untriplicated rest. The reduced stand-in keeps 8 of 32 trees, 8,112 image bits a bank. The count
+# fails when a bit lost a copy or fewer bits than these have all three.
+SYNTH_COPY_PATTERNS ?= 'g_copy\[(?P<copy>[0-2])\]\.u_copy[./]'
+SYNTH_COPY_MODULE_$(TOP) := mzg_model_store
+SYNTH_COPY_BITS_$(TOP) := 64493
+SYNTH_COPY_BITS_mzg_model_store := 64493
+SYNTH_COPY_BITS_mzg_model_store_reduced := 16253
+
+# Paths through the model outputs of each store into the tree engines, one report a store, and through
+# its window response
+comma := ,
+SYNTH_MODEL_PINS := node_feature_o* node_threshold_o* leaf_o* wp_o* tree_class_o* wp_select_o*
+SYNTH_THROUGH_$(TOP) ?= $(foreach e,0 1,$(subst $() ,$(comma),$(addprefix g_ensemble[$(e)].u_model_store/,$(SYNTH_MODEL_PINS))) \
+                        g_ensemble[$(e)].u_model_store/rbus_rsp_o*)
+SYNTH_THROUGH_mzg_model_store ?= $(subst $() ,$(comma),$(SYNTH_MODEL_PINS)) rbus_rsp_o*
+
 synth-%:
 	@mkdir -p $(BUILD)/synth
-	set -o pipefail; $(call synth_report_run,$(RTL_F),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
+	set -o pipefail; SYNTH_THROUGH='$(SYNTH_THROUGH_$*)' $(call synth_report_run,$(if $(filter %_reduced,$*),$(PNR_F),$(RTL_F)),$*,syn/mzg.sdc,$(BUILD)/synth/$*.v) 2>&1 | tee $(BUILD)/synth/$*.log
+	$(if $(SYNTH_THROUGH_$*),$(call synth_through_check,$(BUILD)/synth/$*.log))
+	$(if $(SYNTH_COPY_BITS_$*),set -o pipefail; python3 syn/flop_count.py --netlist $(BUILD)/synth/$*.v \
+	  --module $(or $(SYNTH_COPY_MODULE_$*),$*) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) \
+	  $(addprefix --copy ,$(SYNTH_COPY_PATTERNS)) --bits $(SYNTH_COPY_BITS_$*) 2>&1 | tee -a $(BUILD)/synth/$*.log)
 
 # Paths of the whole-block estimate into named endpoints, with and without wires (outside CI), and the
 # same paths in a unit's layout. The first endpoints are those of the known issue on the whole-block
@@ -371,9 +395,11 @@ pnr-eq-%:
 # The whole-block netlist of make synth runs top-level tests, with every register starting unknown.
 # The reset test checks the control outputs after reset but writes no pileup register, so
 # pu_random also runs: it writes the ring offsets, bin edges, tower threshold and ring mask, and
-# the outputs then carry the subtraction, the estimate and the bin of non-zero settings. The
-# tests run one after the other, because one netlist run takes over 7 GB.
-NETLIST_TESTS ?= reset pu_random
+# the outputs then carry the subtraction, the estimate and the bin of non-zero settings.
+# tmr_field_short injects upsets into single copies of the model words of both stores and reads
+# the correction count and last record, so the netlist's copies, vote and scrubber are compared.
+# The tests run one after the other, because one netlist run takes over 7 GB.
+NETLIST_TESTS ?= reset pu_random tmr_field_short
 
 netlist-sim:
 	for test in $(NETLIST_TESTS); do $(MAKE) --no-print-directory netlist-sim-$$test || exit 1; done

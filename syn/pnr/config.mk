@@ -63,10 +63,19 @@ ifeq ($(DESIGN_NAME),mzg_tree_engine)
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -outputs
 endif
-ifneq ($(filter $(DESIGN_NAME),mzg_model_store_reduced mzg_tree_engine_reduced),)
+ifeq ($(DESIGN_NAME),mzg_tree_engine_reduced)
   export CORE_UTILIZATION =
   export DIE_AREA  = 0 0 300 300
   export CORE_AREA = 2 2 298 298
+endif
+# The triplicated reduced store synthesizes to about 337,000 cells in 43,400 um2, half of the
+# 300 um die that the single copy had. On a 400 um die with four stripes a copy filled to 60%,
+# global routing was still about 150,000 tracks short after 15 rounds, so the die is 450 um
+# (about 22%) and the stripes are narrower, more of them and less full (COPY_REGION_FILL below).
+ifeq ($(DESIGN_NAME),mzg_model_store_reduced)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 450 450
+  export CORE_AREA = 2 2 448 448
 endif
 # The register file is among these: its 1,586 ports need two more pin places than every second
 # track of its die offers.
@@ -92,15 +101,34 @@ ifeq ($(DESIGN_NAME),mzg_monitor)
   export PLACE_PINS_ARGS     = -exclude top:* -min_distance 1 -min_distance_in_tracks
 endif
 
-# The full model store takes the tree engine's die and pin layers. Its 64,629 pins take 79% of the
-# 81,428 places there, where a 350 um die with pins on M3 to M7 took 92% and overflowed in global
-# routing within 20 um of the edges. Nearly every port is the output of a bank flop, which the
-# placer puts beside its pin, so only the inputs get port buffers.
+# The full model store takes the tree engine's pin layers. Its 64,630 pins took 79% of the
+# 81,428 places of a 560 um die, where a 350 um die with pins on M3 to M7 took 92% and
+# overflowed in global routing within 20 um of the edges. Triplicated, its cells come to about
+# four times the reduced stand-in's (some 190,000 um2), so the die is 800 um, about 30%, with
+# room for eight stripes a copy. Nearly every port is a model output driven by its vote gate,
+# so only the inputs get port buffers.
 ifeq ($(DESIGN_NAME),mzg_model_store)
   export CORE_UTILIZATION  =
-  export DIE_AREA          = 0 0 560 560
-  export CORE_AREA         = 2 2 558 558
+  export DIE_AREA          = 0 0 800 800
+  export CORE_AREA         = 2 2 798 798
   export IO_PLACER_H       = M4 M6
   export IO_PLACER_V       = M5 M7
   export BUFFER_PORTS_ARGS = -inputs
+endif
+
+# COPY REGIONS
+# The three copy arrays of a model store sit in fence regions of their own, made after the
+# floorplan by copy_regions.tcl: COPY_STRIPES full-height stripes a copy, interleaved 0, 1, 2 across
+# the core, with the vote and the rest of the store in the gaps. COPY_PITCH_UM is the least gap and
+# so the least distance between two copies of one bit, which the corner report measures and the
+# summary fails below. One particle upsets cells within a few micrometres of its track, about ten
+# rows of 0.27 um, and 10 um keeps the copies of a bit well clear of that while the vote's wires
+# stay within the stripes' own width. COPY_REGION_FILL is the share of a stripe that its copy fills.
+ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
+  export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))copy_regions.tcl
+  export COPY_PITCH_UM      = 10
+  export COPY_STRIPES       = 8
+  export COPY_REGION_FILL   = 0.3
+  export COPY_SCOPE         = g_copy
+  export COPY_INSTANCE      = u_copy
 endif
