@@ -300,31 +300,23 @@ module mzg_tree_engine
   end
 
   always_ff @(posedge clk) begin
-    score_q <= score_sum;
+    score_q   <= score_sum;
+    wp_pass_q <= wp_pass;
   end
 
-  // OUTPUT REGISTERS
-  // Every field of the result leaves straight from a register of its own. A pass is only set
-  // with a valid candidate, so the flush alone masks it here. The invalid-bank flag resets set,
-  // because no bank is valid after reset.
   side_t out_side;
   logic  out_valid_q;
   logic  out_active_q;
-  logic  out_bank_invalid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_side <= '0;
       out_valid_q <= 1'b0;
       out_active_q <= 1'b0;
-      out_bank_invalid_q <= 1'b1;
-      wp_pass_q <= '0;
     end else begin
       out_side <= wp_side;
       out_valid_q <= wp_side.valid && !timing_i.flush;
       out_active_q <= wp_side.active && !timing_i.flush;
-      out_bank_invalid_q <= !wp_side.bank_valid;
-      wp_pass_q <= timing_i.flush ? '0 : wp_pass;
     end
   end
 
@@ -341,17 +333,16 @@ module mzg_tree_engine
     for (int unsigned c = 0; c < NUM_SCORES; c++) begin
       score_o.score[c] = score_q[c];
     end
-    score_o.wp_pass = wp_pass_q;
+    score_o.wp_pass = wp_pass_q & {NUM_WP{out_valid_q}};
     score_o.bank = out_side.bank;
-    score_o.bank_invalid = out_bank_invalid_q;
+    score_o.bank_invalid = !out_side.bank_valid;
   end
 
   // Timing fields other than the flush, and output flags that have their own registers
   logic unused_bits;
   assign unused_bits = ^{timing_i.running, timing_i.phase, timing_i.crossing,
                            timing_i.crossing_start, timing_i.orbit_len, timing_i.align_depth,
-                           timing_i.resync, out_side.valid, out_side.active,
-                           out_side.bank_valid};
+                           timing_i.resync, out_side.valid, out_side.active};
 
   // ELABORATION CHECKS
   if (STAGES < FIXED_STAGES + 1) begin : g_stage_check
