@@ -831,12 +831,16 @@ The draw names the smallest unit bench that lists a file, and now reads the list
 includes with ``-f``, so the lines of ``rtl/mzg_top.sv``, which only the regmap bench lists,
 can be drawn. The changed lines of the top level are a declaration and two port connections,
 which no operator of the list changes, so none was drawn there. The rows on the store, its
-copies and the scrubber run against the top-level test that reads what the line drives, and
-``dv/mutants/run.sh`` now takes a top-level test in a row (``top-NAME``). Row m128 runs
-against ``unit-tree``, which writes the shadow during a check and while a swap is pending.
-The register file's rows run against ``unit-regfile``.
+copies and the scrubber were first run against the top-level test that reads what the line
+drives (``dv/mutants/run.sh`` takes a top-level test in a row, ``top-NAME``), and each was
+killed there. Once the store's own bench built, the eleven rows m113 to m124 and m127 were
+run against ``unit-model_store`` and each was killed there too, so the table names that
+bench for them: it builds the store alone and took 38 to 69 s a row, against 87 to 247 s for
+the baselines of the top-level tests. Row m128 runs against ``unit-tree``, which writes the
+shadow during a check and while a swap is pending. The register file's rows run against
+``unit-regfile``.
 
-All fourteen rows are killed:
+All fourteen rows are killed. In the top-level tests that killed them first:
 
 - m113 (state and word injections told apart the wrong way round) by ``top-tmr_refused``,
   where refused injections were answered without PSLVERR,
@@ -852,6 +856,10 @@ All fourteen rows are killed:
   reads the status of a sealed shadow while it is checked again,
 - m120 (the event register reset to 1) by ``top-tmr_reset_pass``, which reads STATUS bits 17
   and 16 set after the reset,
+
+and every one of those eleven again by ``unit-model_store`` (``MUTANT_IDS`` run of the eleven
+rows, 11 killed in 177 s wall with four jobs). The other three:
+
 - m128 (the shadow left open during a check) by ``unit-tree``, which expects the shadow
   locked and a shadow write refused while the check runs,
 - m125 (a window's error dropped) by ``unit-regfile``, whose check of every window answer
