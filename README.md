@@ -126,11 +126,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
-| Synthesis, whole block with both ensembles, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 4,064,147 cells, 447,793 registers, area 486,946 um^2, clock missed by 17 ps by the tool's layout estimate (latest path from the model store's read-data flop `rsp_rdata_q[14]` to its port, within the 3% by which layouts part from the estimate; see the known issues), worst endpoint -774 ps before buffering (the feature builder's second moments), 761 s CPU and 4.5 GB with the tree engines and model stores kept as modules; the pileup stages meet the clock in the estimate with 1,096 ps or more to spare by ideal clocks (`make synth-paths`) | `make synth` |
+| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,689,651 cells, 708,637 registers, area 787,324 um^2, clock missed by 17 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[5]` to the port `score_o[43]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); the release 1.3 path from the store's read-data register to its port now meets with 3.5 ps; worst path through the vote into an engine +810 ps by ideal clocks; 480 s CPU, 4.9 GB at its results (7.3 GB with the reports), 21 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules | `make synth` |
+| Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.3 netlist of `make synth` (4,064,147 cells), with the memory macro models and all three lanes compared: test `reset` compared 1,716 frames and passed 14,683 checks (the control outputs known after reset among them), 0 failed; test `pu_random`, which writes the ring offsets, bin edges, tower threshold and ring mask, compared 310 frames, each also against the worked correction with N and the bin, and passed 3,195 checks, 0 failed. Each test ran alone (`make netlist-sim-reset`, `make netlist-sim-pu_random`), and a run of the whole target was stopped after 35 minutes in `reset` without a verdict | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 72 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, less 11 whose lines changed): 63 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 83 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, less 14 whose lines changed or that did not build): 74 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store, model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 8, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset, every cover of these reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 20.7 minutes (1,242 s), 145 CPU minutes (137.6 user, 7.4 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 224 s of it | `.ci/run` |
@@ -159,16 +160,16 @@ outside the make targets, so both layouts stand for the new RTL.
 | `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
 | `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
-| `mzg_model_store` | full, 32 trees | 293,418 | 105.1 | 66.6 | 30.7 | 728.3 | 0 | 0 | pass |
-| `mzg_model_store_reduced` | 8 of 32 trees | 87,569 | 301.7 | 54.6 | 22.6 | 531.7 | 0 | 0 | pass |
+| `mzg_model_store` | full, 32 trees, release 1.3 (single copy) | 293,418 | 105.1 | 66.6 | 30.7 | 728.3 | 0 | 0 | pass |
+| `mzg_model_store_reduced` | 8 of 32 trees, triplicated, copies in stripes | 464,635 | 84.3 | 47.3 | 22.8 | 749.1 | 0 | 0 | pass |
 | `mzg_sorter` | full | 8,635 | 421.6 | 67.9 | 30.8 | 245.1 | 0 | 0 | pass |
 | `mzg_energy_sums` | full | 114,311 | 370.9 | 45.8 | 20.1 | 462.5 | 0 | 0 | pass |
 | `mzg_out_framer` | full, three lanes | 6,011 | 588.2 | 73.5 | 33.5 | 245.2 | 0 | 0 | pass |
 | `mzg_control` | full | 688 | 471.2 | 95.2 | 41.2 | 362.2 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,713 | 555.8 | 99.8 | 46.2 | 277.6 | 0 | 0 | pass |
-| `mzg_regfile` | full | 5,482 | 414.9 | 78.2 | 36.1 | 418.6 | 0 | 0 | pass |
+| `mzg_regfile` | full | 5,415 | 355.4 | 79.1 | 34.9 | 404.6 | 0 | 0 | pass |
 | `mzg_monitor` | full, eleven memory macros | 42,353 | 373.3 | 57.9 | 18.1 | 460.1 | 0 | 0 | pass |
-| `mzg_model_swap` | full | 556 | 590.1 | 91.9 | 42.8 | 243.3 | 0 | 0 | pass |
+| `mzg_model_swap` | full | 558 | 592.3 | 87.9 | 41.1 | 241.1 | 0 | 0 | pass |
 | `mzg_jet_finder` | full | 193,622 | 361.1 | 37.5 | 15.2 | 472.4 | 0 | 0 | pass |
 | `mzg_pileup` | full | 16,649 | 481.6 | 72.8 | 32.9 | 351.9 | 0 | 0 | pass |
 
@@ -253,9 +254,22 @@ Timing closure and layout:
   script with that change, and its layout took 1,518 s from clock-tree synthesis on, after
   348 s of floorplan and placement. The resume target itself has not been run since the
   change.
-- Whole-block synthesis misses the clock on the tool's layout estimate, by 17 ps in release
-  1.3, on the path from the model store's read-data flop `rsp_rdata_q[14]` to its port
-  (`make synth`), a miss within the 3% by which the tool says layouts part from its estimate.
+- Whole-block synthesis misses the clock on the tool's layout estimate by 17 ps in release
+  1.4, at the border of the kept tree engine: from the reset register `out_side[5]` to the
+  port `score_o[43]`, which is the register's inverted output and one inverter, with no logic
+  (`make synth`). The estimate needs a module's output at about 136 ps, and a register with an
+  asynchronous reset and the inverter take about 153 ps. The release 1.3 miss, from the model
+  store's read-data register `rsp_rdata_q[14]` to its port, was fixed in the RTL (the response
+  registers load zero in every cycle without an answer and drive only their ports) and meets
+  with 3.5 ps. A second attempt registered every field of the tree engine's score output in a
+  register of its own, with the flush mask and the invalid-bank flag computed one stage
+  earlier: the estimate then missed by 16 ps (15.8 ps, `out_side[2]` to `score_o[40]`, the
+  same register and inverter) and by 1.1 ps from the swap unit's arm register into a store,
+  so the change was not kept, because it would have needed the tree engine laid out again
+  for no path with logic. After these two attempts the miss stands at 16 to 17 ps, within
+  the 3% by which the tool says layouts part from its estimate, and the tree engine's own
+  layout meets the output rule (705.7 ps of 833 ps). Release 1.3 missed by 17 ps on the
+  store's port path (`make synth`), a miss within the same 3%.
   Release 1.2 missed by 415 ps (331 ps in release 1.1) on the energy sums' CORDIC gain
   correction (`rot_q[15]` to the byte products `partial_q`). By ideal clocks before repair the
   CORDIC and reciprocal paths still miss with the estimate's wires (-638 ps and -688 ps into
@@ -333,21 +347,23 @@ Verification:
   copy of the block, so the C++ grew from 101.5 to 168.1 MB and the shared build took
   1,309 s of CPU against 1,251 s for the two builds apart, and the idle copy added 1 to 14%
   to each top-level run.
-- The cluster, pileup and tree benches draw stimulus from `$urandom` in more than one process
-  or in inlined copies of their helpers, so the values a run draws at a given seed follow
-  the order in which Verilator evaluates those processes. In the cluster bench some draws
-  leave source order in the inlined copies of an unrolled loop, and with its stimulus
-  functions compiled once it drew other crossings and made 763 checks instead of 773, so
-  those functions stay inlined (`dv/unit/cluster/tb_cluster.vlt`). Without the DFG and
-  reorder passes the tree bench drew other values with the same check count, and the pileup
-  bench made 12,132 checks instead of 12,166 (`make vl-unit-pileup`), so the pileup bench
-  keeps both passes. A change of Verilator version or options can therefore change what
-  these benches test at a fixed seed.
+- The cluster, pileup and tree benches drew stimulus from `$urandom` in more than one
+  process or in inlined copies of their helpers, so at a given seed their stimulus followed
+  Verilator's evaluation order and options. Each now draws from generators of its own, one a
+  process, seeded from `+SEED`, and prints a count and digest of its draws: at seed 1 the
+  simulator and Verilator built with and without the DFG and reorder passes draw the same
+  values and make the same checks (cluster 766, pileup 12,191, tree 442,237; before, cluster
+  775, 773 and 773 and pileup 12,146, 12,132 and 12,166), so the pileup bench is now built
+  like the others (`make unit-<name>`, `make vl-unit-<name>`). The tree bench's Verilator
+  figures were measured on the release 1.3 store.
 - The simulator's runs are capped at two build threads (`tools/README.rst`), which took 11%
   less CPU over twelve top-level tests run six at a time. Sharing one simulator compile
   between the top-level tests was not tried.
-- The aligner's bounded proof runs on abc's bit-level BMC, which does not check that the
-  assumptions can be met; the aligner's cover task, still on yices, does so up to step 20.
+- The aligner's bounded proof runs on abc's bit-level BMC. A reach task on the same engine
+  and bound now runs with it in `make formal-aligner` and fails the target when no trace
+  meets the assumptions through step 22, which two deliberate test bugs of
+  `make formal-planted` show (an assumption that cannot be met in reset, and one that cannot
+  be met in the last step, which the cover task alone would not catch).
   The cover tasks of the pileup, model store and sorter proofs write their traces by
   simulating the solver's witness, which reached the same covers at the same steps.
 - Top-level tests read the reference model after the predictor's step in every wait, the
@@ -463,9 +479,10 @@ Verification:
   word of every captured slot is read back over APB, 2,304 transfers a slot.
 - A cancel taking effect one to five cycles after a swap's accept cannot be made on the one
   APB port, because the swap's own transfer is still completing, so `top-ens_cancel_window`
-  cancels from the sixth cycle to one cycle after the fire. The specification does not say
-  whether a status read taking effect in the fire cycle itself shows the fire. The model
-  shows it from the next cycle, and no test reads status in that cycle.
+  cancels from the sixth cycle to one cycle after the fire. The specification now states the
+  status around a fire (a MODEL_STATUS or STATUS read completing in F+2 or earlier returns
+  the state before the fire, one completing in F+3 or later shows it), and
+  `top-win_fire_status` reads in each of those cycles.
 - A slot word that was never written since reset is unknown in simulation, so playing it
   gives unknown tower words. The specification leaves such contents undefined, and the
   tests play only words they wrote or captured.
@@ -494,8 +511,11 @@ Verification:
 - The units of release 1.3 were laid out once each, up to three at a time on a machine
   shared with other runs. The feature builder's release 1.2 layout was stopped by the kernel for memory in clock-tree synthesis and
   went on from its placement (`make pnr-resume-mzg_feature`), 1,846 s of layout in all.
-- The reference stand-in (`make top-ref-<test>`) gives the counter window two wait states and
-  the monitor window four, which the specification does not state in cycles, so those are
-  not compared with the block. All 61 top-level tests passed on the stand-in in the run that
-  brought the cancel window, and `top-ref-ens_overflow` and `top-ref-jet_regs` were not run
-  again after their split-0 and JET_SEED_THR cases were added.
+- The specification now gives the wait states of the counter and monitoring windows (two
+  for the counters and the monitor registers, three for the slot window), the stand-in
+  follows them, and `top-win_wait_states` counts them at the port. MON_MODE, MON_WINDOW and
+  MON_LANE writes are held from the end of the first access cycle, one cycle earlier than the
+  general window rule, which the specification states, and no test reads a test enable
+  against a MON_MODE write in that cycle. On the stand-in, `top-ref-ens_overflow` fails on
+  the cycle of STATUS bit 14 (a limit of the stand-in), and the other tests were last run on
+  it before release 1.4's VERSION and IRQ_ENABLE changes.
