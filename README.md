@@ -302,6 +302,51 @@ Timing closure and layout:
 - The full tree engine's hold repair added about 11,300 buffers on its input paths, because
   its clock insertion delay is about 610 ps on the 560 um die.
 
+Triplicated model registers:
+
+- The scheme masks one upset per bit between two visits of its word, which come every
+  4,040 cycles (11.2 us) while the scrubber runs. Two upsets in two copies of one bit between
+  visits change the voted bit, and the visit then loads the wrong value into all three
+  copies. Nothing in the block detects that, and the CRC is checked only when a bank is
+  sealed. The specification states this limit, and `top-tmr_double_upset` shows it (the
+  decisions follow the wrong threshold, and the visit keeps and counts it).
+- The items held once and their exposure are listed in the specification (the check scan
+  and its CRC registers, the drain count, the diagnostics, the swap unit's request and
+  decision registers, the entering crossing's tag and first-candidate flag, the request
+  registers, the registered visit select, the pipeline and the other register tables).
+- No top-level test can show a store ignoring an arm without its voted seal, because one
+  APB port cannot upset two copies of the sealed or pending bit in one cycle and the state is
+  corrected every cycle. The guard is checked by `make unit-model_store`, which drives the
+  arm directly, and proved by `make formal-model_store`.
+- An injection and another APB access cannot take effect in one cycle, so `top-tmr_swap_state`
+  lands its state injections exactly in the fire cycle, but only 4 cycles before a swap's
+  accept (injection first) and 6 cycles after it or after a cancel (request first).
+- A scrub pointer outside the image needs two upsets in one pointer bit, which one injection a
+  cycle cannot make, so no simulation reaches it; the proof allows any number of state
+  injections. The reference model knows only one upset per cycle, and it takes the result of
+  a seal check from the block, so a change of the voted shadow during a check is not
+  predicted by it.
+- Found by reading the reference model, not run: the model counts the drain as ending one
+  cycle earlier than the block locks the shadow (the model checks cycle t < F+17 at the access
+  less one, the block locks through F+17 at its accept cycle), so the stand-in would take a
+  shadow write in the last cycle of the drain that the block refuses. No test writes the
+  shadow at that boundary.
+- `rtl/mzg_model_store.sv` holds about 640 lines of logic before its assertions, past the
+  600 the house style gives for a split. The copies, the scrubber and the read mux are
+  modules of their own; the state vote and its next state could follow.
+- The first form of the copies' next value made Verilator's expand pass take over 17 GB for
+  the store alone; the committed form (one process that changes only the group a visit,
+  write or injection names) takes about 1.5 GB for the whole top-level bench
+  (`make vl-top-build`). The design notes give the form.
+- With the triplicated stores the simulator restarts some top-level runs after an internal
+  fault of its own ("starting anew ... a turn of policy did not end"), and the run then
+  starts again from the beginning. The runs still pass with the same check counts, but take
+  longer: `make top-ens_swap` took 606 s of CPU with one restart against 297 s in the release
+  1.3 CI run, and 3,817 s once with two restarts on a loaded machine. The restarts were also
+  seen in `top-clean_a8`, `top-ens_cancel_window` and `top-tmr_swap_state`, not in every run.
+- No mutation row fell on the scrub pointer's step, the swap guard, the swap unit's new decode
+  or the STATUS bits 16 and 17 themselves (m120 reaches them only through the event).
+
 Verification:
 
 - CI runs 20.7 minutes (1,242 s) on the 8-core machine and 145 CPU minutes (137.6 user, 7.4
