@@ -121,9 +121,10 @@ endif
 # floorplan by copy_regions.tcl: COPY_STRIPES full-height stripes a copy, interleaved 0, 1, 2 across
 # the core, with the vote and the rest of the store in the gaps. COPY_PITCH_UM is the least gap and
 # so the least distance between two copies of one bit, which the corner report measures and the
-# summary fails below. One particle upsets cells within a few micrometres of its track, about ten
-# rows of 0.27 um, and 10 um keeps the copies of a bit well clear of that while the vote's wires
-# stay within the stripes' own width. COPY_REGION_FILL is the share of a stripe that its copy fills.
+# summary fails below. The pitch assumes that one particle upsets cells within a few micrometres
+# of its track (about ten rows of 0.27 um), and 10 um keeps the copies of a bit well clear of
+# that. A wider pitch lengthens the vote's wires, which lie on the store's output paths.
+# COPY_REGION_FILL is the share of a stripe that its copy's flops fill.
 ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
   export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))copy_regions.tcl
   export COPY_PITCH_UM      = 10
