@@ -527,7 +527,8 @@ Eight rows are faults of the triplicated store, each run against the model store
 The eight rows took 1,233 s together (2 to 3 minutes each), run through
 ``dv/formal/planted_faults.py`` with their names while ``make formal-crossing`` ran, so ``make
 formal-planted`` as a whole was not run for them. The two earlier rows of the store proof
-(``no_drain_lock`` and ``fire_any_tag``) were not run against the triplicated store.
+still fail it on the triplicated store, ``no_drain_lock`` by induction on the write lock and
+``fire_any_tag`` by induction on the fire cause, in 325 s together.
 
 Five rows are faults of the pileup holding entry and stage 2: the entry applied one cycle
 early, a write taking effect in the flush cycle applied at once, a second write taken while
