@@ -173,6 +173,21 @@ outside the make targets, so both layouts stand for the new RTL.
 | `mzg_jet_finder` | full | 193,622 | 361.1 | 37.5 | 15.2 | 472.4 | 0 | 0 | pass |
 | `mzg_pileup` | full | 16,649 | 481.6 | 72.8 | 32.9 | 351.9 | 0 | 0 | pass |
 
+Release 1.4 laid out the units whose RTL changed: the triplicated store at 8 of 32 trees, the
+swap unit and the register file. The store's three copy arrays sit in stripes of their own,
+eight a copy interleaved across the core, made by `syn/pnr/copy_regions.tcl` in the flow's
+floorplan hook, and the layout report measures the least distance between the three
+registers of every triplicated bit and fails below COPY_PITCH_UM (10 um, set in
+`syn/pnr/config.mk` with its reason). The least distance is 11.61 um over 16,321 bits, none
+missing. The first attempt, on a 400 um die with four stripes a copy filled to 60%, was
+stopped in global routing with 5,703 edges still short of tracks, and the second, on a
+450 um die with eight stripes filled to 30%, passed; its detailed routing was stopped by the
+kernel for memory and went on from the global route (`make pnr-resume-mzg_model_store_reduced`).
+The store was laid out from its RTL before the read mux became a module of its own and the
+copies' next value took its final form, and its routed netlist was proved equal to the final
+RTL by the equivalence checker in 574 s (`make pnr-eq-mzg_model_store_reduced`). The layouts
+of the swap unit and the register file are of their final RTL.
+
 Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
 the model store is the 8-tree stand-in). Every output, the model window's included, is judged
 against the output rule. The jet finder's layout took 1,241 s, and it has under half the cells of the
