@@ -280,8 +280,10 @@ Timing closure and layout:
   register of its own, with the flush mask and the invalid-bank flag computed one stage
   earlier: the estimate then missed by 16 ps (15.8 ps, `out_side[2]` to `score_o[40]`, the
   same register and inverter) and by 1.1 ps from the swap unit's arm register into a store,
-  so the change was not kept, because it would have needed the tree engine laid out again
-  for no path with logic. After these two attempts the miss stands at 16 to 17 ps, within
+  so the change was not kept: the paths it moved carry no logic, and every register with an
+  asynchronous reset that drives a kept module's port has the same form (only a register
+  without reset, whose port would be unknown until the first clock edge, would be faster).
+  After these two attempts the miss stands at 16 to 17 ps, within
   the 3% by which the tool says layouts part from its estimate, and the tree engine's own
   layout meets the output rule (705.7 ps of 833 ps). Release 1.3 missed by 17 ps on the
   store's port path (`make synth`), a miss within the same 3%.
