@@ -128,7 +128,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
 | Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,689,651 cells, 708,637 registers, area 787,324 um^2, clock missed by 17 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[5]` to the port `score_o[43]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); the release 1.3 path from the store's read-data register to its port now meets with 3.5 ps; worst path through the vote into an engine +810 ps by ideal clocks; 480 s CPU, 4.9 GB at its results (7.3 GB with the reports), 21 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules | `make synth` |
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
-| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.3 netlist of `make synth` (4,064,147 cells), with the memory macro models and all three lanes compared: test `reset` compared 1,716 frames and passed 14,683 checks (the control outputs known after reset among them), 0 failed; test `pu_random`, which writes the ring offsets, bin edges, tower threshold and ring mask, compared 310 frames, each also against the worked correction with N and the bin, and passed 3,195 checks, 0 failed. Each test ran alone (`make netlist-sim-reset`, `make netlist-sim-pu_random`), and a run of the whole target was stopped after 35 minutes in `reset` without a verdict | `make netlist-sim` |
+| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.4 netlist of `make synth` (6,689,651 cells), with the memory macro models and all three lanes compared: test `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, compared 550 frames and passed 1,614 checks, 0 failed (`make netlist-sim-tmr_field_short`, 178 s user and 128 s system, 10.6 GB). Tests `reset` and `pu_random` have no verdict on this netlist: the whole target was stopped by the kernel for memory in `reset` after about 19 minutes, and `pu_random` alone was stopped twice (once at 13.6 GB). On the release 1.3 netlist both passed (14,683 and 3,195 checks) | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 83 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, less 14 whose lines changed or that did not build): 74 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
@@ -267,8 +267,11 @@ Timing closure and layout:
   because the flow found no output of its own synthesis step, so a resumed run now marks
   those outputs old. The run that passed went on from the placement by a copy of the layout
   script with that change, and its layout took 1,518 s from clock-tree synthesis on, after
-  348 s of floorplan and placement. The resume target itself has not been run since the
-  change.
+  348 s of floorplan and placement. The resume target has since run: on a layout of the swap
+  unit stopped after detailed placement, `make pnr-resume-mzg_model_swap` kept every result
+  up to the detailed placement, ran clock-tree synthesis, routing, fill and the reports, and
+  passed the equivalence check with the figures of the full run (55 s resumed), and the
+  triplicated store's detailed routing went on from its global route the same way.
 - Whole-block synthesis misses the clock on the tool's layout estimate by 17 ps in release
   1.4, at the border of the kept tree engine: from the reset register `out_side[5]` to the
   port `score_o[43]`, which is the register's inverted output and one inverter, with no logic
@@ -320,6 +323,20 @@ Timing closure and layout:
   its clock insertion delay is about 610 ps on the 560 um die.
 
 Triplicated model registers:
+
+- The full-size triplicated store (about 1.38 million cells after synthesis for layout, which
+  met the clock by 66 ps in its estimate) has not been laid out: its one attempt, on an 800 um
+  die with the copy stripes made, was stopped by the kernel for memory in global placement at
+  13.9 GB (`make pnr-mzg_model_store`). The layout table's full-size row is release 1.3's
+  single-copy store, and the 8-tree triplicated store stands for it.
+- The copy stripes separate the copies' registers only. The vote and the next-value logic
+  are placed freely, and the copy-distance report measures registers alone. The 10 um pitch
+  rests on an assumed reach of one particle's upset (a few micrometres), not on a
+  measurement.
+- Tests `reset` and `pu_random` have no verdict on the release 1.4 netlist (`make
+  netlist-sim`), because each netlist run took 10.6 to 13.6 GB and was stopped by the kernel
+  for memory on the shared machine; only `tmr_field_short` passed on it. The whole target has
+  not been run to its end.
 
 - The scheme masks one upset per bit between two visits of its word, which come every
   4,040 cycles (11.2 us) while the scrubber runs. Two upsets in two copies of one bit between
