@@ -1011,6 +1011,159 @@ The output slots follow ``MON_OUT_SLOTS``, which equals the package's ``OUT_LANE
 slots 8 and 9. The 4-bit slot select still covers slots 0 to 10, and the MON_ARM, MON_STOP,
 MON_WINDOW and MON_SLOT_STATUS decodes are sized by ``MON_SLOTS``.
 
+Closure of the triplicated store
+--------------------------------
+
+A netlist that merged two copies of a bit, or folded the vote of equal copies, would still be
+equal to the RTL, so the equivalence checker cannot see a lost copy. ``make synth`` therefore
+counts the flops of the store module in the written netlist (``syn/flop_count.py``). The three
+flops of each bit are matched by their names below the copy instances, and the target fails
+when a bit lacks a copy or when fewer than 64,493 bits (64,464 image bits and 29 state bits)
+have all three. In the whole-block synthesis the copy arrays stay modules of their own, so no
+logic crosses their ports, and each is built once for its three instances.
+
+Whole-block synthesis
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 49 15
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Flops of each store
+     - 201,475: 64,561 in each copy, all matched in three (the 64,493 bits and the copy's own
+       68 write and injection registers), and 7,792 untriplicated
+     - ``make synth``
+   * - Flops of the reduced stand-in (8 of 32 trees)
+     - 51,255: 16,321 in each copy (16,253 bits and the same 68 registers) and 2,292
+       untriplicated
+     - ``make synth-mzg_model_store_reduced``
+   * - Whole block
+     - 6,689,651 cells, 708,637 registers, 787,324 um^2 (release 1.3: 4,064,147 cells,
+       447,793 registers)
+     - ``make synth``
+   * - Layout estimate
+     - clock missed by 17 ps, latest path from the tree engine's ``out_side[5]`` flop to its
+       port ``score_o[43]``
+     - ``make synth``
+   * - Store read-data flop to its port (``rsp_rdata_q`` to ``rbus_rsp_o``)
+     - +3.5 ps in the estimate (release 1.3: -16.5 ps on ``rsp_rdata_q[14]``)
+     - ``make synth``
+   * - Paths from the copies through the vote into the engines, worst of each store
+     - +810.4 ps by ideal clocks before repair, from ``g_copy[0].u_copy/feature_q[5115]``
+       through the vote's majority cell to the engines' ``decision_q[286]``
+     - ``make synth``
+   * - Paths through the window response of each store
+     - +1,912.4 ps and +1,929.3 ps, into the register file's ``rdata_q``
+     - ``make synth``
+   * - Run
+     - 480 s of CPU on three threads, 4.9 GB to the netlist and 7.35 GB with the reports,
+       21 minutes on a shared machine
+     - ``make synth``
+
+The read-data path of the store's window no longer misses. The estimate's latest path is a
+port path of the tree engine, whose RTL did not change this release: a flop and one inverter
+that gave -16.2 ps in release 1.3 and -17.3 ps now. The tree engine's own layout meets the
+output rule with its latest output at 670.6 ps (``make pnr-mzg_tree_engine``, from an
+earlier release). One more border path misses in the estimate: the swap unit's ``arm_q``
+into a store's ``swap_arm_i`` (-4.9 ps), which the swap unit's layout meets with its latest
+output at 241 ps of its 833 ps budget (``make pnr-mzg_model_swap``).
+
+The first whole-block run of the triplicated store, with the copy arrays flattened into the
+store, was stopped by the kernel for memory at 10.3 GB on the shared machine. The runs since
+keep the copies as modules and held at most 4.9 GB up to the netlist. Each kept module's
+build is cached beside the netlist, so a run stopped in the same way takes the modules it had
+finished when it is started again.
+
+Copy regions in layout
+~~~~~~~~~~~~~~~~~~~~~~
+
+A layout that minimizes wire would put the three copies of a bit side by side, where one
+particle can upset two of them. The floorplan hook ``syn/pnr/copy_regions.tcl`` gives each
+copy full-height stripes across the core, interleaved copy 0, 1, 2, 0, 1, 2, as inclusive
+placement regions that the global and detailed placers honour. The gaps between stripes are
+at least ``COPY_PITCH_UM`` wide (10 um, set in ``syn/pnr/config.mk`` with its reason). The
+corner report (``syn/pnr/copy_distance.tcl``) matches the three flops of every bit by name
+and gives the smallest gap between the outlines of two of them, and the layout summary fails
+below the pitch, on a bit without all three copies, and on a report without the line. Only
+the flops are kept apart and measured. Synthesis names only the flops after their copy, so
+the vote and the copies' next-value logic are placed freely.
+
+The reduced stand-in (8 of 32 trees) is laid out with eight stripes a copy on a 450 um die.
+Each stripe is 6.48 um wide, sized for its copy's flops at 30% of its area, and the gaps are
+11.61 um. The first attempt, four stripes a copy at 60% on a 400 um die, placed and passed
+clock-tree synthesis but stayed about 150,000 tracks short in global routing after 15
+rounds and was stopped. The second attempt routed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Cells, area
+     - 464,635 cells, 62,910 um^2
+     - ``make pnr-mzg_model_store_reduced``
+   * - Setup at WC, hold at WC and BC
+     - +84.3 ps, +47.3 ps, +22.8 ps (setup at BC +389.7 ps)
+     - ``make pnr-mzg_model_store_reduced``
+   * - Latest output, against the 833 ps rule
+     - 749.1 ps at ``node_threshold_o[4725]``, every one of the 16,277 outputs timed
+     - ``make pnr-mzg_model_store_reduced``
+   * - Router DRC, unrouted nets
+     - 0, 0
+     - ``make pnr-mzg_model_store_reduced``
+   * - Smallest distance between two copies of one bit
+     - 11.61 um (pitch 10 um) over 16,321 bits, each with all three copies
+     - ``make pnr-mzg_model_store_reduced``
+   * - Routed netlist against the RTL
+     - equal (exit 0 of the equivalence checker, 227 s)
+     - ``make pnr-mzg_model_store_reduced``
+
+The smallest distance equals the gap between two stripes, so the placers kept every copy in
+its own stripes. The latest output is the vote of a threshold bit, 84 ps inside the rule,
+against 531.7 ps for the single-copy store of release 1.3 on its 300 um die. The detailed
+route of the second attempt was stopped by the kernel for memory on the shared machine and
+went on from the global route (``make pnr-resume-mzg_model_store_reduced``), 734 s of layout
+from there.
+
+Other units
+~~~~~~~~~~~
+
+The swap unit and the register file changed in this release, and both pass on their own
+(``make pnr-mzg_model_swap``: 558 cells, setup +592.3 ps at WC, hold +87.9 ps at WC and
++41.1 ps at BC, latest output 241.1 ps; ``make pnr-mzg_regfile``: 5,415 cells, +355.4 ps,
++79.1 ps and +34.9 ps, latest output 404.6 ps). Both have no DRC and no unrouted net, and
+both routed netlists are equal to their RTL.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` now also runs ``tmr_field_short``, which injects an upset into one copy of
+each field kind in both stores and reads the correction count, the last record and the STATUS
+bits at the predicted cycles. On the netlist of ``make synth`` it compared 550 frames and
+passed 1,614 checks, 0 failed, with 12 correction events and 30 scrub register reads checked
+(``make netlist-sim-tmr_field_short``, 178 s user and 128 s system, 10.6 GB). Three earlier
+runs of the test were stopped by the kernel for memory on the shared machine, two of them
+beside a layout. The whole target (``make netlist-sim``) was started once on this netlist and
+was stopped by the kernel for memory in ``reset`` after about 19 minutes, without a verdict, so
+``reset`` has not been run on the release 1.4 netlist. A run of ``pu_random`` alone was ended
+by a signal from outside the target after 3 minutes 45 seconds, without a verdict.
+
+Full-size store
+~~~~~~~~~~~~~~~
+
+``make pnr-mzg_model_store`` was started once, on an 800 um die. Synthesis gave 1,376,440
+cells, 201,473 registers and 211,636 um^2, and the layout estimate met the clock with 66 ps to
+spare. The floorplan made the copy regions (eight stripes a copy, 14.31 um wide, gaps of
+18.09 um), and global placement at 38% utilization reached an overflow of 0.166 after 220
+rounds, when the kernel stopped it for memory at 13.9 GB on the shared machine. The full-size
+store therefore has no routed figures in this release, and the reduced stand-in above is its
+layout check.
+
 Design rules
 ------------
 
