@@ -1150,8 +1150,10 @@ passed 1,614 checks, 0 failed, with 12 correction events and 30 scrub register r
 runs of the test were stopped by the kernel for memory on the shared machine, two of them
 beside a layout. The whole target (``make netlist-sim``) was started once on this netlist and
 was stopped by the kernel for memory in ``reset`` after about 19 minutes, without a verdict, so
-``reset`` has not been run on the release 1.4 netlist. A run of ``pu_random`` alone was ended
-by a signal from outside the target after 3 minutes 45 seconds, without a verdict.
+``reset`` has not been run on the release 1.4 netlist. Two runs of ``pu_random`` alone ended
+without a verdict, the first by a signal from outside the target and the second by the kernel
+for memory at 13.6 GB, after the simulator had fallen back to its slower plain form, so
+``pu_random`` has not been run to its end on this netlist either.
 
 Full-size store
 ~~~~~~~~~~~~~~~
