@@ -1,4 +1,5 @@
 rtl/mzg_pkg.sv
+dv/unit/mzg_unit_random_pkg.sv
 rtl/mzg_crossing_sample.sv
 rtl/mzg_delay_line.sv
 rtl/mzg_pileup.sv

@@ -1,4 +1,5 @@
 rtl/mzg_pkg.sv
+dv/unit/mzg_unit_random_pkg.sv
 rtl/mzg_model_copy.sv
 rtl/mzg_model_scrub.sv
 rtl/mzg_model_read.sv
