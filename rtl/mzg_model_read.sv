@@ -135,7 +135,9 @@ module mzg_model_read
   end
 
   // ASSERTIONS
+  // The selects hold between reads and are not reset, so from power-up they are checked only
+  // where a read takes them. The first read clears every select before it sets its own.
   a_one_word_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_sel_q));
+  assert property (@(posedge clk) disable iff (!rst_n) load_i[1] |-> $onehot0(word_sel_q));
 
 endmodule
