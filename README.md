@@ -130,7 +130,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.4 netlist of `make synth` (6,689,651 cells), with the memory macro models and all three lanes compared: test `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, compared 550 frames and passed 1,614 checks, 0 failed (`make netlist-sim-tmr_field_short`, 178 s user and 128 s system, 10.6 GB). Tests `reset` and `pu_random` have no verdict on this netlist: the whole target was stopped by the kernel for memory in `reset` after about 19 minutes, and `pu_random` alone was stopped twice (once at 13.6 GB). On the release 1.3 netlist both passed (14,683 and 3,195 checks) | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 83 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, less 14 whose lines changed or that did not build): 74 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.76% of lines (4,562 of 4,573), 98.76% of branches (715 of 724), 179 of 179 cover points hit, in the CI run below; the pileup unit 99.42% and 97.62% (one line and branch, the clamp of an alignment depth above 8, which the register refuses) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines (4,813 of 4,823), 98.91% of branches (815 of 824), 259 of 259 cover points hit, from the data of the CI run below with the store's CRC mask function (folded at elaboration) excluded; the triplicated store's four modules 100% of lines and branches | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
