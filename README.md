@@ -134,7 +134,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 20.7 minutes (1,242 s), 145 CPU minutes (137.6 user, 7.4 system): 175 of 175 test targets, 9 proofs and 72 mutation rows passed; the top-level Verilator build took 224 s of it | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 31.9 minutes (1,916 s), 208.8 CPU minutes (198.3 user, 10.5 system), on the release before its last four changes: 199 of 201 test targets, 9 proofs and 83 mutation rows passed. The two failing targets, `top-random-reset` and `top-random-clean_a8`, stopped on the read mux's one-word assertion, because its selects hold unreset between reads and start at random values there; the assertion now checks the selects where a read takes them, and both then passed (14,683 and 5,409 checks). The later changes (that assertion, the unit benches' shared generator package, the store's coverage exclusion, documents) were checked by those targets, by the six cluster, pileup and tree bench runs (same draws and checks) and by the coverage report on the run's data; the whole CI was not run again | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -383,18 +383,19 @@ Triplicated model registers:
 
 Verification:
 
-- CI runs 20.7 minutes (1,242 s) on the 8-core machine and 145 CPU minutes (137.6 user, 7.4
-  system), against 32.5 minutes and 195 CPU minutes in release 1.3's first run, with the same
-  175 test targets, the same check count in every run log, the same coverage and 179 of 179
-  cover points. From its CPU time a machine of two cores needs at least 73 minutes with both
-  cores busy throughout. The same run on a clean clone held to two cores of this machine
-  (`taskset -c 0,1`, so that the build and test jobs follow `nproc`) passed in 63.0 minutes
-  (3,778 s, 125 CPU minutes), with the same 175 targets, proofs, mutation table and coverage. The test runner writes
-  each target's wall, user and system seconds to `logs/times.txt` under the build folder:
-  the simulator's top-level tests took 58.8 CPU minutes, the Verilator top-level tests 20.7,
-  the Verilator unit benches 20.4 (builds included), the proofs 19.6, the agreement runs 6.6,
-  the simulator's unit tests and property runs 1.9, and the top-level Verilator build, lint,
-  elaboration and mutants the remaining 17.
+- CI runs 31.9 minutes (1,916 s) on the 8-core machine and 208.8 CPU minutes, against 20.7
+  minutes and 145 CPU minutes in release 1.3, near but past the half hour it aims at. The
+  simulator's top-level tests took 81.1 CPU minutes (58.8 in release 1.3), mostly because the
+  triplicated stores slow every top-level run and the simulator restarts some of them (the
+  known issue above), the proofs 50.6 (19.6), mostly the crossing proof with three copies in
+  each store (36.0 CPU minutes), the Verilator top-level tests 18.9, the Verilator unit
+  benches 19.9 (builds included), the agreement runs 4.7, the simulator's unit tests and
+  property runs 3.4, and the top-level Verilator build, lint, elaboration and mutants the
+  remaining 30. From its CPU time a machine of two cores needs at least 105 minutes with both
+  cores busy throughout, inside its two-hour limit by less than release 1.3 was; the run was
+  not repeated on two cores for this release (release 1.3's took 63.0 minutes against an
+  estimate of 73). The test runner writes each target's wall, user and system seconds to
+  `logs/times.txt` under the build folder.
 - Bench builds. The generated C++ of the regmap and top-level benches is mostly the block's
   own units (the cluster finder 18 MB, the model store 13 MB and the jet stream 11 MB of about
   77 MB for the regmap bench), and Verilator's own step, which runs on one core, spent half
