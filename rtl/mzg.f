@@ -6,6 +6,7 @@ rtl/mzg_control.sv
 rtl/mzg_link_rx_lane.sv
 rtl/mzg_link_rx.sv
 rtl/mzg_aligner.sv
+rtl/mzg_hold_entry.sv
 rtl/mzg_calib.sv
 rtl/mzg_pileup.sv
 rtl/mzg_cluster.sv

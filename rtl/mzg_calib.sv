@@ -35,9 +35,6 @@ module mzg_calib
   localparam logic [BUS_ADDR_W-1:0] EDGE_BASE = BUS_ADDR_W'('h200);
   localparam logic [BUS_ADDR_W-1:0] EDGE_END = EDGE_BASE + BUS_ADDR_W'(NUM_EDGES);
   localparam int unsigned RELEASE_OFFSET = release_offset(CFG);
-  localparam int unsigned APPLY_W = $clog2(MAX_SKEW + RELEASE_OFFSET + 1);
-  localparam int unsigned HOLD_LONGEST = FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET;
-  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
   if (STAGES < LOGIC_STAGES) begin : g_stage_check
@@ -54,6 +51,13 @@ module mzg_calib
     logic                  unlocked;
     logic                  bad_frame;
   } side_t;
+
+  typedef struct packed {
+    logic                factor;  // factor entry, else an edge
+    logic [ETA_W-1:0]    ring;
+    logic [BIN_W-1:0]    index;   // bin or edge number
+    logic [FACTOR_W-1:0] value;
+  } entry_t;
 
   typedef mzg_tower_t [NUM_QUADS-1:0][ETA_ROWS-1:0] raw_grid_t;
   typedef mzg_ctower_t [NUM_QUADS-1:0][ETA_ROWS-1:0] cal_grid_t;
@@ -76,20 +80,11 @@ module mzg_calib
   logic [BUS_DATA_W-1:0]                             bus_rdata;
   logic                                              hold_take;
   logic                                              hold_room;
-
-  // HOLDING ENTRY
-  logic                                              hold_valid_q;
-  logic                                              hold_new_q;     // completes on APB this cycle
-  logic                                              hold_factor_q;  // factor entry, else an edge
-  logic [     ETA_W-1:0]                             hold_ring_q;
-  logic [     BIN_W-1:0]                             hold_index_q;   // bin or edge number
-  logic [  FACTOR_W-1:0]                             hold_value_q;
-  logic                                              hold_armed_q;
-  logic [  APPLY_W-1:0]                              hold_wait_q;
-  logic                                              hold_arm;
+  logic                                              hold_load;
   logic                                              hold_apply;
-  logic                                              hold_apply_boundary;
-  logic [  APPLY_W-1:0]                              apply_wait;
+  entry_t                                            hold_write;
+  entry_t                                            hold_entry;
+  logic [     TAG_W-1:0]                             hold_crossing;
 
   // A mapped write waits while the entry is full. It is taken in the cycle the entry is applied,
   // so its answer comes one cycle after the table changes. Valid stays high in the cycle that
@@ -100,7 +95,6 @@ module mzg_calib
   assign bus_ring = rbus_req_i.addr[BIN_W+:ETA_W];
   assign bus_bin = rbus_req_i.addr[BIN_W-1:0];
   assign bus_edge = rbus_req_i.addr[BIN_W-1:0];
-  assign hold_room = !hold_valid_q || hold_apply;
   assign hold_take = rbus_req_i.valid && !bus_ready_q && rbus_req_i.write && bus_mapped;
   assign bus_access = rbus_req_i.valid && !bus_ready_q && (!hold_take || hold_room);
 
@@ -137,64 +131,32 @@ module mzg_calib
     rbus_rsp_o.rdata = bus_rdata_q;
   end
 
-  // APPLY POINT
-  // The entry belongs to the crossing current when it completes. That crossing's phase 8 arms
-  // a count of ALIGN_DEPTH + R cycles, which ends in the cycle its word 8 is at the input, so
-  // the last factor read of the crossing still sees the old table.
-  logic [WORD_IDX_W-1:0] depth;
+  // HOLDING ENTRY
+  assign hold_load = hold_take && bus_access;
+  assign hold_write = '{
+      factor: bus_factor_hit,
+      ring: bus_ring,
+      index: bus_bin,
+      value: rbus_req_i.wdata[FACTOR_W-1:0]
+  };
 
-  assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
-      timing_i.align_depth;
-  assign apply_wait = APPLY_W'(32'(depth) + RELEASE_OFFSET - 1);
-  assign hold_arm = hold_valid_q && !hold_armed_q && timing_i.running
-      && (timing_i.phase == PHASE_LAST);
-  assign hold_apply_boundary = hold_armed_q && (hold_wait_q == '0);
-
-  // Without running timing no crossing is in flight. A flush drops every crossing of the old
-  // timing, except that an entry completing in the flush cycle belongs to re-timed crossing 0.
-  always_comb begin
-    hold_apply = 1'b0;
-    if (hold_valid_q) begin
-      if (!timing_i.running) begin
-        hold_apply = 1'b1;
-      end else if (timing_i.flush) begin
-        hold_apply = !hold_new_q;
-      end else begin
-        hold_apply = hold_apply_boundary;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q  <= 1'b0;
-      hold_new_q    <= 1'b0;
-      hold_factor_q <= 1'b0;
-      hold_ring_q   <= '0;
-      hold_index_q  <= '0;
-      hold_value_q  <= '0;
-      hold_armed_q  <= 1'b0;
-      hold_wait_q   <= '0;
-    end else begin
-      hold_new_q <= hold_take && bus_access;
-      if (hold_take && bus_access) begin
-        hold_valid_q  <= 1'b1;
-        hold_factor_q <= bus_factor_hit;
-        hold_ring_q   <= bus_ring;
-        hold_index_q  <= bus_bin;
-        hold_value_q  <= rbus_req_i.wdata[FACTOR_W-1:0];
-        hold_armed_q  <= 1'b0;
-      end else if (hold_apply) begin
-        hold_valid_q <= 1'b0;
-        hold_armed_q <= 1'b0;
-      end else if (hold_arm) begin
-        hold_armed_q <= 1'b1;
-        hold_wait_q  <= apply_wait;
-      end else if (hold_armed_q) begin
-        hold_wait_q <= hold_wait_q - 1'b1;
-      end
-    end
-  end
+  // The entry is applied in the cycle that releases word 8 of the crossing current when it
+  // took effect, so the last factor read of that crossing still sees the old table.
+  mzg_hold_entry #(
+      .CFG      (CFG),
+      .entry_t  (entry_t),
+      .APPLY_LAG(0)
+  ) u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing_i),
+      .take_i    (hold_load),
+      .entry_i   (hold_write),
+      .room_o    (hold_room),
+      .apply_o   (hold_apply),
+      .entry_o   (hold_entry),
+      .crossing_o(hold_crossing)
+  );
 
   // Factor table and edges
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,13 +171,13 @@ module mzg_calib
       end
     end else if (hold_apply) begin
       for (int unsigned r = 0; r < ETA_ROWS; r++) begin
-        if (hold_factor_q && hold_ring_q == ETA_W'(r)) begin
-          factor_q[r][hold_index_q] <= hold_value_q;
+        if (hold_entry.factor && hold_entry.ring == ETA_W'(r)) begin
+          factor_q[r][hold_entry.index] <= hold_entry.value;
         end
       end
       for (int unsigned i = 0; i < NUM_EDGES; i++) begin
-        if (!hold_factor_q && hold_index_q == BIN_W'(i)) begin
-          edge_q[i] <= hold_value_q[RAW_ET_W-1:0];
+        if (!hold_entry.factor && hold_entry.index == BIN_W'(i)) begin
+          edge_q[i] <= hold_entry.value[RAW_ET_W-1:0];
         end
       end
     end
@@ -373,10 +335,6 @@ module mzg_calib
     cal_o.bad_frame = pad_side_q[STAGES].bad_frame;
   end
 
-  logic unused_timing;
-  assign unused_timing = ^{timing_i.crossing, timing_i.crossing_start, timing_i.orbit_len,
-                           timing_i.resync};
-
   // ASSERTIONS
   // verilog_format: off
   default disable iff (!rst_n);
@@ -395,20 +353,11 @@ module mzg_calib
       hold_take && !hold_room && !bus_ready_q |=> !bus_ready_q && rbus_req_i.valid)
   else $error("a table write was answered while the holding entry was full");
 
-  a_entry_applied_in_time :
-  assert property (@(posedge clk)
-      hold_valid_q && timing_i.running |-> ##[0:HOLD_LONGEST] hold_apply)
-  else $error("holding entry not applied within a crossing and a release offset");
-
   a_apply_at_word8 :
   assert property (@(posedge clk)
-      hold_valid_q && hold_apply_boundary && timing_i.running && !timing_i.flush
-      |-> release_i.valid && release_i.word == LAST_WORD)
+      hold_apply && timing_i.running && !timing_i.flush
+      |-> release_i.valid && release_i.word == LAST_WORD && release_i.tag == hold_crossing)
   else $error("holding entry applied away from the last word of its crossing");
-
-  a_arm_after_completion :
-  assert property (@(posedge clk) hold_new_q |-> !hold_armed_q)
-  else $error("holding entry armed before its write completed");
 
   a_word_range :
   assert property (@(posedge clk)

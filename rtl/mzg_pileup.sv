@@ -42,9 +42,6 @@ module mzg_pileup
   localparam logic [BUS_ADDR_W-1:0] LAST_ADDR = BUS_ADDR_W'(8);
   localparam logic [BUS_ADDR_W-1:0] OFFSET_BASE = BUS_ADDR_W'('h100);
   localparam logic [BUS_ADDR_W-1:0] OFFSET_END = OFFSET_BASE + BUS_ADDR_W'(ETA_ROWS * PU_BINS);
-  localparam int unsigned APPLY_W = $clog2(MAX_SKEW + RELEASE_OFFSET + 1);
-  localparam int unsigned HOLD_LONGEST = FRAME_WORDS + MAX_SKEW + RELEASE_OFFSET + 1;
-  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(FRAME_WORDS - 1);
 
   // CONFIGURATION CHECKS
@@ -261,6 +258,13 @@ module mzg_pileup
   end
 
   // REGISTER WINDOW
+  typedef struct packed {
+    logic                offset;  // offset entry, else an edge
+    logic [ETA_W-1:0]    ring;
+    logic [PU_BIN_W-1:0] index;   // bin or edge number
+    logic [RAW_ET_W-1:0] value;
+  } entry_t;
+
   logic                  bus_ready_q;
   logic                  bus_err_q;
   logic [BUS_DATA_W-1:0] bus_rdata_q;
@@ -277,20 +281,11 @@ module mzg_pileup
   logic [BUS_DATA_W-1:0] bus_rdata;
   logic                  hold_take;
   logic                  hold_room;
-
-  // HOLDING ENTRY
-  logic                  hold_valid_q;
-  logic                  hold_new_q;  // write takes effect this cycle
-  logic                  hold_offset_q;  // offset entry, else an edge
-  logic [     ETA_W-1:0] hold_ring_q;
-  logic [  PU_BIN_W-1:0] hold_index_q;  // bin or edge number
-  logic [  RAW_ET_W-1:0] hold_value_q;
-  logic                  hold_armed_q;
-  logic [   APPLY_W-1:0] hold_wait_q;
-  logic                  hold_arm;
+  logic                  hold_load;
   logic                  hold_apply;
-  logic                  hold_apply_boundary;
-  logic [   APPLY_W-1:0] apply_wait;
+  entry_t                hold_write;
+  entry_t                hold_entry;
+  logic [     TAG_W-1:0] hold_crossing;
 
   // A table write waits while the entry is full and is taken in the cycle the entry is applied.
   // PU_LAST writes and unmapped offsets are refused at once, and PU_LAST reads the stage 2
@@ -304,7 +299,6 @@ module mzg_pileup
   assign bus_ring = rbus_req_i.addr[PU_BIN_W+:ETA_W];
   assign bus_bin = rbus_req_i.addr[PU_BIN_W-1:0];
   assign bus_edge = rbus_req_i.addr[EDGE_IDX_W-1:0];
-  assign hold_room = !hold_valid_q || hold_apply;
   assign hold_take = rbus_req_i.valid && !bus_ready_q && rbus_req_i.write && bus_table_hit;
   assign bus_access = rbus_req_i.valid && !bus_ready_q && (!hold_take || hold_room);
   assign bus_read = rbus_req_i.valid && !bus_ready_q && !rbus_req_i.write;
@@ -347,64 +341,32 @@ module mzg_pileup
     rbus_rsp_o.rdata = bus_rdata_q;
   end
 
-  // APPLY POINT
-  // The entry belongs to the crossing current when it takes effect. That crossing's phase 8 arms
-  // a count of ALIGN_DEPTH + R cycles, which ends in the cycle after its word 8 is released,
-  // when stage 2 selects its bin and offsets with the old table.
-  logic [WORD_IDX_W-1:0] depth;
+  // HOLDING ENTRY
+  assign hold_load = hold_take && bus_access;
+  assign hold_write = '{
+      offset: bus_offset_hit,
+      ring: bus_ring,
+      index: bus_bin,
+      value: rbus_req_i.wdata[RAW_ET_W-1:0]
+  };
 
-  assign depth = (timing_i.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
-      timing_i.align_depth;
-  assign apply_wait = APPLY_W'(32'(depth) + RELEASE_OFFSET);
-  assign hold_arm = hold_valid_q && !hold_armed_q && timing_i.running
-      && (timing_i.phase == PHASE_LAST);
-  assign hold_apply_boundary = hold_armed_q && (hold_wait_q == '0);
-
-  // Without running timing no crossing is in flight. A flush drops every crossing of the old
-  // timing, except that an entry taking effect in the flush cycle belongs to re-timed crossing 0.
-  always_comb begin
-    hold_apply = 1'b0;
-    if (hold_valid_q) begin
-      if (!timing_i.running) begin
-        hold_apply = 1'b1;
-      end else if (timing_i.flush) begin
-        hold_apply = !hold_new_q;
-      end else begin
-        hold_apply = hold_apply_boundary;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q  <= 1'b0;
-      hold_new_q    <= 1'b0;
-      hold_offset_q <= 1'b0;
-      hold_ring_q   <= '0;
-      hold_index_q  <= '0;
-      hold_value_q  <= '0;
-      hold_armed_q  <= 1'b0;
-      hold_wait_q   <= '0;
-    end else begin
-      hold_new_q <= hold_take && bus_access;
-      if (hold_take && bus_access) begin
-        hold_valid_q  <= 1'b1;
-        hold_offset_q <= bus_offset_hit;
-        hold_ring_q   <= bus_ring;
-        hold_index_q  <= bus_bin;
-        hold_value_q  <= rbus_req_i.wdata[RAW_ET_W-1:0];
-        hold_armed_q  <= 1'b0;
-      end else if (hold_apply) begin
-        hold_valid_q <= 1'b0;
-        hold_armed_q <= 1'b0;
-      end else if (hold_arm) begin
-        hold_armed_q <= 1'b1;
-        hold_wait_q  <= apply_wait;
-      end else if (hold_armed_q) begin
-        hold_wait_q <= hold_wait_q - 1'b1;
-      end
-    end
-  end
+  // The entry is applied in the cycle after the release of word 8 of the crossing current when
+  // it took effect, when stage 2 selects that crossing's bin and offsets with the old table.
+  mzg_hold_entry #(
+      .CFG      (CFG),
+      .entry_t  (entry_t),
+      .APPLY_LAG(1)
+  ) u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timing_i  (timing_i),
+      .take_i    (hold_load),
+      .entry_i   (hold_write),
+      .room_o    (hold_room),
+      .apply_o   (hold_apply),
+      .entry_o   (hold_entry),
+      .crossing_o(hold_crossing)
+  );
 
   // Edges and offsets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -415,13 +377,13 @@ module mzg_pileup
       offset_q <= '0;
     end else if (hold_apply) begin
       for (int unsigned i = 0; i < PU_EDGES; i++) begin
-        if (!hold_offset_q && hold_index_q == PU_BIN_W'(i)) begin
-          edge_q[i] <= hold_value_q;
+        if (!hold_entry.offset && hold_entry.index == PU_BIN_W'(i)) begin
+          edge_q[i] <= hold_entry.value;
         end
       end
       for (int unsigned r = 0; r < ETA_ROWS; r++) begin
-        if (hold_offset_q && hold_ring_q == ETA_W'(r)) begin
-          offset_q[r][hold_index_q] <= hold_value_q[PU_OFFSET_W-1:0];
+        if (hold_entry.offset && hold_entry.ring == ETA_W'(r)) begin
+          offset_q[r][hold_entry.index] <= hold_entry.value[PU_OFFSET_W-1:0];
         end
       end
     end
@@ -435,40 +397,6 @@ module mzg_pileup
       release_i.bad_frame,
       rbus_req_i.wdata[BUS_DATA_W-1:RAW_ET_W]
   };
-
-  // ASSERTION STATE
-  // Crossing current when the entry took effect, read only by the assertions below
-  logic [TAG_W-1:0] hold_crossing_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_crossing_q <= '0;
-    end else if (hold_new_q) begin
-      hold_crossing_q <= timing_i.crossing;
-    end
-  end
-
-  // Cycles left to T(C)+R+1 of the entry's crossing, counted from the phase it took effect
-  // in. The tag repeats at ORBIT_LEN 1, so the apply cycle is also checked by this count.
-  localparam int unsigned DUE_W = $clog2(MAX_SKEW + RELEASE_OFFSET + FRAME_WORDS + 1);
-
-  logic             hold_due_valid_q;
-  logic [DUE_W-1:0] hold_due_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_due_valid_q <= 1'b0;
-      hold_due_q       <= '0;
-    end else if (hold_new_q && timing_i.running && !timing_i.flush) begin
-      hold_due_valid_q <= 1'b1;
-      hold_due_q       <= DUE_W'(32'(timing_i.align_depth) + RELEASE_OFFSET + FRAME_WORDS - 1
-          - 32'(timing_i.phase));
-    end else if (hold_apply || timing_i.flush || !timing_i.running) begin
-      hold_due_valid_q <= 1'b0;
-    end else if (hold_due_q != '0) begin
-      hold_due_q <= hold_due_q - 1'b1;
-    end
-  end
 
   // ASSERTIONS
   // verilog_format: off
@@ -575,29 +503,9 @@ module mzg_pileup
 
   a_apply_after_read :
   assert property (@(posedge clk)
-      hold_apply_boundary && hold_valid_q && timing_i.running && !timing_i.flush
-      |-> s1_valid_q && s1_tag_q == hold_crossing_q)
+      hold_apply && timing_i.running && !timing_i.flush
+      |-> s1_valid_q && s1_tag_q == hold_crossing)
   else $error("pileup entry applied away from stage 2 of its crossing");
-
-  a_apply_on_due :
-  assert property (@(posedge clk)
-      hold_due_valid_q && timing_i.running && !timing_i.flush
-      |-> hold_apply == (hold_due_q == '0))
-  else $error("pileup entry not applied at the end of T(C)+R+1 of its crossing");
-
-  a_entry_applied_in_time :
-  assert property (@(posedge clk)
-      hold_valid_q && timing_i.running |-> ##[0:HOLD_LONGEST] hold_apply)
-  else $error("pileup entry not applied within a crossing and a release offset");
-
-  a_apply_once :
-  assert property (@(posedge clk)
-      hold_apply && !(hold_take && bus_access) |=> !hold_valid_q)
-  else $error("pileup entry still held after it was applied");
-
-  a_arm_after_completion :
-  assert property (@(posedge clk) hold_new_q |-> !hold_armed_q)
-  else $error("pileup entry armed before its write completed");
 
   // Window
   a_bus_ready_pulse :
@@ -630,9 +538,6 @@ module mzg_pileup
   c_count_zero : cover property (@(posedge clk) stage2_load && s1_count_q == '0);
   c_count_full : cover property (@(posedge clk) stage2_load && 32'(s1_count_q) == MAX_COUNT);
   c_write_waits : cover property (@(posedge clk) hold_take && !hold_room && !bus_ready_q);
-  c_apply_flush : cover property (@(posedge clk)
-      hold_apply && timing_i.running && timing_i.flush);
-  c_apply_idle : cover property (@(posedge clk) hold_apply && !timing_i.running);
 
   // verilog_format: on
 

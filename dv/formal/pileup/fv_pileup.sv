@@ -248,22 +248,22 @@ module fv_pileup
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (dut.hold_new_q == u_sva.effect);
-      assert (dut.hold_valid_q == entry_now);
-      assert (!dut.hold_armed_q || dut.hold_valid_q);
-      assert (!dut.hold_armed_q || running_q);
+      assert (dut.u_hold.new_q == u_sva.effect);
+      assert (dut.u_hold.valid_q == entry_now);
+      assert (!dut.u_hold.armed_q || dut.u_hold.valid_q);
+      assert (!dut.u_hold.armed_q || running_q);
       assert (!u_sva.entry_q || running_q);
-      if (dut.hold_valid_q) begin
-        assert (dut.hold_offset_q == u_sva.apply_write.offset);
-        assert (dut.hold_index_q == u_sva.apply_write.index);
-        assert (dut.hold_value_q == u_sva.apply_write.value);
-        assert (!dut.hold_offset_q || (dut.hold_ring_q == u_sva.apply_write.ring));
+      if (dut.u_hold.valid_q) begin
+        assert (dut.u_hold.entry_q.offset == u_sva.apply_write.offset);
+        assert (dut.u_hold.entry_q.index == u_sva.apply_write.index);
+        assert (dut.u_hold.entry_q.value == u_sva.apply_write.value);
+        assert (!dut.u_hold.entry_q.offset || (dut.u_hold.entry_q.ring == u_sva.apply_write.ring));
         assert (!u_sva.apply_write.offset || (32'(u_sva.apply_write.ring) < ETA_ROWS));
         assert (u_sva.apply_write.offset || (32'(u_sva.apply_write.index) < PU_EDGES));
       end
-      if (dut.hold_valid_q && running_q && (!flush_q || dut.hold_new_q)) begin
-        if (dut.hold_armed_q) begin
-          assert (dut.hold_wait_q == entry_wait);
+      if (dut.u_hold.valid_q && running_q && (!flush_q || dut.u_hold.new_q)) begin
+        if (dut.u_hold.armed_q) begin
+          assert (dut.u_hold.wait_q == entry_wait);
           assert (32'(entry_wait) <= 32'(align_depth_q) + RELEASE_OFFSET);
         end else begin
           assert (entry_wait == boundary_wait);
