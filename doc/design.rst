@@ -772,6 +772,15 @@ waits with its ready low until the entry is free. Without running timing the ent
 applied in the cycle the write takes effect, and a re-timing flush applies an entry that
 took effect before it.
 
+The calibration unit and the pileup unit hold their entries in one module,
+``mzg_hold_entry``. Its payload is a type parameter (ring, bin or edge number and value in
+both units), and APPLY_LAG sets the apply cycle after the release of word 8: 0 for
+calibration and 1 for pileup, whose bin stage reads the table one cycle later. The module
+carries the rule's assertions and cover points, among them a due count that checks the apply
+cycle of the entry's crossing where ORBIT_LEN 1 makes the tag repeat. It also keeps the
+crossing current when the entry took effect (``crossing_o``), which only the units'
+assertions read, so synthesis removes it.
+
 A re-timing does not cut the output lanes. The flush is a registered pulse of the control
 block and is only known in its own cycle, which is too late to stop a word 0 already in the
 output registers. We therefore send every frame whose word 0 is in those registers by the
@@ -989,10 +998,10 @@ PU_TOWER_THR and PU_RING_MASK reach the unit as the register file holds them. A
 the unit keeps them for the crossing's eight tower words, because the count runs up to 12
 cycles after phase 0 and up to three crossings are in flight at A = 8.
 
-The edges and the offset table live in the unit with their own window and one holding entry.
-The entry follows the calibration entry's counter, armed at phase 8 of the crossing current
-when the write took effect, and is applied one cycle later than calibration's, after the
-bin stage has read the table for that crossing.
+The edges and the offset table live in the unit with their own window and one holding entry,
+an instance of the calibration unit's ``mzg_hold_entry``. It is armed at phase 8 of the
+crossing current when the write took effect, and is applied one cycle later than
+calibration's (APPLY_LAG 1), after the bin stage has read the table for that crossing.
 
 The cluster finder's gate is where it was. One stage after the gated snapshot, the
 subtraction takes each tower's ring offset off its ET, keeps a tower at 4095, clamps at
