@@ -126,9 +126,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
-| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,689,651 cells, 708,637 registers, area 787,324 um^2, clock missed by 17 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[5]` to the port `score_o[43]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); the release 1.3 path from the store's read-data register to its port now meets with 3.5 ps; worst path through the vote into an engine +810 ps by ideal clocks; 480 s CPU, 4.9 GB at its results (7.3 GB with the reports), 21 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules | `make synth` |
+| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,542,180 cells, 708,584 registers, area 772,859 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level the swap unit's arm register into a store misses by 4.3 ps and a register file address register into the counters' response by 2.3 ps; the store's read-data register to its port meets with 3.5 ps; worst path through the vote into an engine +951 ps by ideal clocks; 434 s CPU, 4.9 GB at its results (7.6 GB with the reports), 6.5 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules | `make synth` |
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
-| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | on the release 1.4 netlist of `make synth` (6,689,651 cells), with the memory macro models and all three lanes compared: test `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, compared 550 frames and passed 1,614 checks, 0 failed (`make netlist-sim-tmr_field_short`, 178 s user and 128 s system, 10.6 GB). Tests `reset` and `pu_random` have no verdict on this netlist: the whole target was stopped by the kernel for memory in `reset` after about 19 minutes, and `pu_random` alone was stopped twice (once at 13.6 GB). On the release 1.3 netlist both passed (14,683 and 3,195 checks) | `make netlist-sim` |
+| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` below (6,542,180 cells), with the memory macro models and all three lanes compared, passed its three tests in 12 min 17 s (993 s user, 107 s system, 12.3 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed, each log's result lines the same as the RTL run's. The first attempt was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 83 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, less 14 whose lines changed or that did not build): 74 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines (4,813 of 4,823), 98.91% of branches (815 of 824), 259 of 259 cover points hit, from the data of the CI run below with the store's CRC mask function (folded at elaboration) excluded; the triplicated store's four modules 100% of lines and branches | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
@@ -141,22 +141,29 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
 the period, and every row below comes from a layout under it. In most rows the WC setup
-figure is the output rule's slack (the budget less the latest output). The rows of the pileup unit,
-cluster finder, framer, energy sums, jet finder, register file, sorter, control block and
-monitoring block were laid out again for release 1.3, on a machine shared with other runs
-(the sorter, control block and monitoring block follow the latency in their constants). The
-other rows are from earlier releases, whose units' RTL release 1.3 did not change. The full-size model store was laid out last, on the tree engine's die and pin layers.
-After their layouts the cluster finder and the pileup unit gained concurrent assertions,
-cover points and two registers that only those assertions read. With the assertions left
-out, each unit's RTL before and after was proved equal by Yosys' equivalence passes (the
-pileup unit 4,309 points in 56 s, the cluster finder 86,430 points in 75 minutes), in runs
-outside the make targets, so both layouts stand for the new RTL.
+figure is the output rule's slack (the budget less the latest output). The rows of the
+cluster finder, framer, energy sums, jet finder, sorter, control block and monitoring block
+were laid out again for release 1.3, on a machine shared with other runs (the sorter,
+control block and monitoring block follow the latency in their constants). The other rows
+are from earlier releases, whose units' RTL later releases did not change, except the rows
+named in the next paragraphs. The full-size model store was laid out last, on the tree
+engine's die and pin layers. After its layout the cluster finder gained concurrent
+assertions, cover points and two registers that only those assertions read. With the
+assertions left out, its RTL before and after was proved equal by Yosys' equivalence passes
+(86,430 points in 75 minutes), in a run outside the make targets, so its layout stands for
+the new RTL.
+
+The calibration unit and the pileup unit were laid out again when their holding entries
+became one module (`mzg_hold_entry`), on their final RTL, each on its first attempt: the
+pileup unit's layout took 72 s and its equivalence check 6 s, the calibration unit's 264 s
+and 67 s (`make pnr-mzg_pileup`, `make pnr-mzg_calib`). Their BC setup slack is 639.6 and
+619.1 ps. In synthesis for layout the estimate met the clock by 109 ps and 418 ps.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mzg_link_rx` | full | 60,191 | 147.0 | 42.6 | 21.7 | 686.4 | 0 | 0 | pass |
 | `mzg_aligner` | full | 61,555 | 417.5 | 61.3 | 28.1 | 415.9 | 0 | 0 | pass |
-| `mzg_calib` | full | 96,238 | 465.9 | 49.7 | 21.6 | 367.5 | 0 | 0 | pass |
+| `mzg_calib` | full | 96,976 | 450.3 | 49.6 | 21.2 | 383.1 | 0 | 0 | pass |
 | `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
 | `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
 | `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
@@ -171,7 +178,7 @@ outside the make targets, so both layouts stand for the new RTL.
 | `mzg_monitor` | full, eleven memory macros | 42,353 | 373.3 | 57.9 | 18.1 | 460.1 | 0 | 0 | pass |
 | `mzg_model_swap` | full | 558 | 592.3 | 87.9 | 41.1 | 241.1 | 0 | 0 | pass |
 | `mzg_jet_finder` | full | 193,622 | 361.1 | 37.5 | 15.2 | 472.4 | 0 | 0 | pass |
-| `mzg_pileup` | full | 16,649 | 481.6 | 72.8 | 32.9 | 351.9 | 0 | 0 | pass |
+| `mzg_pileup` | full | 16,681 | 457.9 | 74.6 | 33.3 | 375.5 | 0 | 0 | pass |
 
 Release 1.4 laid out the units whose RTL changed: the triplicated store at 8 of 32 trees, the
 swap unit and the register file. The store's three copy arrays sit in stripes of their own,
@@ -272,10 +279,14 @@ Timing closure and layout:
   up to the detailed placement, ran clock-tree synthesis, routing, fill and the reports, and
   passed the equivalence check with the figures of the full run (55 s resumed), and the
   triplicated store's detailed routing went on from its global route the same way.
-- Whole-block synthesis misses the clock on the tool's layout estimate by 17 ps in release
-  1.4, at the border of the kept tree engine: from the reset register `out_side[5]` to the
-  port `score_o[43]`, which is the register's inverted output and one inverter, with no logic
-  (`make synth`). The estimate needs a module's output at about 136 ps, and a register with an
+- Whole-block synthesis misses the clock on the tool's layout estimate by 20 ps, at the border
+  of the kept tree engine: from the reset register `out_side[2]` to the port `score_o[40]`,
+  which is the register's inverted output and one inverter, with no logic (`make synth`; 17 ps
+  from `out_side[5]` to `score_o[43]` in the first release 1.4 run, before the holding entries
+  became one module). At the top level the same run gives -4.3 ps from the swap unit's arm
+  register into a store and -2.3 ps from the register file's address register `req_addr_q[6]`
+  into the counters' response register `rsp_q[1]`, a path of 22 cells through the counter
+  window's read mux, which the counters' own layout meets; it was not seen in the first run. The estimate needs a module's output at about 136 ps, and a register with an
   asynchronous reset and the inverter take about 153 ps. The release 1.3 miss, from the model
   store's read-data register `rsp_rdata_q[14]` to its port, was fixed in the RTL (the response
   registers load zero in every cycle without an answer and drive only their ports) and meets
@@ -286,7 +297,7 @@ Timing closure and layout:
   so the change was not kept: the paths it moved carry no logic, and every register with an
   asynchronous reset that drives a kept module's port has the same form (only a register
   without reset, whose port would be unknown until the first clock edge, would be faster).
-  After these two attempts the miss stands at 16 to 17 ps, within
+  After these two attempts the miss stands at 16 to 20 ps, within
   the 3% by which the tool says layouts part from its estimate, and the tree engine's own
   layout meets the output rule (705.7 ps of 833 ps). Release 1.3 missed by 17 ps on the
   store's port path (`make synth`), a miss within the same 3%.
@@ -302,8 +313,12 @@ Timing closure and layout:
   is within the output rule in the full store's layout. No path with logic too long was found,
   so no RTL was changed for it, and the miss stands as the estimate's wire model over the
   whole die, which only a floorplan of the whole block would settle. The worst endpoints
-  before buffering (-774 ps) are in the feature builder's second moments and reciprocal,
-  which the feature builder's own layout meets.
+  before buffering were in the feature builder's second moments and reciprocal (-774 ps in
+  release 1.3), which the feature builder's own layout meets. In the latest run they are the
+  sorters' presort registers `pre_q` fed from the kept tree engines' `out_side` (241 of the 300
+  worst, -1,066 ps at worst, through nets of fan-out 35 and 16 on small cells), across a kept
+  module's border before repair; the sorter's own layout passes, and this was not analysed
+  further.
 - Whole-block synthesis was stopped by the kernel for memory three times on the shared
   machine: twice in the flat build (at 6.8 GB and 4.2 GB) and once with the tree engines and
   model stores kept as modules (at 3.5 GB, in its last report). The script now keeps those
@@ -333,10 +348,11 @@ Triplicated model registers:
   are placed freely, and the copy-distance report measures registers alone. The 10 um pitch
   rests on an assumed reach of one particle's upset (a few micrometres), not on a
   measurement.
-- Tests `reset` and `pu_random` have no verdict on the release 1.4 netlist (`make
-  netlist-sim`), because each netlist run took 10.6 to 13.6 GB and was stopped by the kernel
-  for memory on the shared machine; only `tmr_field_short` passed on it. The whole target has
-  not been run to its end.
+- One netlist run takes about 12 GB, because the simulator forks a check process beside its
+  run that shares part of its memory, so `make netlist-sim` runs its tests one after the other
+  and needs a machine with little else running: its first whole run of this release was
+  stopped by the kernel for memory in `reset`, and the second passed (12 min 17 s). The
+  simulator's own check could be lowered to save memory, which was not tried.
 
 - The scheme masks one upset per bit between two visits of its word, which come every
   4,040 cycles (11.2 us) while the scrubber runs. Two upsets in two copies of one bit between
