@@ -1116,6 +1116,7 @@ module tb_top;
   `include "tests/cancel_tests.svh"
   `include "tests/tmr_tests.svh"
   `include "tests/window_tests.svh"
+  `include "tests/hold_tests.svh"
 
   // WATCHDOG
   initial begin
