@@ -541,6 +541,44 @@ task automatic hold_flush_round(int window, int flush_case, int new_depth);
   apb_expect(A_TIMING_STATUS, {24'h0, 4'(new_depth), 4'h1}, 32'h0000_00F3, "re-timed with the new ALIGN_DEPTH");
 endtask
 
+// ONE ENTRY OF EACH WINDOW AT ONCE
+// A write of one window at phase 1 of crossing C, then one of the other window at phase 6,
+// which takes effect without waiting while the first entry is held. Each entry is applied at
+// its own point, T(C)+R for the calibration entry and T(C)+R+1 for the pileup entry, so a
+// pileup read completing two cycles after T(C)+R+1 still returns the old value after the
+// calibration entry has been applied.
+task automatic hold_cross_round(int first_window);
+  longint      p;
+  int unsigned addr[2];
+  bit [31:0]   value[2];
+  bit [31:0]   old_pu;
+  int          window;
+  addr[HOLD_CALIB] = A_CALIB_FACTOR + 4 * (16 * 11);
+  addr[HOLD_PU] = pu_offset_addr(11, 7);
+  for (int w = 0; w < 2; w++) value[w] = hold_new_value(addr[w], first_window);
+  old_pu = hold_current(addr[HOLD_PU]);
+  wait_for_step();
+  p = mon_p(sources.abs_of(predictor.cycle) + 2);
+  window = first_window;
+  pu_window_write_at(p + 1, addr[window], value[window],
+                     $sformatf("%s write at phase 1, held", hold_window_name(window)));
+  void'(hold_expect(1, $sformatf("%s write at phase 1 of crossing %0d, before a write of the other window",
+                                 hold_window_name(window), sources.abs_of(p))));
+  window = 1 - first_window;
+  pu_window_write_at(p + 6, addr[window], value[window],
+                     $sformatf("%s write at phase 6 while the %s entry is held, without waiting", hold_window_name(window),
+                               hold_window_name(first_window)));
+  void'(hold_expect(1, $sformatf("%s write at phase 6 of crossing %0d while the %s entry is held", hold_window_name(window),
+                                 sources.abs_of(p), hold_window_name(first_window))));
+  if (first_window == HOLD_CALIB)
+    hold_read_at(hold_apply(HOLD_PU, p + 6) + 2, addr[HOLD_PU], old_pu,
+                 "pileup entry read completing in T(C)+R+3, after the calibration entry was applied");
+  else
+    hold_read_at(hold_apply(HOLD_CALIB, p + 6) + 3, addr[HOLD_CALIB], value[HOLD_CALIB],
+                 "calibration entry read completing in T(C)+R+3, while the pileup entry is still held");
+  pu_wait_frame(sources.abs_of(p) + 2);
+endtask
+
 // RESET WITH ENTRIES HELD
 // A calibration write at phase 0 and a pileup write at phase 5 of one crossing, then a reset
 // before either entry is applied. Both entries are lost.
@@ -584,6 +622,9 @@ task automatic test_hold_flush_idle();
 
   depths = '{8, 5, 7, 4, 8, 6};
   for (int n = 0; n < 6; n++) hold_flush_round(n % 2, n / 2, depths[n]);
+
+  hold_cross_round(HOLD_CALIB);
+  hold_cross_round(HOLD_PU);
 
   hold_reset_round();
   hold_summary("hold_flush_idle");
