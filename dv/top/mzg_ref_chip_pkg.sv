@@ -338,9 +338,9 @@ package mzg_ref_chip_pkg;
     bit        good;
   endclass
 
-  // Calibration write in the holding register, or one applied to the table
-  class mzg_ref_calib_entry;
-    bit        bin_edge;           // bin bin_edge, else a factor
+  // Window write in a holding register, or one applied to its table
+  class mzg_ref_hold_entry;
+    bit        kind;           // bin edge or pileup edge, else a factor or an offset
     int        index;
     bit [11:0] value;
     bit [11:0] old_value;      // table value it replaced, once applied
@@ -348,14 +348,142 @@ package mzg_ref_chip_pkg;
     longint    apply;          // cycle at whose end it is applied
   endclass
 
-  // Pileup write in the holding register, or one applied to the edges and offsets
-  class mzg_ref_pu_entry;
-    bit        is_edge;        // edge index, else offset 8r+b
-    int        index;
-    bit [9:0]  value;
-    bit [9:0]  old_value;      // applied value it replaced, once applied
-    longint    done;           // cycle the write took effect in
-    longint    apply;          // cycle at whose end it is applied
+  // HOLDING ENTRY OF A WINDOW
+  // One entry between the host and a table that changes only between two crossings. The
+  // calibration and pileup windows differ in the cycle of the crossing that applies the entry
+  // and in their table.
+  virtual class mzg_ref_hold;
+    int                apply_offset;   // applied at the end of T(C)+apply_offset
+    mzg_ref_regs       values;         // the table as applied
+    mzg_ref_hold_entry holding;        // null while the entry is free
+    mzg_ref_hold_entry applied[$];     // recent applies, oldest first
+    int                applies;
+    int                overruns;       // writes the device took while the entry was full
+    int                first_marker;   // entries that took effect in the marker cycle establishing timing
+
+    function new(int offset);
+      apply_offset = offset;
+      values = new();
+      reset();
+    endfunction
+
+    pure virtual function bit [11:0] table_value(bit kind, int index);
+    pure virtual function void table_write(bit kind, int index, bit [11:0] value);
+
+    // Reset empties the entry and the table returns to its reset values
+    function void reset();
+      values.reset();
+      holding = null;
+      applied.delete();
+      applies = 0;
+      overruns = 0;
+      first_marker = 0;
+    endfunction
+
+    function bit full();
+      return holding != null;
+    endfunction
+
+    // A write taking effect in cycle t, made in cycle now. While timing runs it waits for the
+    // end of T(C)+apply_offset of the crossing C current in t, otherwise it is applied at the
+    // end of t. A write seen late can take effect in the marker cycle of a re-timing, after
+    // the flush has already cut the waits short, and is then applied at the end of the flush
+    // cycle.
+    function void hold(bit kind, int index, bit [11:0] value, longint t, longint now, bit running, longint p0_time,
+                       longint flush_time, int align);
+      mzg_ref_hold_entry entry;
+      if (holding != null || (applied.size() > 0 && applied[$].apply >= t)) begin
+        // The block should have held this write back. A waiting entry is applied now so that
+        // the run goes on.
+        overruns++;
+        if (holding != null) begin
+          holding.apply = t - 1;
+          apply_entry();
+        end
+      end
+
+      entry = new();
+      entry.kind = kind;
+      entry.index = index;
+      entry.value = value;
+      entry.done = t;
+      if (!running) entry.apply = t;
+      else if (t >= p0_time) entry.apply = t - (t - p0_time) % 9 + align + 8 + apply_offset;
+      else if (p0_time == flush_time) entry.apply = flush_time;
+      else begin
+        entry.apply = t;
+        first_marker++;
+      end
+      holding = entry;
+
+      // past its cycle already, so the step will not apply it
+      if (entry.apply < now) apply_entry();
+    endfunction
+
+    // A re-timing flush in cycle f applies a waiting entry at the end of f
+    function void flush(longint f);
+      if (holding != null && holding.apply > f) holding.apply = f;
+    endfunction
+
+    function void step(longint now);
+      while (applied.size() > 0 && applied[0].apply < now - 8) void'(applied.pop_front());
+      if (holding != null && holding.apply == now) apply_entry();
+    endfunction
+
+    function void apply_entry();
+      holding.old_value = table_value(holding.kind, holding.index);
+      table_write(holding.kind, holding.index, holding.value);
+      applied.push_back(holding);
+      applies++;
+      holding = null;
+    endfunction
+
+    // A read completing in cycle t returns the table as it stood in cycle t-2, so it does not
+    // yet see an entry applied at the end of cycle t-2 or later.
+    function bit [11:0] read(bit kind, int index, longint t);
+      bit [11:0] value;
+      value = table_value(kind, index);
+      for (int i = applied.size() - 1; i >= 0; i--)
+        if (applied[i].apply >= t - 2 && applied[i].kind == kind && applied[i].index == index)
+          value = applied[i].old_value;
+      return value;
+    endfunction
+  endclass
+
+  // Calibration factors (kind 0, index 16r+b) and bin edges (kind 1), applied in T(C)+R, the
+  // cycle word 8 of C leaves the aligner
+  class mzg_ref_calib_hold extends mzg_ref_hold;
+    function new();
+      super.new(REF_R);
+    endfunction
+
+    virtual function bit [11:0] table_value(bit kind, int index);
+      if (kind) return {2'b0, values.bin_edge[index]};
+      return values.factor[index / 16][index % 16];
+    endfunction
+
+    virtual function void table_write(bit kind, int index, bit [11:0] value);
+      if (kind) values.bin_edge[index] = value[9:0];
+      else values.factor[index / 16][index % 16] = value;
+    endfunction
+  endclass
+
+  // Pileup offsets (kind 0, index 8r+b) and edges (kind 1), applied in T(C)+R+1, the cycle C
+  // selects its bin and offsets in
+  class mzg_ref_pu_hold extends mzg_ref_hold;
+    function new();
+      super.new(REF_PU_SELECT);
+    endfunction
+
+    virtual function bit [11:0] table_value(bit kind, int index);
+      if (kind) return {2'b0, values.pu_edge[index]};
+      return {4'b0, values.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS]};
+    endfunction
+
+    virtual function void table_write(bit kind, int index, bit [11:0] value);
+      if (kind) values.pu_edge[index] = value[9:0];
+      else values.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS] = value[7:0];
+    endfunction
   endclass
 
   // Estimate and bin of one crossing, as PU_LAST holds them from cycle held_from
@@ -764,18 +892,10 @@ package mzg_ref_chip_pkg;
     mzg_ref_regs regs_in_use;    // as crossings starting in the next cycle see them
     bit [47:0]   mask_in_use;
     bit          regs_written;
-    mzg_ref_regs calib_table;    // factors and edges as applied
-    mzg_ref_calib_entry holding; // null when the holding register is empty
-    mzg_ref_calib_entry applied[$];  // recent applies, oldest first
-    int          calib_applies;
-    int          calib_overruns; // writes the device took while the holding register was full
-    int          calib_first_marker; // entries that took effect in the marker cycle establishing timing
-    mzg_ref_regs pu_table;       // edges and offsets as applied
-    mzg_ref_pu_entry pu_holding; // null when the pileup holding register is empty
-    mzg_ref_pu_entry pu_applied[$];  // recent applies, oldest first
-    int          pu_applies;
-    int          pu_overruns;    // pileup writes the device took while its holding register was full
-    int          pu_first_marker;
+    mzg_ref_calib_hold calib_hold;   // holding entry of the calibration window
+    mzg_ref_pu_hold    pu_hold;      // and of the pileup window
+    mzg_ref_regs calib_table;    // factors and edges as applied, the table of calib_hold
+    mzg_ref_regs pu_table;       // edges and offsets as applied, the table of pu_hold
     mzg_ref_pu_binned pu_binned[$];  // crossings binned, oldest first, some still ahead of PU_LAST
     mzg_ref_pu_binned pu_latest[int]; // latest crossing computed with each tag
     bit [STATUS_BITS-1:0] status;
@@ -807,8 +927,10 @@ package mzg_ref_chip_pkg;
       snoop = snoop_mode;
       regs  = new();
       regs_in_use = new();
-      calib_table = new();
-      pu_table = new();
+      calib_hold = new();
+      pu_hold = new();
+      calib_table = calib_hold.values;
+      pu_table = pu_hold.values;
       stores[0] = new();
       stores[1] = new();
       for (int l = 0; l < REF_LANES; l++) lanes[l] = new(l);
@@ -848,18 +970,8 @@ package mzg_ref_chip_pkg;
       regs_in_use = new();
       mask_in_use = '0;
       regs_written = 0;
-      calib_table.reset();
-      holding = null;
-      applied.delete();
-      calib_applies = 0;
-      calib_overruns = 0;
-      calib_first_marker = 0;
-      pu_table.reset();
-      pu_holding = null;
-      pu_applied.delete();
-      pu_applies = 0;
-      pu_overruns = 0;
-      pu_first_marker = 0;
+      calib_hold.reset();
+      pu_hold.reset();
       pu_binned.delete();
       pu_latest.delete();
       status = '0;
@@ -961,8 +1073,8 @@ package mzg_ref_chip_pkg;
 
       // fast commands and counters
       fast_command(fc_valid, fc_code);
-      calib_apply();
-      pu_apply();
+      calib_hold.step(cycle);
+      pu_hold.step(cycle);
       drive_outputs();
       latch_registers();
       if (mon != null) mon.cycle(link_valid_in, link_sof_in, link_data_in, fc_valid, fc_code);
@@ -1050,8 +1162,8 @@ package mzg_ref_chip_pkg;
         flush_event = 1;
         flush_time = cycle + 1;
         // a held entry is applied at the end of the flush cycle, one cycle after this marker
-        if (holding != null && holding.apply > cycle + 1) holding.apply = cycle + 1;
-        if (pu_holding != null && pu_holding.apply > cycle + 1) pu_holding.apply = cycle + 1;
+        calib_hold.flush(cycle + 1);
+        pu_hold.flush(cycle + 1);
         // a crossing whose bin would be selected in the flush cycle or later is never binned
         while (pu_binned.size() > 0 && pu_binned[$].held_from > cycle + 1) begin
           mzg_ref_pu_binned dropped;
@@ -1619,7 +1731,7 @@ package mzg_ref_chip_pkg;
       if (bin_edge) regs.bin_edge[index] = wdata[9:0];
       else regs.factor[index / 16][index % 16] = wdata[11:0];
       regs_written = 1;
-      calib_hold(bin_edge, index, bin_edge ? {2'b0, wdata[9:0]} : wdata[11:0]);
+      hold_write(calib_hold, bin_edge, index, bin_edge ? {2'b0, wdata[9:0]} : wdata[11:0]);
       return 0;
     endfunction
 
@@ -1634,73 +1746,33 @@ package mzg_ref_chip_pkg;
     endfunction
 
     function bit [11:0] table_value(bit bin_edge, int index);
-      if (bin_edge) return {2'b0, calib_table.bin_edge[index]};
-      return calib_table.factor[index / 16][index % 16];
+      return calib_hold.table_value(bin_edge, index);
     endfunction
 
-    // A read completing in cycle t returns the table as it stood in cycle t-2, so it does not
-    // yet see an entry applied at the end of cycle t-2 or later.
+    // A read completing in cycle t returns the table as it stood in cycle t-2
     function bit [31:0] calib_read(bit bin_edge, int index, longint t);
-      bit [11:0] value;
-      value = table_value(bin_edge, index);
-      for (int i = applied.size() - 1; i >= 0; i--)
-        if (applied[i].apply >= t - 2 && applied[i].bin_edge == bin_edge && applied[i].index == index)
-          value = applied[i].old_value;
-      return 32'(value);
+      return 32'(calib_hold.read(bin_edge, index, t));
     endfunction
 
-    // A write taking effect in cycle t goes to the holding register. While timing runs it waits
-    // for the end of cycle T(C)+R of its crossing C, otherwise it is applied at the end of t. A
-    // write seen late can take effect in the marker cycle of a re-timing, after the flush has
-    // already cut the waits short, and is then applied at the end of the flush cycle.
-    function void calib_hold(bit bin_edge, int index, bit [11:0] value);
-      mzg_ref_calib_entry entry;
-      longint             t;
-      t = cycle - access_lag;
-      if (holding != null || (applied.size() > 0 && applied[$].apply >= t)) begin
-        // The block should have held this write back. A waiting entry is applied now so that
-        // the run goes on.
-        calib_overruns++;
-        if (holding != null) begin
-          holding.apply = t - 1;
-          calib_apply_entry();
-        end
-      end
-
-      entry = new();
-      entry.bin_edge = bin_edge;
-      entry.index = index;
-      entry.value = value;
-      entry.done = t;
-      if (!running) entry.apply = t;
-      else if (t >= p0_time) entry.apply = t - (t - p0_time) % 9 + align_in_force + 8 + REF_R;
-      else if (p0_time == flush_time) entry.apply = flush_time;
-      else begin
-        entry.apply = t;
-        calib_first_marker++;
-      end
-      holding = entry;
-
-      // past its cycle already, so the step will not apply it
-      if (entry.apply < cycle) calib_apply_entry();
+    // A window write goes to the holding entry as of the cycle it took effect in
+    function void hold_write(mzg_ref_hold window, bit kind, int index, bit [11:0] value);
+      window.hold(kind, index, value, cycle - access_lag, cycle, running, p0_time, flush_time, align_in_force);
     endfunction
 
     function bit calib_holding();
-      return holding != null;
+      return calib_hold.full();
     endfunction
 
-    function void calib_apply();
-      while (applied.size() > 0 && applied[0].apply < cycle - 8) void'(applied.pop_front());
-      if (holding != null && holding.apply == cycle) calib_apply_entry();
+    function int calib_applies();
+      return calib_hold.applies;
     endfunction
 
-    function void calib_apply_entry();
-      holding.old_value = table_value(holding.bin_edge, holding.index);
-      if (holding.bin_edge) calib_table.bin_edge[holding.index] = holding.value[9:0];
-      else calib_table.factor[holding.index / 16][holding.index % 16] = holding.value;
-      applied.push_back(holding);
-      calib_applies++;
-      holding = null;
+    function int calib_overruns();
+      return calib_hold.overruns;
+    endfunction
+
+    function int calib_first_marker();
+      return calib_hold.first_marker;
     endfunction
 
     // PILEUP WINDOW
@@ -1722,7 +1794,7 @@ package mzg_ref_chip_pkg;
       if (is_edge) regs.pu_edge[index] = wdata[9:0];
       else regs.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS] = wdata[7:0];
       regs_written = 1;
-      pu_hold(is_edge, index, is_edge ? wdata[9:0] : {2'b0, wdata[7:0]});
+      hold_write(pu_hold, is_edge, index, is_edge ? {2'b0, wdata[9:0]} : {4'b0, wdata[7:0]});
       return 0;
     endfunction
 
@@ -1737,20 +1809,10 @@ package mzg_ref_chip_pkg;
       return addr >= A_PU_OFFSET && index < REF_ETA * REF_PU_BINS;
     endfunction
 
-    function bit [9:0] pu_table_value(bit is_edge, int index);
-      if (is_edge) return pu_table.pu_edge[index];
-      return {2'b0, pu_table.pu_offset[index / REF_PU_BINS][index % REF_PU_BINS]};
-    endfunction
-
     // A read completing in cycle t returns the values as they stood in cycle t-2
     function bit [31:0] pileup_read(bit is_edge, int index, bit last, longint t);
-      bit [9:0] value;
       if (last) return pu_last_at(t - 2);
-      value = pu_table_value(is_edge, index);
-      for (int i = pu_applied.size() - 1; i >= 0; i--)
-        if (pu_applied[i].apply >= t - 2 && pu_applied[i].is_edge == is_edge && pu_applied[i].index == index)
-          value = pu_applied[i].old_value;
-      return 32'(value);
+      return 32'(pu_hold.read(is_edge, index, t));
     endfunction
 
     // PU_LAST as the register holds it in cycle t
@@ -1786,53 +1848,20 @@ package mzg_ref_chip_pkg;
       return 1;
     endfunction
 
-    // The holding register of the pileup window, with the rule of the calibration one, applied
-    // one cycle later in the crossing
-    function void pu_hold(bit is_edge, int index, bit [9:0] value);
-      mzg_ref_pu_entry entry;
-      longint          t;
-      t = cycle - access_lag;
-      if (pu_holding != null || (pu_applied.size() > 0 && pu_applied[$].apply >= t)) begin
-        pu_overruns++;
-        if (pu_holding != null) begin
-          pu_holding.apply = t - 1;
-          pu_apply_entry();
-        end
-      end
-
-      entry = new();
-      entry.is_edge = is_edge;
-      entry.index = index;
-      entry.value = value;
-      entry.done = t;
-      if (!running) entry.apply = t;
-      else if (t >= p0_time) entry.apply = t - (t - p0_time) % 9 + align_in_force + 8 + REF_PU_SELECT;
-      else if (p0_time == flush_time) entry.apply = flush_time;
-      else begin
-        entry.apply = t;
-        pu_first_marker++;
-      end
-      pu_holding = entry;
-
-      if (entry.apply < cycle) pu_apply_entry();
-    endfunction
-
     function bit pu_holding_full();
-      return pu_holding != null;
+      return pu_hold.full();
     endfunction
 
-    function void pu_apply();
-      while (pu_applied.size() > 0 && pu_applied[0].apply < cycle - 8) void'(pu_applied.pop_front());
-      if (pu_holding != null && pu_holding.apply == cycle) pu_apply_entry();
+    function int pu_applies();
+      return pu_hold.applies;
     endfunction
 
-    function void pu_apply_entry();
-      pu_holding.old_value = pu_table_value(pu_holding.is_edge, pu_holding.index);
-      if (pu_holding.is_edge) pu_table.pu_edge[pu_holding.index] = pu_holding.value;
-      else pu_table.pu_offset[pu_holding.index / REF_PU_BINS][pu_holding.index % REF_PU_BINS] = pu_holding.value[7:0];
-      pu_applied.push_back(pu_holding);
-      pu_applies++;
-      pu_holding = null;
+    function int pu_overruns();
+      return pu_hold.overruns;
+    endfunction
+
+    function int pu_first_marker();
+      return pu_hold.first_marker;
     endfunction
 
     function bit access_counters(bit write, int unsigned addr, output bit [31:0] rdata);

@@ -257,17 +257,17 @@ module tb_top;
     // register writes the device took, seen by the predictor in the cycle they complete; a
     // window write took effect one cycle earlier
     if (rst_n && apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite) begin
-      overruns = predictor.calib_overruns;
-      pu_overruns = predictor.pu_overruns;
+      overruns = predictor.calib_overruns();
+      pu_overruns = predictor.pu_overruns();
       void'(predictor.access(1'b1, 32'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, rdata, apb_bus.pslverr, 1'b1));
       if (!apb_bus.pslverr) note_write(c, int'(apb_bus.paddr), apb_bus.pwdata);
       if (is_scrub_address(int'(apb_bus.paddr)))
         check_scrub_write(c, int'(apb_bus.paddr), apb_bus.pwdata, apb_bus.pstrb, apb_bus.pslverr === 1'b1);
-      if (predictor.calib_overruns != overruns) begin
+      if (predictor.calib_overruns() != overruns) begin
         fail($sformatf("calibration write %04h took effect in cycle %0d while the holding register was full",
                        apb_bus.paddr, c - 1), 1);
       end
-      if (predictor.pu_overruns != pu_overruns) begin
+      if (predictor.pu_overruns() != pu_overruns) begin
         fail($sformatf("pileup write %04h took effect in cycle %0d while the holding register was full",
                        apb_bus.paddr, c - 1), 1);
       end
