@@ -19,7 +19,7 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               ens_split ens_wp_mask ens_overflow ens_lane1_crc ens_invalid ens_reset jet_flat_below jet_flat_above \
               jet_edges jet_lattice jet_status_cycle jet_compact jet_saturate jet_regs jet_masked jet_lane2_crc jet_spy jet_reset \
               pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random \
-              ens_cancel_window tmr_field_upsets tmr_field_short tmr_state_upsets tmr_sealed_shadow tmr_double_upset \
+              ens_cancel_window tmr_field_upsets tmr_field_short tmr_state_upsets tmr_sealed_shadow tmr_double_upset tmr_drain_edge \
               tmr_visit_collide tmr_swap_state tmr_shared_cycle tmr_reset_pass tmr_refused \
               win_fire_status win_wait_states
 

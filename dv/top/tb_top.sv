@@ -1115,6 +1115,7 @@ module tb_top;
   `include "tests/pileup_study.svh"
   `include "tests/cancel_tests.svh"
   `include "tests/tmr_tests.svh"
+  `include "tests/drain_tests.svh"
   `include "tests/window_tests.svh"
 
   // WATCHDOG
