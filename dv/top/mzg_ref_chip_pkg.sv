@@ -523,7 +523,7 @@ package mzg_ref_chip_pkg;
     int          swap_target;
     longint      swap_accepted;
     longint      fire_at;      // entry cycle of the crossing the pending swap fires for, -1 until known
-    longint      drain_until;
+    longint      drain_end;    // last cycle of the drain after the last fire
     int          swaps_fired;
 
     // copies and scrubber
@@ -567,7 +567,7 @@ package mzg_ref_chip_pkg;
       swap_target = 0;
       swap_accepted = 0;
       fire_at = -1;
-      drain_until = 0;
+      drain_end = -1;
       swaps_fired = 0;
       copies.delete();
       for (int code = 0; code < STATE_ITEMS; code++) state_upset[code] = '0;
@@ -785,8 +785,10 @@ package mzg_ref_chip_pkg;
       return banks[1 - active_at(t)];
     endfunction
 
-    function bit shadow_locked(longint cycle);
-      return check_busy || swap_pending || cycle < drain_until;
+    // The store takes or refuses a shadow write in the cycle before it answers. The drain is
+    // the REF_DRAIN cycles after the fire cycle.
+    function bit shadow_locked(longint t);
+      return check_busy || swap_pending || t <= drain_end;
     endfunction
 
     // Returns 1 when the check failed
@@ -830,7 +832,7 @@ package mzg_ref_chip_pkg;
       bank_valid[active] = 1;
       swap_pending = 0;
       sealed = 0;
-      drain_until = fire_at + REF_DRAIN;
+      drain_end = fire_at + REF_DRAIN;
       fire_at = -1;
       swaps_fired++;
       return 1;
@@ -1473,10 +1475,6 @@ package mzg_ref_chip_pkg;
     endfunction
 
     // MODEL STORE
-    function bit shadow_locked(int e = 0);
-      return stores[e].shadow_locked(cycle);
-    endfunction
-
     function void finish_check(int e);
       if (stores[e].finish_check(cycle)) status[(e == 0) ? ST_SEAL_FAIL : ST_SEAL_FAIL1] = 1;
     endfunction
@@ -1945,7 +1943,7 @@ package mzg_ref_chip_pkg;
       bit [31:0]   value;
       shadow = stores[e].shadow(cycle - access_lag);
       if (write) begin
-        if (!snoop && shadow_locked(e)) return 1;
+        if (!snoop && stores[e].shadow_locked(cycle - access_lag - 1)) return 1;
         value = shadow.word_value(index, wdata);
         if (index < REF_NODES) shadow.node[index] = value[20:0];
         else if (index < REF_NODES + REF_WPS) shadow.wp[index - REF_NODES] = value[17:0];
