@@ -1,11 +1,7 @@
 // SHADOW WRITES AT THE END OF THE DRAIN
-// A swap fires in cycle F, and its old bank, now the shadow, stays write-locked for the 17
-// cycles after F. The store decides on a shadow write in the cycle before the write takes
-// effect, so the last write refused takes effect in F+18 and the first one taken in F+19.
-// Each round fires one swap of one store and then either writes working point 2 of the new
-// shadow, taking effect in one cycle around the end of the drain, or reads the store's status
-// so that it samples one cycle there. The written bank is sealed and swapped in by the next
-// round of the same store, so the crossings it classifies show which value the block kept.
+// The old bank of a swap fired in cycle F stays write-locked for the 17 cycles after F. The
+// store decides on a shadow write one cycle before the write takes effect, so the last write
+// refused takes effect in F+18 and the first one taken in F+19.
 localparam int DRAIN_SPEC       = 17;   // drain cycles of the default configuration
 localparam int DRAIN_WP         = 2;    // the working point both lists are filled by
 localparam int DRAIN_FIRST_FREE = DRAIN_SPEC + 2;
@@ -120,6 +116,9 @@ task automatic drain_status_round(int e, int offset);  /*verilator no_inline_tas
   drain_count_changed(e, tmr_active[e]);
 endtask
 
+// Each round fires a swap of one store and writes or reads around the end of its drain. A
+// written bank is sealed and swapped in by the next round of its store, so the crossings it
+// classifies show which value the block kept.
 task automatic test_tmr_drain_edge();
   string refused;
   check(REF_DRAIN == DRAIN_SPEC, $sformatf("configured drain %0d cycles, specified %0d", REF_DRAIN, DRAIN_SPEC));
@@ -131,7 +130,6 @@ task automatic test_tmr_drain_edge();
     end
   drain_changed = 0;
   drain_written_swaps = 0;
-  // the status rounds also swap in the bank written last
   for (int e = 0; e < REF_ENSEMBLES; e++) begin
     for (int i = 0; i < $size(DRAIN_WRITES); i++) drain_write_round(e, DRAIN_WRITES[i]);
     for (int i = 0; i < $size(DRAIN_READS); i++) drain_status_round(e, DRAIN_READS[i]);
