@@ -41,12 +41,12 @@ all of which are part of `make ci` except where the row says otherwise.
 | 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the receiver's own crossing number, which is never sent | `unit-link_rx`, `top-clean_a0`, `top-clean_a4`, `top-clean_a8`, `top-bad_frames` |
 | Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked` |
 | Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `formal-aligner` |
-| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker` |
-| Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `formal-pileup`, `sva-pileup`; `make pileup-study` outside CI |
+| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings (one module for the calibration and pileup windows) | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker`, `top-hold_calib_sweep`, `top-hold_flush_idle`, `formal-hold_entry` |
+| Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `top-hold_pu_sweep`, `top-hold_flush_idle`, `formal-pileup`, `sva-pileup`; `make pileup-study` outside CI |
 | 3x3 local maxima on the corrected grid with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step, hadronic sums kept in eighths of a count with no rounding | `unit-feature`, `unit-recip` |
 | Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `agreement-ens1-f`, `formal-model_store`, `formal-crossing` |
-| Triplicated model registers: every image bit of both banks of both stores in three copy arrays, each its own instance, read only through a combinational majority by the engines, the host read-back and the CRC check; the store state (active bank and its valid bit, sealed, swap pending and its crossing, scrub enable and pointer) in three copies corrected every cycle; one next-value rule for every copy; a scrubber per store visiting the 4,040 image words of both banks one a cycle (11.2 us a pass); correction count and last record; MODEL_INJECT for in-system test of every field and state bit; each store arms a swap only with its own voted seal | `unit-model_store`, `top-tmr_field_upsets`, `top-tmr_field_short`, `top-tmr_state_upsets`, `top-tmr_sealed_shadow`, `top-tmr_double_upset`, `top-tmr_visit_collide`, `top-tmr_swap_state`, `top-tmr_shared_cycle`, `top-tmr_reset_pass`, `top-tmr_refused`, `formal-model_store`, `sva-model_store` |
+| Triplicated model registers: every image bit of both banks of both stores in three copy arrays, each its own instance, read only through a combinational majority by the engines, the host read-back and the CRC check; the store state (active bank and its valid bit, sealed, swap pending and its crossing, scrub enable and pointer) in three copies corrected every cycle; one next-value rule for every copy; a scrubber per store visiting the 4,040 image words of both banks one a cycle (11.2 us a pass); correction count and last record; MODEL_INJECT for in-system test of every field and state bit; each store arms a swap only with its own voted seal | `unit-model_store`, `top-tmr_field_upsets`, `top-tmr_field_short`, `top-tmr_state_upsets`, `top-tmr_sealed_shadow`, `top-tmr_double_upset`, `top-tmr_visit_collide`, `top-tmr_swap_state`, `top-tmr_shared_cycle`, `top-tmr_reset_pass`, `top-tmr_refused`, `top-tmr_drain_edge`, `formal-model_store`, `sva-model_store` |
 | Top 12 objects by 3x3 ET among those passing a selected working point, in each list | `unit-sorter`, `formal-sorter` |
 | Second ensemble (taus and photons) in its own store of two banks, class bits and two scores per candidate, score selects, one swap and cancel register naming either store or both, a registered model window whose swap and cancel are decided from flops | `top-ens_swap`, `top-ens_joint_entry`, `top-ens_resync`, `top-ens_invalid`, `top-ens_reset`, `top-ens_cancel_window`, `formal-model_swap`, `formal-crossing` |
 | Two sorter lists (WP_SEL of ensemble 0, WP_MASK1 of ensemble 1) sharing the 12 objects by OBJ_SPLIT, each list's overflow against its own slots, the split sent on both lanes | `top-ens_split`, `top-ens_wp_mask`, `top-ens_overflow`, `top-ens_lane1_crc` |
@@ -376,11 +376,12 @@ Triplicated model registers:
   injections. The reference model knows only one upset per cycle, and it takes the result of
   a seal check from the block, so a change of the voted shadow during a check is not
   predicted by it.
-- Found by reading the reference model, not run: the model counts the drain as ending one
-  cycle earlier than the block locks the shadow (the model checks cycle t < F+17 at the access
-  less one, the block locks through F+17 at its accept cycle), so the stand-in would take a
-  shadow write in the last cycle of the drain that the block refuses. No test writes the
-  shadow at that boundary.
+- The reference model took a shadow write taking effect in the last two cycles of the drain
+  (F+17 and F+18) that the block refuses, and showed MODEL_STATUS bit 7 clear when sampled in
+  F+17, because it judged the lock one cycle late. `top-tmr_drain_edge` writes the shadow and
+  reads MODEL_STATUS in each cycle from F+15 to F+20 for both stores, the model now judges a
+  write in the store's accept cycle with the lock through F+17, and the block follows the
+  specification there.
 - `rtl/mzg_model_store.sv` holds about 640 lines of logic before its assertions, past the
   600 the house style gives for a split. The copies, the scrubber and the read mux are
   modules of their own; the state vote and its next state could follow.
