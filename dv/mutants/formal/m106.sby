@@ -10,13 +10,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang --top m106_miter mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_pileup.sv mzg_pileup_mutant.sv m106_miter.sv
+read_slang --top m106_miter mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_hold_entry.sv mzg_pileup.sv mzg_pileup_mutant.sv m106_miter.sv
 prep -top m106_miter
 
 [files]
 mzg_pkg.sv
 mzg_crossing_sample.sv
 mzg_delay_line.sv
+mzg_hold_entry.sv
 mzg_pileup.sv
 mzg_pileup_mutant.sv
 m106_miter.sv

@@ -113,14 +113,14 @@ module m106_miter
       for (int k = 0; k < BALANCE_DEPTH; k++) begin
         assert (u_gold.u_balance.data_q[k] == u_mutant.u_balance.data_q[k]);
       end
-      assert (u_gold.hold_valid_q == u_mutant.hold_valid_q);
-      assert (u_gold.hold_new_q == u_mutant.hold_new_q);
-      assert (u_gold.hold_offset_q == u_mutant.hold_offset_q);
-      assert (u_gold.hold_ring_q == u_mutant.hold_ring_q);
-      assert (u_gold.hold_index_q == u_mutant.hold_index_q);
-      assert (u_gold.hold_value_q == u_mutant.hold_value_q);
-      assert (u_gold.hold_armed_q == u_mutant.hold_armed_q);
-      assert (u_gold.hold_wait_q == u_mutant.hold_wait_q);
+      assert (u_gold.u_hold.valid_q == u_mutant.u_hold.valid_q);
+      assert (u_gold.u_hold.new_q == u_mutant.u_hold.new_q);
+      assert (u_gold.u_hold.entry_q.offset == u_mutant.u_hold.entry_q.offset);
+      assert (u_gold.u_hold.entry_q.ring == u_mutant.u_hold.entry_q.ring);
+      assert (u_gold.u_hold.entry_q.index == u_mutant.u_hold.entry_q.index);
+      assert (u_gold.u_hold.entry_q.value == u_mutant.u_hold.entry_q.value);
+      assert (u_gold.u_hold.armed_q == u_mutant.u_hold.armed_q);
+      assert (u_gold.u_hold.wait_q == u_mutant.u_hold.wait_q);
       assert (u_gold.edge_q == u_mutant.edge_q);
       assert (u_gold.offset_q == u_mutant.offset_q);
     end

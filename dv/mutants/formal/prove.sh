@@ -41,7 +41,7 @@ with open(out, "w") as dst:
     dst.write("\n".join(renamed))
 PY
 python3 dv/formal/strip_assertions.py "$WORK/stripped" "$WORK/src/$name.sv" "$WORK/src/${name}_mutant.sv" \
-  rtl/mzg_crossing_sample.sv rtl/mzg_delay_line.sv
+  rtl/mzg_crossing_sample.sv rtl/mzg_delay_line.sv rtl/mzg_hold_entry.sv
 # Labelled concurrent assertions inside a module's body go too, for the same reason
 python3 - "$WORK/stripped/$name.sv" "$WORK/stripped/${name}_mutant.sv" <<'PY'
 import re
