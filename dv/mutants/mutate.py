@@ -35,6 +35,10 @@ DECLARATION = re.compile(
 CHECK_WORDS = re.compile(r"(assert|assume|cover|property|\$past|\$rose|\$fell|\$stable|\$fatal|\$error"
                          r"|\$info|\$warning|\$display|\$isunknown|\|->|\|=>|##|disable iff)")
 OPERATORS = ("invert", "equality", "constant", "operator", "stick")
+# From either heading to endmodule the lines drive only the module's own assertions
+CHECK_SECTION = re.compile(r"^\s*//\s*ASSERTION(S| STATE)\s*$")
+# One item of a concatenation written one item a line, such as a status bit
+ITEM = re.compile(r"^(\s*)([A-Za-z_]\w*)(\[\d+\])?(\s*,?)\s*$")
 
 
 def code_part(text):
@@ -152,8 +156,11 @@ def op_operator(text):
     return text[: m.start()] + replacement + text[m.end() :]
 
 
-def op_stick(text, enums=None):
+def op_stick(text, enums=None, bits=None):
     code = code_part(text)
+    item = ITEM.match(code)
+    if item and bits and bits(item.group(2), item.group(3) is not None):
+        return item.group(1) + "1'b0" + item.group(4) + text[len(code) :]
     m = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]: +\-*]+?\s*(?:<=|=)\s*)(.+);\s*$", code)
     if not m or re.search(r"\b(if|for|case|return)\b", m.group(1)):
         return None
@@ -176,11 +183,11 @@ APPLY = {
 }
 
 
-def mutate(text, start, enums=None):
+def mutate(text, start, enums=None, bits=None):
     """First operator from position start of the fixed list that changes the line."""
     for step in range(len(OPERATORS)):
         name = OPERATORS[(start + step) % len(OPERATORS)]
-        new = op_stick(text, enums) if name == "stick" else APPLY[name](text)
+        new = op_stick(text, enums, bits) if name == "stick" else APPLY[name](text)
         if new is not None and new != text:
             return name, new
     return None, None
@@ -216,6 +223,24 @@ def enum_lookup(root, path):
     return lookup
 
 
+# ONE-BIT SIGNALS
+def bit_lookup(root, path):
+    """Whether a name of path, alone or with one constant index, is a single bit."""
+    vectors = set()
+    scalars = set()
+    with open(os.path.join(root, path)) as src:
+        for line in src:
+            m = re.match(r"^\s*(?:(?:input|output|inout)\s+)?(?:logic|wire|bit|reg)\s+(\[[^\]]*\]\s*)?(\w+)\s*[,;)]?\s*$",
+                         code_part(line))
+            if m:
+                (vectors if m.group(1) else scalars).add(m.group(2))
+
+    def lookup(name, indexed):
+        return name in (vectors if indexed else scalars)
+
+    return lookup
+
+
 # CANDIDATE LINES
 def changed_lines(root, path, revision):
     """Line numbers of path that are new or changed since revision."""
@@ -247,7 +272,17 @@ def line_kind(code, lhs, block_line, registered):
     return "datapath"
 
 
-def candidates(root, patterns=None, since=None):
+def parse_ranges(picks):
+    """Line ranges per file from FILE:FIRST-LAST or FILE:LINE arguments."""
+    ranges = {}
+    for pick in picks or []:
+        path, span = pick.rsplit(":", 1)
+        first, _, last = span.partition("-")
+        ranges.setdefault(path, []).append((int(first), int(last or first)))
+    return ranges
+
+
+def candidates(root, patterns=None, since=None, ranges=None):
     owner = unit_tests(root)
     rows = []
     for path in sorted(owner):
@@ -255,10 +290,14 @@ def candidates(root, patterns=None, since=None):
             continue
         if patterns and not any(fnmatch.fnmatch(path, pattern) for pattern in patterns):
             continue
+        if ranges and path not in ranges:
+            continue
         with open(os.path.join(root, path)) as src:
             lines = src.read().split("\n")
         changed = changed_lines(root, path, since) if since else None
         enums = enum_lookup(root, path)
+        bits = bit_lookup(root, path)
+        in_checks = False
         in_block = False
         registered = False
         depth = 0
@@ -267,6 +306,12 @@ def candidates(root, patterns=None, since=None):
         for number, text in enumerate(lines, 1):
             code = code_part(text)
             stripped = code.strip()
+            if CHECK_SECTION.match(text):
+                in_checks = True
+            elif re.match(r"^\s*endmodule\b", code):
+                in_checks = False
+            if in_checks:
+                continue
             if in_check:
                 if ";" in code:
                     in_check = False
@@ -294,9 +339,11 @@ def candidates(root, patterns=None, since=None):
                                     and (lhs or carried is not None)) else None
             if statement == "sink" or DECLARATION.match(code) or "\t" in text:
                 continue
-            if mutate(text, 0, enums)[0] is None:
+            if mutate(text, 0, enums, bits)[0] is None:
                 continue
             if changed is not None and number not in changed:
+                continue
+            if ranges and not any(first <= number <= last for first, last in ranges[path]):
                 continue
             rows.append((path, number, statement, owner[path]))
     return rows
@@ -311,6 +358,8 @@ def main():
                            help="draw only from RTL files matching these patterns, such as 'rtl/mzg_monitor*.sv'")
     lines_cmd.add_argument("--since", metavar="REVISION",
                            help="draw only lines that are new or changed since this git revision")
+    lines_cmd.add_argument("--lines", nargs="+", metavar="FILE:FIRST-LAST",
+                           help="draw only from these line ranges, such as rtl/mzg_regfile.sv:578-614")
     table_cmd = sub.add_parser("table", help="append rows for drawn file:line picks read on stdin")
     table_cmd.add_argument("table")
     table_cmd.add_argument("--kind", required=True)
@@ -319,9 +368,9 @@ def main():
     root = os.getcwd()
 
     if args.command == "lines":
-        picked = candidates(root, args.files, args.since)
-        if args.files and not picked:
-            print(f"no candidate lines in {' '.join(args.files)}", file=sys.stderr)
+        picked = candidates(root, args.files, args.since, parse_ranges(args.lines))
+        if (args.files or args.lines) and not picked:
+            print(f"no candidate lines in {' '.join((args.files or []) + (args.lines or []))}", file=sys.stderr)
             return 1
         for path, number, kind, _ in picked:
             if kind == args.kind:
@@ -355,7 +404,7 @@ def main():
             text = src.read().split("\n")[number - 1]
         if (path, number) in used or (path, text.strip()) in used_text:
             continue
-        operator, new = mutate(text, next_id + len(added), enum_lookup(root, path))
+        operator, new = mutate(text, next_id + len(added), enum_lookup(root, path), bit_lookup(root, path))
         if operator is None:
             continue
         added.append(
