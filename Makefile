@@ -317,6 +317,8 @@ mutant-proofs:
 	bash dv/mutants/formal/prove.sh m95
 	bash dv/mutants/formal/prove.sh m106
 	bash dv/mutants/netlist/prove.sh m112
+	bash dv/mutants/netlist/prove.sh m132
+	bash dv/mutants/formal/prove.sh m134
 
 # SYNTHESIS (outside CI)
 synth: synth-$(TOP)

@@ -17,11 +17,12 @@ row=$(awk -F'\t' -v id="$ID" '$1 == id' "$TABLE")
 [ -n "$row" ] || { echo "no row $ID in $TABLE"; exit 1; }
 IFS=$'\t' read -r _ file line _ _ old new _ <<<"$row"
 
-# SOURCES: the package and shared units beside the row's file, once unmodified and once mutated
+# SOURCES: every RTL file, once unmodified and once with the row's file mutated, so that a
+# script can elaborate the units that instantiate the row's module
 rm -rf "$WORK"
 mkdir -p "$WORK/gold" "$WORK/mutant"
 for copy in gold mutant; do
-  cp rtl/*_pkg.sv rtl/mzg_crossing_sample.sv rtl/mzg_delay_line.sv "$file" "$WORK/$copy/"
+  cp rtl/*.sv "$WORK/$copy/"
   cp "$SCRIPT" "$WORK/$copy/netlist.ys"
 done
 python3 - "$file" "$line" "$old" "$new" "$WORK/mutant/$(basename "$file")" <<'PY'
