@@ -129,7 +129,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,542,180 cells, 708,584 registers, area 772,859 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level the swap unit's arm register into a store misses by 4.3 ps and a register file address register into the counters' response by 2.3 ps; the store's read-data register to its port meets with 3.5 ps; worst path through the vote into an engine +951 ps by ideal clocks; 434 s CPU, 4.9 GB at its results (7.6 GB with the reports), 6.5 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules | `make synth` |
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` below (6,542,180 cells), with the memory macro models and all three lanes compared, passed its three tests in 12 min 17 s (993 s user, 107 s system, 12.3 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed, each log's result lines the same as the RTL run's. The first attempt was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
-| Mutation table | 30 faults, at most two waived | 83 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, less 14 whose lines changed or that did not build): 74 killed, 8 proved equivalent, 1 waived (m63, a lint sink), in the CI run below | `make mutants` |
+| Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines (4,813 of 4,823), 98.91% of branches (815 of 824), 259 of 259 cover points hit, from the data of the CI run below with the store's CRC mask function (folded at elaboration) excluded; the triplicated store's four modules 100% of lines and branches | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
@@ -395,8 +395,11 @@ Triplicated model registers:
   longer: `make top-ens_swap` took 606 s of CPU with one restart against 297 s in the release
   1.3 CI run, and 3,817 s once with two restarts on a loaded machine. The restarts were also
   seen in `top-clean_a8`, `top-ens_cancel_window` and `top-tmr_swap_state`, not in every run.
-- No mutation row fell on the scrub pointer's step, the swap guard, the swap unit's new decode
-  or the STATUS bits 16 and 17 themselves (m120 reaches them only through the event).
+- Rows m135 to m140 lie on the scrub pointer's step, the swap guard, the swap unit's decode of
+  the scrub registers and STATUS bit 17, drawn within those lines (`draw.sh -l`). Rows m138
+  and m139 run against `unit-tree`, the bench the draw's rule gives for the swap unit, which
+  goes on after its first failure to its cycle watchdog: one run of m138 took 330 s on a
+  loaded machine against the row time-out of 600 s.
 
 Verification:
 
@@ -504,8 +507,12 @@ Verification:
   framer and of the jet finder (its delay line one crossing long and one short, review row
   J2), run by `make planted-tag` outside CI. Both jet rows are caught by `top-jet_flat_below`
   through the lane 2 tag-error bit, STATUS, TAG_ERR_COUNT and `irq_o`.
-- Mutation rows m02, m17, m35, m45, m62, m95, m106 and m112 survive their tests because the
-  faults do not change the ports. All eight are proved equivalent (`make mutant-proofs`), m17
+- Mutation rows m02, m17, m35, m45, m62, m95, m106, m112, m132 and m134 survive their tests
+  because the faults do not change the ports. All ten are proved equivalent (`make
+  mutant-proofs`). Row m132 changes the holding entry's elaboration check and is proved by
+  comparing the calibration and pileup units' netlists with and without it, at the default
+  configuration only, and m134 (the wait count's reset value) by k-induction over a miter at
+  both apply lags. Row m17
   only at one tree, m35, m45 and m106 with both aligners, monitoring slots or pileup units
   read without their concurrent assertions, m62 by eqy on every partition of the framer, m95
   with the jet stream's tower datapath cut into free registers tied between the copies, and
@@ -518,12 +525,14 @@ Verification:
   tree-engine lines changed when the engine began to register its candidates, four rows
   drawn on the monitoring slot did not build, m18 lost its line to the hadronic sums in
   eighths, m54, m64, m67, m69 and m71 lost theirs to the registered model window, and m93
-  and m96 theirs to the shared delay line; all are in `dv/mutants/removed.tsv` with the
-  reason.
+  and m96 theirs to the shared delay line, m107 and m109 theirs to the shared holding entry;
+  all are in `dv/mutants/removed.tsv` with the reason.
 - Rows m103 to m112 lie on the lines of release 1.3 (the pileup unit, the delay line and the
   cluster finder's subtraction). The draw labels m103 to m107 control and m108 to m112
   datapath. By what the lines do, m105 is an adder and m109 control, and m112 is an
-  elaboration check.
+  elaboration check. The draw labels m133, m134, m136 and m138 to m140 datapath, which by what
+  the lines do are control (an apply select, a wait count, the pointer step, decode selects
+  and a status event bit), and m132 is an elaboration check.
 - Rows m51 to m64 were drawn on the lines that release 1.1 added or changed, when the draw
   still stuck enum registers at '0 (which does not build) and drew lint sinks, so only one of
   them is control logic. The draw now sticks an enum register at another member of its type
