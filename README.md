@@ -512,7 +512,7 @@ Verification:
   mutant-proofs`). Row m132 changes the holding entry's elaboration check and is proved by
   comparing the calibration and pileup units' netlists with and without it, at the default
   configuration only, and m134 (the wait count's reset value) by k-induction over a miter at
-  both apply lags. Row m17
+  both apply lags. The others are proved as follows: m17
   only at one tree, m35, m45 and m106 with both aligners, monitoring slots or pileup units
   read without their concurrent assertions, m62 by eqy on every partition of the framer, m95
   with the jet stream's tower datapath cut into free registers tied between the copies, and
