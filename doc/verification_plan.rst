@@ -880,6 +880,30 @@ new rows. ``make mutant-proofs`` was not run again. None of the units its proofs
 read changed in this release, and the register file still takes a window's error flag only
 with its ready, as the proof of m106 assumes (read in its RTL).
 
+When the calibration and pileup units took one holding-entry module, the rows on their
+lines moved with them, and m107 and m109, whose lines went into the module, left the table.
+The proof of m106 names the module's registers now. Rows m129 to m134 were drawn on the
+module with ``dv/mutants/draw.sh -f rtl/mzg_hold_entry.sv 3 3`` and run against
+``unit-calib``, the bench the draw names, and also against ``unit-pileup``,
+``top-pu_writes`` and ``top-calib_reads`` with the same verdicts. Four are killed. Row m132
+(the elaboration check of the wait base) is proved equivalent by comparing the two units'
+netlists at both apply lags, at the default configuration, and m134 (the wait count reset
+to all ones) by k-induction over a miter at both apply lags, because the count is loaded
+before any read of it.
+
+Rows m135 to m140 lie on the lines of release 1.4 that no row had reached, drawn within
+line ranges with the draw's ``-l`` option: ``-l rtl/mzg_model_scrub.sv:73-96 1 1`` (the
+pointer's step), ``-l rtl/mzg_model_store.sv:224 1 0`` (the swap guard),
+``-l rtl/mzg_model_swap.sv:67-68 -l rtl/mzg_model_swap.sv:75-76 0 2`` (the decode of the
+scrub registers) and ``-l rtl/mzg_regfile.sv:583-584 0 1`` (STATUS bits 16 and 17). The
+draw never takes a line between an ``ASSERTION STATE`` or ``ASSERTIONS`` heading and the end
+of its module, and it can now stick a one-bit item of a concatenation at zero, which the
+STATUS lines needed. Each row was killed by the bench the draw names (``unit-model_store``,
+``unit-tree`` or ``unit-regfile``) and again by a top-level test (``top-tmr_field_short``
+or ``top-win_fire_status``). The whole table of 93 rows gave 82 killed, 10 proved
+equivalent and m63 waived, in 762 s of ``make mutants`` with ``MUTANT_JOBS=2`` on a loaded
+machine.
+
 No port can mistag a crossing, so the tag checker is shown the same way. A deliberate test
 bug in a copy of the framer reports each frame's tag one crossing ahead, and a top-level
 test on that copy must see the frame's tag-error bit, STATUS bit 0, TAG_ERR_COUNT and
