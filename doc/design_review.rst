@@ -11,7 +11,8 @@ fix that is now in the specification, and the test or run that covers it. A cove
 names a make target only where that target exists and runs the case. The jet finder of
 release 1.2 has a table of its own, in which the fixes of J1 and J3 are in the RTL, and so
 has the pileup estimate of release 1.3, reviewed from the requirements, the plan and the
-specification of the built block before its RTL was written.
+specification of the built block before its RTL was written. The findings of a code review
+of release 1.3 and their fixes close the document.
 
 First review
 ------------
@@ -493,3 +494,60 @@ the triplication's RTL was written.
        event.
      - ``make top-tmr_shared_cycle`` (a word and a state correction in one cycle), ``make
        top-tmr_visit_collide``, ``make unit-model_store``
+
+Code review after the pileup estimate
+-------------------------------------
+
+Findings from a reading of the release 1.3 RTL, testbenches and proofs, with the checks of
+the closing runs. None changes the block's function.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - R1
+     - The pileup unit repeated the calibration unit's holding-entry control (arm at phase 8,
+       wait count, apply at the boundary, at once without timing, at a flush) with another
+       apply cycle and payload, and the reference model and the proof harnesses kept the
+       same rule twice, so a fix could reach one window and miss the other.
+     - low
+     - One module, ``mzg_hold_entry``, with the payload as a type parameter and the apply
+       lag as a parameter, holds the rule and its assertions for both units. The model has
+       one holding-entry class, and the proof harnesses share one timing and release
+       stimulus.
+     - ``make unit-calib``, ``make unit-pileup``, ``make formal-pileup``, ``make
+       formal-hold_entry``, ``make top-hold_calib_sweep``, ``make top-hold_pu_sweep``,
+       ``make top-hold_flush_idle``, ``make pnr-mzg_calib``, ``make pnr-mzg_pileup``
+   * - R2
+     - The cluster, pileup and tree benches drew stimulus from several processes, so one
+       seed gave other stimulus in the two simulators and under other compile options.
+     - low
+     - Each bench draws from generators it owns, one a process, and prints a count and
+       digest of its draws.
+     - ``make unit-cluster``, ``make unit-pileup``, ``make unit-tree`` and their
+       ``vl-unit-`` forms (same draws and check counts)
+   * - R3
+     - The specification did not say whether a status read in the cycle of a swap's fire
+       shows the fire, nor the wait states of the counter and monitoring windows.
+     - low
+     - Both are specified in cycles.
+     - ``make top-win_fire_status``, ``make top-win_wait_states``
+   * - R4
+     - The aligner's bounded proof passed without showing that its assumptions can be met
+       to its full bound, so an assumption that no trace meets would have passed it.
+     - medium
+     - A reach task on the same engine and bound runs with the proof and fails the target
+       when no trace meets the assumptions through step 22.
+     - ``make formal-aligner``, ``make formal-planted`` (two deliberate test bugs in the
+       assumptions)
+   * - R5
+     - The reference model locked the shadow bank one cycle short of the drain, so the
+       stand-in took a shadow write that the block refuses.
+     - low
+     - The model judges a shadow write in the store's accept cycle, locked through F+17.
+     - ``make top-tmr_drain_edge``
