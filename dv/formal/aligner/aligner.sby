@@ -24,9 +24,9 @@ reach: abc bmc3
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
-reach: read_slang -DFORMAL -DREACH_STEP=22 --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
-cover: read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_aligner.sv
+bmc: read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_timing.sv fv_aligner.sv
+reach: read_slang -DFORMAL -DREACH_STEP=22 --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_timing.sv fv_aligner.sv
+cover: read_slang -DFORMAL --top fv_aligner mzg_pkg.sv mzg_aligner.sv mzg_aligner_sva.sv fv_timing.sv fv_aligner.sv
 prep -top fv_aligner
 # Split the wide release registers, so that the bits no property reads are dropped
 flatten
@@ -39,4 +39,5 @@ opt_clean -purge
 rtl/mzg_pkg.sv
 stripped/mzg_aligner.sv
 dv/formal/aligner/mzg_aligner_sva.sv
+dv/formal/common/fv_timing.sv
 dv/formal/aligner/fv_aligner.sv

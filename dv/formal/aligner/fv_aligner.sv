@@ -35,57 +35,22 @@ module fv_aligner
   end
 
   // TIMING
-  // Counters as the control block keeps them. A marker while running re-times, so the flush
-  // pulse comes with phase 0 of the new crossing 0.
-  logic                  running_q;
-  logic [   PHASE_W-1:0] phase_q;
-  logic [     TAG_W-1:0] crossing_q;
-  logic [WORD_IDX_W-1:0] align_depth_q;
-  logic                  flush_q;
-  logic                  restart;
-  mzg_timing_t           timing;
+  mzg_timing_t timing;
 
-  assign restart = running_q ? retime : start;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q     <= 1'b0;
-      phase_q       <= '0;
-      crossing_q    <= '0;
-      align_depth_q <= WORD_IDX_W'(MAX_SKEW);
-      flush_q       <= 1'b0;
-    end else begin
-      flush_q <= running_q && retime;
-      if (restart) begin
-        running_q     <= 1'b1;
-        phase_q       <= '0;
-        crossing_q    <= '0;
-        align_depth_q <= next_depth;
-      end else if (running_q) begin
-        if (phase_q != PHASE_LAST) begin
-          phase_q <= phase_q + 1'b1;
-        end else begin
-          phase_q    <= '0;
-          crossing_q <= (crossing_q == orbit_len - 1'b1) ? '0 : crossing_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    timing                = '0;
-    timing.running        = running_q;
-    timing.flush          = flush_q;
-    timing.phase          = phase_q;
-    timing.crossing       = crossing_q;
-    timing.crossing_start = running_q && (phase_q == '0);
-    timing.orbit_len      = orbit_len;
-    timing.align_depth    = align_depth_q;
-  end
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .retime    (retime),
+      .next_depth(next_depth),
+      .next_orbit(orbit_len),
+      .timing_o  (timing)
+  );
 
   logic [WORD_IDX_W-1:0] depth;
 
-  assign depth = (align_depth_q > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) : align_depth_q;
+  assign depth = (timing.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
+      timing.align_depth;
 
   // LOCKED LANES
   // Each watched lane writes word j of its frame rx_stages - 1 cycles after link word j, and
@@ -104,10 +69,10 @@ module fv_aligner
         hist_q[k] <= '0;
       end
     end else begin
-      hist_q[0].live  <= running_q;
-      hist_q[0].phase <= phase_q;
+      hist_q[0].live  <= timing.running;
+      hist_q[0].phase <= timing.phase;
       for (int k = 1; k < HIST; k++) begin
-        hist_q[k].live  <= hist_q[k-1].live && !flush_q;
+        hist_q[k].live  <= hist_q[k-1].live && !timing.flush;
         hist_q[k].phase <= hist_q[k-1].phase;
       end
     end
@@ -147,10 +112,12 @@ module fv_aligner
         end
       end
       lane_mask[LANES[w]] = 1'b0;
-      word_write[LANES[w]] = word_step.live && (word_step.phase != PHASE_LAST) && !flush_q;
+      word_write[LANES[w]] = word_step.live && (word_step.phase != PHASE_LAST) &&
+          !timing.flush;
       word_index[LANES[w]] = word_step.phase;
       word_data[LANES[w]] = data[w];
-      verdict[LANES[w]].valid = last_step.live && (last_step.phase == PHASE_LAST) && !flush_q;
+      verdict[LANES[w]].valid = last_step.live && (last_step.phase == PHASE_LAST) &&
+          !timing.flush;
       verdict[LANES[w]].good = good[w];
       frame_good[LANES[w]] = good[w];
       frame_locked[LANES[w]] = 1'b1;
@@ -237,7 +204,7 @@ module fv_aligner
       // A lane locks only at a skew within the depth in force, and keeps its skew until the
       // timing restarts and it locks again
       assume (skew[w] <= depth);
-      if (!init_q && running_q && !flush_q) begin
+      if (!init_q && timing.running && !timing.flush) begin
         assume (skew[w] == skew_q[w]);
       end
     end
@@ -312,8 +279,8 @@ module fv_aligner
   // A live history entry past phase 0 follows a live entry of the phase before
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (running_q && (phase_q != '0)) begin
-        assert (hist_q[0].live && (hist_q[0].phase == phase_q - 1'b1));
+      if (timing.running && (timing.phase != '0)) begin
+        assert (hist_q[0].live && (hist_q[0].phase == timing.phase - 1'b1));
       end
       for (int k = 0; k < HIST; k++) begin
         assert (!hist_q[k].live || (hist_q[k].phase <= PHASE_LAST));
@@ -366,9 +333,9 @@ module fv_aligner
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert ((dut.held_q & silent) == '0);
-      assert (phase_q <= PHASE_LAST);
-      assert (crossing_q < orbit_len);
-      assert (!flush_q || (running_q && (phase_q == '0)));
+      assert (timing.phase <= PHASE_LAST);
+      assert (timing.crossing < orbit_len);
+      assert (!timing.flush || (timing.running && (timing.phase == '0)));
     end
   end
 
@@ -378,7 +345,7 @@ module fv_aligner
   always_ff @(posedge clk) begin
     if (init_q) begin
       retimed_q <= 1'b0;
-    end else if (flush_q) begin
+    end else if (timing.flush) begin
       retimed_q <= 1'b1;
     end
   end

@@ -32,55 +32,25 @@ module tb_aligner_sva
   end
 
   // TIMING
-  // Counters as the control block keeps them, with a re-timing now and then
+  // A re-timing now and then
   logic                  start;
   logic                  retime;
   logic [WORD_IDX_W-1:0] next_depth;
-  logic                  running_q;
-  logic [   PHASE_W-1:0] phase_q;
-  logic [     TAG_W-1:0] crossing_q;
-  logic [WORD_IDX_W-1:0] align_depth_q;
-  logic                  flush_q;
   mzg_timing_t           timing;
   logic [WORD_IDX_W-1:0] depth;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q     <= 1'b0;
-      phase_q       <= '0;
-      crossing_q    <= '0;
-      align_depth_q <= WORD_IDX_W'(MAX_SKEW);
-      flush_q       <= 1'b0;
-    end else begin
-      flush_q <= running_q && retime;
-      if (running_q ? retime : start) begin
-        running_q     <= 1'b1;
-        phase_q       <= '0;
-        crossing_q    <= '0;
-        align_depth_q <= next_depth;
-      end else if (running_q) begin
-        if (phase_q != PHASE_LAST) begin
-          phase_q <= phase_q + 1'b1;
-        end else begin
-          phase_q    <= '0;
-          crossing_q <= (32'(crossing_q) == ORBIT - 1) ? '0 : crossing_q + 1'b1;
-        end
-      end
-    end
-  end
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .retime    (retime),
+      .next_depth(next_depth),
+      .next_orbit(TAG_W'(ORBIT)),
+      .timing_o  (timing)
+  );
 
-  always_comb begin
-    timing                = '0;
-    timing.running        = running_q;
-    timing.flush          = flush_q;
-    timing.phase          = phase_q;
-    timing.crossing       = crossing_q;
-    timing.crossing_start = running_q && (phase_q == '0);
-    timing.orbit_len      = TAG_W'(ORBIT);
-    timing.align_depth    = align_depth_q;
-  end
-
-  assign depth = (align_depth_q > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) : align_depth_q;
+  assign depth = (timing.align_depth > WORD_IDX_W'(MAX_SKEW)) ? WORD_IDX_W'(MAX_SKEW) :
+      timing.align_depth;
 
   // LOCKED LANES
   // As in the proof, word j is written rx_stages - 1 cycles after link word j and the verdict
@@ -99,10 +69,10 @@ module tb_aligner_sva
         hist_phase_q[k] <= '0;
       end
     end else begin
-      hist_live_q[0]  <= running_q;
-      hist_phase_q[0] <= phase_q;
+      hist_live_q[0]  <= timing.running;
+      hist_phase_q[0] <= timing.phase;
       for (int k = 1; k < HIST; k++) begin
-        hist_live_q[k]  <= hist_live_q[k-1] && !flush_q;
+        hist_live_q[k]  <= hist_live_q[k-1] && !timing.flush;
         hist_phase_q[k] <= hist_phase_q[k-1];
       end
     end
@@ -135,11 +105,11 @@ module tb_aligner_sva
       last_back = 32'(skew[w]) + CFG.rx_stages - 1;
       lane_mask[LANES[w]] = 1'b0;
       word_write[LANES[w]] = hist_live_q[word_back] && (hist_phase_q[word_back] != PHASE_LAST)
-          && !flush_q;
+          && !timing.flush;
       word_index[LANES[w]] = hist_phase_q[word_back];
       word_data[LANES[w]] = data[w];
       verdict[LANES[w]].valid = hist_live_q[last_back] && (hist_phase_q[last_back] == PHASE_LAST)
-          && !flush_q;
+          && !timing.flush;
       verdict[LANES[w]].good = good[w];
       frame_good[LANES[w]] = good[w];
       frame_locked[LANES[w]] = 1'b1;
@@ -236,11 +206,11 @@ module tb_aligner_sva
       for (int w = 0; w < WATCHED; w++) begin
         skew[w] <= '0;
       end
-    end else if (flush_q) begin
+    end else if (timing.flush) begin
       for (int w = 0; w < WATCHED; w++) begin
         skew[w] <= PHASE_W'($urandom_range(depth));
       end
-    end else if (start && !running_q) begin
+    end else if (start && !timing.running) begin
       for (int w = 0; w < WATCHED; w++) begin
         skew[w] <= PHASE_W'($urandom_range(start_depth));
       end

@@ -30,13 +30,13 @@ bmc_lists: smtbmc yices
 [script]
 # Each ensemble's crossing properties, the joint swap and the lists are checked as tasks of
 # their own, so the logic that only another task observes is dropped from each run.
-prove: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-prove_ensemble1: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-prove_joint: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-bmc_lists: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=0 -G LISTS=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-cover: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-cover_ensemble1: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
-cover_joint: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_crossing.sv
+prove: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+prove_ensemble1: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+prove_joint: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+bmc_lists: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=0 -G LISTS=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+cover: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=1 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+cover_ensemble1: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=2 -G JOINT=0 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
+cover_joint: read_slang -DFORMAL --unroll-limit 100000 -G CHECKED=0 -G JOINT=1 --top fv_crossing mzg_pkg.sv mzg_model_copy.sv mzg_model_scrub.sv mzg_model_read.sv mzg_model_store.sv mzg_model_swap.sv mzg_tree_engine.sv mzg_crossing_sample.sv mzg_sorter.sv mzg_crossing_sva.sv mzg_joint_swap_sva.sv fv_timing.sv fv_release.sv fv_crossing.sv
 prep -top fv_crossing
 # Split the wide score and list registers, so that the bits no property reads are dropped
 flatten
@@ -56,4 +56,6 @@ stripped/mzg_crossing_sample.sv
 stripped/mzg_sorter.sv
 dv/formal/crossing/mzg_crossing_sva.sv
 dv/formal/crossing/mzg_joint_swap_sva.sv
+dv/formal/common/fv_timing.sv
+dv/formal/common/fv_release.sv
 dv/formal/crossing/fv_crossing.sv

@@ -8,8 +8,7 @@ module fv_crossing
 ) (
     input logic          clk,
     input logic          rst_n,
-    input logic          flush,
-    input logic [TAG_W-1:0] orbit_len,
+    input logic          retime,      // marker that re-times, flush in the next cycle
     input logic [WORD_IDX_W-1:0] next_depth,  // ALIGN_DEPTH taken at a re-timing
     input mzg_rbus_req_t rbus_req,
     input mzg_cand_t     cand_in  [NUM_QUADS],
@@ -54,63 +53,43 @@ module fv_crossing
   end
 
   // TIMING
-  // Counters as the control block keeps them, with a flush in the cycle of phase 0 of the new
-  // crossing 0. They start in any state, as if the timing had run before reset.
-  logic [   PHASE_W-1:0] phase_q;
-  logic [     TAG_W-1:0] crossing_q;
-  logic [WORD_IDX_W-1:0] align_depth_q;
-  logic [   SINCE_W-1:0] since_flush_q;
-  logic [   PHASE_W-1:0] phase;
-  logic [     TAG_W-1:0] crossing;
-  logic [WORD_IDX_W-1:0] align_depth;
-  logic [   SINCE_W-1:0] since_flush;
-  mzg_timing_t           timing;
+  // The counters start in any state, as if the timing had run before reset, so their reset is
+  // tied off and the orbit length in force is kept at every re-timing.
+  logic [SINCE_W-1:0] since_flush_q;
+  logic [SINCE_W-1:0] since_flush;
+  mzg_timing_t        timing;
 
-  assign phase = flush ? '0 : phase_q;
-  assign crossing = flush ? '0 : crossing_q;
-  assign align_depth = flush ? next_depth : align_depth_q;
-  assign since_flush = flush ? '0 : since_flush_q;
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (1'b1),
+      .start     (1'b1),
+      .retime    (retime),
+      .next_depth(next_depth),
+      .next_orbit(timing.orbit_len),
+      .timing_o  (timing)
+  );
+
+  assign since_flush = timing.flush ? '0 : since_flush_q;
 
   always_ff @(posedge clk) begin
-    phase_q       <= (phase == PHASE_LAST) ? '0 : phase + 1'b1;
-    align_depth_q <= align_depth;
     since_flush_q <= (since_flush == '1) ? since_flush : since_flush + 1'b1;
-    if (phase == PHASE_LAST) begin
-      crossing_q <= (crossing == orbit_len - 1'b1) ? '0 : crossing + 1'b1;
-    end else begin
-      crossing_q <= crossing;
-    end
-  end
-
-  always_comb begin
-    timing                = '0;
-    timing.running        = 1'b1;
-    timing.flush          = flush;
-    timing.phase          = phase;
-    timing.crossing       = crossing;
-    timing.crossing_start = phase == '0;
-    timing.orbit_len      = orbit_len;
-    timing.align_depth    = align_depth;
   end
 
   // Slot 0 of crossing N enters the engines in cycle P(N) + ALIGN_DEPTH + ENTRY_OFFSET, as
   // behind the feature stage of the full block, so it reaches the sorter ARRIVAL_OFFSET cycles
-  // after P(N) + ALIGN_DEPTH.
-  int unsigned           entry_delay;
-  logic [   PHASE_W-1:0] entry_phase;
+  // after P(N) + ALIGN_DEPTH. That is word 0 of a release stream ENTRY_OFFSET cycles late.
+  logic [           7:0] entry_delay;
+  logic [WORD_IDX_W-1:0] entry_word;
   logic [     TAG_W-1:0] entry_tag;
 
-  always_comb begin
-    entry_delay = ((align_depth > WORD_IDX_W'(MAX_SKEW)) ? MAX_SKEW : 32'(align_depth))
-        + ENTRY_OFFSET;
-    entry_phase = PHASE_W'(entry_delay % FRAME_WORDS);
-    entry_tag = crossing;
-    for (int n = 0; n < (MAX_SKEW + ENTRY_OFFSET) / FRAME_WORDS; n++) begin
-      if (n < entry_delay / FRAME_WORDS) begin
-        entry_tag = (entry_tag == '0) ? orbit_len - 1'b1 : entry_tag - 1'b1;
-      end
-    end
-  end
+  fv_release #(
+      .OFFSET(ENTRY_OFFSET)
+  ) u_entry (
+      .timing_i(timing),
+      .delay_o (entry_delay),
+      .word_o  (entry_word),
+      .tag_o   (entry_tag)
+  );
 
   // CANDIDATES
   // Features below 2^FEATURE_BITS keep the score datapath small. The banks are free, so two
@@ -254,7 +233,7 @@ module fv_crossing
     ) u_sva (
         .clk             (clk),
         .rst_n           (rst_n),
-        .flush_i         (flush),
+        .flush_i         (timing.flush),
         .bank_sel_i      (bank_sel[ensemble]),
         .bank_valid_i    (bank_valid),
         .node_feature_i  (node_feature),
@@ -336,7 +315,6 @@ module fv_crossing
   logic                      past_valid_q;
   mzg_rbus_req_t             req_q;
   logic                      held_q;
-  logic          [TAG_W-1:0] orbit_len_q;
   logic                      active_q;
   logic          [SLOT_W-1:0] slot_q;
   logic          [TAG_W-1:0] tag_q;
@@ -348,11 +326,10 @@ module fv_crossing
     req_q        <= rbus_req;
     held_q       <= rbus_req.valid && !rbus_rsp.ready && !store_rsp[0].ready &&
         !store_rsp[1].ready;
-    orbit_len_q  <= orbit_len;
     active_q     <= cand[0].active;
     slot_q       <= cand[0].slot;
     tag_q        <= cand[0].tag;
-    flush_q      <= flush;
+    flush_q      <= timing.flush;
     if (init_q) begin
       since_entry_q <= '1;
     end else if (crossing_enter) begin
@@ -370,13 +347,14 @@ module fv_crossing
     if (past_valid_q && held_q) begin
       assume (rbus_req == req_q);
     end
-    assume (orbit_len != '0);
     assume (split <= SPLIT_W'(NUM_OBJECTS));
-    if (past_valid_q) begin
-      assume (orbit_len == orbit_len_q);
-    end
-    assume (phase_q <= PHASE_LAST);
-    assume (crossing_q < orbit_len);
+
+    // Timing that had run before reset
+    assume (timing.running);
+    assume (timing.phase <= PHASE_LAST);
+    assume (timing.orbit_len != '0);
+    assume (timing.crossing < timing.orbit_len);
+    assume (!timing.flush || ((timing.phase == '0) && (timing.crossing == '0)));
 
     // Feature lanes in lockstep, one tag per crossing
     for (int q = 1; q < NUM_QUADS; q++) begin
@@ -403,9 +381,9 @@ module fv_crossing
     if (crossing_enter) begin
       assume (32'(since_entry_q) >= FRAME_WORDS);
     end
-    if (crossing_enter && !flush) begin
-      assume ((phase == entry_phase) && (cand[0].tag == entry_tag));
-      assume (32'(since_flush) >= entry_delay);
+    if (crossing_enter && !timing.flush) begin
+      assume ((entry_word == '0) && (cand[0].tag == entry_tag));
+      assume (32'(since_flush) >= 32'(entry_delay));
     end
   end
 

@@ -9,4 +9,5 @@ rtl/mzg_crossing_sample.sv
 rtl/mzg_sorter.sv
 dv/formal/crossing/mzg_crossing_sva.sv
 dv/formal/crossing/mzg_joint_swap_sva.sv
+dv/formal/common/fv_timing.sv
 dv/formal/crossing/tb_crossing_sva.sv

@@ -258,35 +258,34 @@ module tb_crossing_sva
   end
 
   // TIMING
-  // Counters as the control block keeps them. Now and then a flush re-times with a new
-  // ALIGN_DEPTH, and it comes with phase 0 of the new crossing 0.
-  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
-
-  int unsigned flushes = 0;
+  // The timing starts in the first cycle after reset, and now and then a marker re-times with
+  // a new ALIGN_DEPTH, the flush coming with phase 0 of the new crossing 0.
+  logic                  retime_marker;
+  logic [WORD_IDX_W-1:0] next_depth;
+  int unsigned           flushes = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timing.flush          <= 1'b0;
-      timing.phase          <= '0;
-      timing.crossing       <= '0;
-      timing.crossing_start <= 1'b0;
-      timing.align_depth    <= WORD_IDX_W'(MAX_SKEW);
-    end else if ($urandom_range(599) == 0) begin
-      flushes++;
-      timing.flush          <= 1'b1;
-      timing.phase          <= '0;
-      timing.crossing       <= '0;
-      timing.crossing_start <= 1'b1;
-      timing.align_depth    <= WORD_IDX_W'($urandom_range(15));
+      retime_marker <= 1'b0;
     end else begin
-      timing.flush          <= 1'b0;
-      timing.phase          <= (timing.phase == PHASE_LAST) ? '0 : timing.phase + 1'b1;
-      timing.crossing_start <= timing.phase == PHASE_LAST;
-      if (timing.phase == PHASE_LAST) begin
-        timing.crossing <= (32'(timing.crossing) + 1 == ORBIT) ? '0 : timing.crossing + 1'b1;
-      end
+      retime_marker <= ($urandom_range(599) == 0);
     end
   end
+
+  always @(posedge clk) begin
+    next_depth <= WORD_IDX_W'($urandom_range(15));
+    flushes <= flushes + 32'(rst_n && timing.flush);
+  end
+
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (1'b1),
+      .retime    (retime_marker),
+      .next_depth(next_depth),
+      .next_orbit(TAG_W'(ORBIT)),
+      .timing_o  (timing)
+  );
 
   // CROSSINGS
   // Slot n of crossing N enters the engines in cycle P(N) + ALIGN_DEPTH + ENTRY_OFFSET + n, as
@@ -513,9 +512,6 @@ module tb_crossing_sva
 
   initial begin
     rst_n = 1'b0;
-    timing = '0;
-    timing.running = 1'b1;
-    timing.orbit_len = TAG_W'(ORBIT);
     rbus_req = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

@@ -49,97 +49,45 @@ module fv_pileup
   end
 
   // TIMING
-  // Counters as the control block keeps them. A marker while running re-times, so the flush
-  // pulse comes with phase 0 of the new crossing 0, and the orbit length and depth in force
-  // change only then.
-  logic                  running_q;
-  logic [   PHASE_W-1:0] phase_q;
-  logic [     TAG_W-1:0] crossing_q;
-  logic [WORD_IDX_W-1:0] align_depth_q;
-  logic [     TAG_W-1:0] orbit_len_q;
-  logic                  flush_q;
-  logic                  restart;
-  mzg_timing_t           timing;
+  mzg_timing_t timing;
 
-  assign restart = running_q ? retime : start;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q     <= 1'b0;
-      phase_q       <= '0;
-      crossing_q    <= '0;
-      align_depth_q <= WORD_IDX_W'(MAX_SKEW);
-      orbit_len_q   <= TAG_W'(1);
-      flush_q       <= 1'b0;
-    end else begin
-      flush_q <= running_q && retime;
-      if (restart) begin
-        running_q     <= 1'b1;
-        phase_q       <= '0;
-        crossing_q    <= '0;
-        align_depth_q <= next_depth;
-        orbit_len_q   <= next_orbit;
-      end else if (running_q) begin
-        if (phase_q != PHASE_LAST) begin
-          phase_q <= phase_q + 1'b1;
-        end else begin
-          phase_q    <= '0;
-          crossing_q <= (crossing_q == orbit_len_q - 1'b1) ? '0 : crossing_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    timing                = '0;
-    timing.running        = running_q;
-    timing.flush          = flush_q;
-    timing.phase          = phase_q;
-    timing.crossing       = crossing_q;
-    timing.crossing_start = running_q && (phase_q == '0);
-    timing.orbit_len      = orbit_len_q;
-    timing.align_depth    = align_depth_q;
-  end
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .retime    (retime),
+      .next_depth(next_depth),
+      .next_orbit(next_orbit),
+      .timing_o  (timing)
+  );
 
   // RELEASE STREAM
-  // Word j of crossing C leaves in P(C) + ALIGN_DEPTH + j + R, for the crossings of the timing
-  // in force. In the flush cycle the aligner may still show a word of the old timing, so that
-  // word is free.
-  int unsigned           release_delay;
-  int unsigned           behind;
+  // In the flush cycle the aligner may still show a word of the old timing, so that word is
+  // free.
+  logic [           7:0] release_delay;
   logic [     TAG_W-1:0] release_tag;
   logic [WORD_IDX_W-1:0] release_word;
   mzg_release_t          release_stream;
 
-  assign release_delay = 32'(align_depth_q) + RELEASE_OFFSET;
-
-  always_comb begin
-    behind = 0;
-    release_word = WORD_IDX_W'(phase_q);
-    if (32'(phase_q) >= release_delay) begin
-      release_word = WORD_IDX_W'(32'(phase_q) - release_delay);
-    end else begin
-      behind = (release_delay - 32'(phase_q) + FRAME_WORDS - 1) / FRAME_WORDS;
-      release_word = WORD_IDX_W'(FRAME_WORDS * behind + 32'(phase_q) - release_delay);
-    end
-    release_tag = crossing_q;
-    for (int n = 0; n < 2; n++) begin
-      if (n < behind) begin
-        release_tag = (release_tag == '0) ? orbit_len_q - 1'b1 : release_tag - 1'b1;
-      end
-    end
-  end
+  fv_release #(
+      .OFFSET(RELEASE_OFFSET)
+  ) u_release (
+      .timing_i(timing),
+      .delay_o (release_delay),
+      .word_o  (release_word),
+      .tag_o   (release_tag)
+  );
 
   always_comb begin
     release_stream = '0;
     release_stream.data = QUIET_TOWERS ? '0 : data;
     release_stream.lane_good = lane_good;
-    if (flush_q) begin
+    if (timing.flush) begin
       release_stream.valid = flush_valid;
       release_stream.word  = flush_word;
       release_stream.tag   = flush_tag;
     end else begin
-      release_stream.valid = running_q && (32'(u_sva.since_now) >= release_delay);
+      release_stream.valid = timing.running && (32'(u_sva.since_now) >= 32'(release_delay));
       release_stream.word  = release_word;
       release_stream.tag   = release_tag;
     end
@@ -216,16 +164,17 @@ module fv_pileup
   // Timing in the ranges the control block keeps
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (phase_q <= PHASE_LAST);
-      assert ((orbit_len_q != '0) && (32'(orbit_len_q) <= ORBIT_MAX));
-      assert (crossing_q < orbit_len_q);
-      assert (align_depth_q <= WORD_IDX_W'(MAX_SKEW));
-      assert (!flush_q || (running_q && (phase_q == '0) && (crossing_q == '0)));
-      assert (running_q || ((phase_q == '0) && (crossing_q == '0)));
-      assert (!u_sva.running_q || running_q);
-      assert (running_q || (u_sva.since_q == '0));
-      if (running_q && u_sva.running_q && !flush_q && (u_sva.since_q != '1)) begin
-        assert (32'(phase_q) == 32'(u_sva.since_q) % FRAME_WORDS);
+      assert (timing.phase <= PHASE_LAST);
+      assert ((timing.orbit_len != '0) && (32'(timing.orbit_len) <= ORBIT_MAX));
+      assert (timing.crossing < timing.orbit_len);
+      assert (timing.align_depth <= WORD_IDX_W'(MAX_SKEW));
+      assert (!timing.flush ||
+              (timing.running && (timing.phase == '0) && (timing.crossing == '0)));
+      assert (timing.running || ((timing.phase == '0) && (timing.crossing == '0)));
+      assert (!u_sva.running_q || timing.running);
+      assert (timing.running || (u_sva.since_q == '0));
+      if (timing.running && u_sva.running_q && !timing.flush && (u_sva.since_q != '1)) begin
+        assert (32'(timing.phase) == 32'(u_sva.since_q) % FRAME_WORDS);
       end
     end
   end
@@ -243,7 +192,7 @@ module fv_pileup
   logic [SINCE_W-1:0] boundary_wait;
 
   assign entry_now = u_sva.entry_q || u_sva.effect;
-  assign boundary_wait = u_sva.select_delay - SINCE_W'(phase_q);
+  assign boundary_wait = u_sva.select_delay - SINCE_W'(timing.phase);
   assign entry_wait = u_sva.entry_q ? u_sva.entry_wait_q : boundary_wait;
 
   always_ff @(posedge clk) begin
@@ -251,8 +200,8 @@ module fv_pileup
       assert (dut.u_hold.new_q == u_sva.effect);
       assert (dut.u_hold.valid_q == entry_now);
       assert (!dut.u_hold.armed_q || dut.u_hold.valid_q);
-      assert (!dut.u_hold.armed_q || running_q);
-      assert (!u_sva.entry_q || running_q);
+      assert (!dut.u_hold.armed_q || timing.running);
+      assert (!u_sva.entry_q || timing.running);
       if (dut.u_hold.valid_q) begin
         assert (dut.u_hold.entry_q.offset == u_sva.apply_write.offset);
         assert (dut.u_hold.entry_q.index == u_sva.apply_write.index);
@@ -261,10 +210,10 @@ module fv_pileup
         assert (!u_sva.apply_write.offset || (32'(u_sva.apply_write.ring) < ETA_ROWS));
         assert (u_sva.apply_write.offset || (32'(u_sva.apply_write.index) < PU_EDGES));
       end
-      if (dut.u_hold.valid_q && running_q && (!flush_q || dut.u_hold.new_q)) begin
+      if (dut.u_hold.valid_q && timing.running && (!timing.flush || dut.u_hold.new_q)) begin
         if (dut.u_hold.armed_q) begin
           assert (dut.u_hold.wait_q == entry_wait);
-          assert (32'(entry_wait) <= 32'(align_depth_q) + RELEASE_OFFSET);
+          assert (32'(entry_wait) <= 32'(timing.align_depth) + RELEASE_OFFSET);
         end else begin
           assert (entry_wait == boundary_wait);
         end
@@ -313,15 +262,15 @@ module fv_pileup
     logic [PU_OFFSET_W-1:0] offset;
 
     always_comb begin
-      age = (phase_q == '0) ? FRAME_WORDS * (k + 1) : 32'(phase_q) + FRAME_WORDS * k;
-      live = running_q && !flush_q && (32'(u_sva.since_now) >= age)
+      age = (timing.phase == '0) ? FRAME_WORDS * (k + 1) : 32'(timing.phase) + FRAME_WORDS * k;
+      live = timing.running && !timing.flush && (32'(u_sva.since_now) >= age)
           && (age <= 32'(u_sva.select_delay));
       left = 32'(u_sva.select_delay) - age;
       entry_before = u_sva.entry_q && (32'(u_sva.entry_wait_q) < left);
-      crossing = crossing_q;
+      crossing = timing.crossing;
       for (int n = 0; n <= k + 1; n++) begin
-        if ((n < k) || ((n == k) && (phase_q == '0))) begin
-          crossing = (crossing == '0) ? orbit_len_q - 1'b1 : crossing - 1'b1;
+        if ((n < k) || ((n == k) && (timing.phase == '0))) begin
+          crossing = (crossing == '0) ? timing.orbit_len - 1'b1 : crossing - 1'b1;
         end
       end
       edges = u_sva.applied_edges_q;
@@ -347,7 +296,7 @@ module fv_pileup
 
   always_ff @(posedge clk) begin
     word8_q     <= rst_n && release_stream.valid && (release_stream.word == WORD_IDX_W'(TOWER_WORDS))
-        && !flush_q;
+        && !timing.flush;
     word8_tag_q <= release_stream.tag;
   end
 
@@ -357,7 +306,7 @@ module fv_pileup
       if (dut.s1_valid_q) begin
         assert (dut.s1_tag_q == word8_tag_q);
       end
-      if (dut.s1_valid_q && !flush_q) begin
+      if (dut.s1_valid_q && !timing.flush) begin
         assert (dut.s1_tag_q == u_sva.select_snapshot.crossing);
       end
       assert (dut.pu_valid_q == u_sva.selected_q);
@@ -382,18 +331,18 @@ module fv_pileup
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // A write taken in the apply cycle of a waiting entry
-      cover (u_sva.effect && waiting_q && running_q);
+      cover (u_sva.effect && waiting_q && timing.running);
       // Entries applied at a flush and while timing is not running
-      cover (u_sva.apply && u_sva.entry_q && flush_q);
-      cover (u_sva.apply && !running_q);
+      cover (u_sva.apply && u_sva.entry_q && timing.flush);
+      cover (u_sva.apply && !timing.running);
       // A write in the flush cycle, kept for re-timed crossing 1
-      cover (u_sva.effect && flush_q);
+      cover (u_sva.effect && timing.flush);
       // A crossing selected while a later write waits, and one whose watched bin carries a
       // written offset
       cover (u_sva.select_due && (u_sva.select_snapshot.edges != u_sva.written_edges_q));
       cover (u_sva.selected_q && (pileup.bin == watch_bin) && (pileup.offsets[watch_ring] != '0));
       // A crossing selected at the deepest ALIGN_DEPTH, three phase 0 cycles after its own
-      cover (u_sva.select_due && (align_depth_q == WORD_IDX_W'(MAX_SKEW)) && u_sva.entry_q);
+      cover (u_sva.select_due && (timing.align_depth == WORD_IDX_W'(MAX_SKEW)) && u_sva.entry_q);
       // A read of an entry while its write waits
       cover (rbus_rsp.ready && !rbus_req.write && u_sva.watched_hit && u_sva.entry_q
              && entry_watched && (u_sva.entry_write_q.value[PU_OFFSET_W-1:0] != u_sva.applied_offset_q));

@@ -17,8 +17,8 @@ smtbmc bitwuzla
 [script]
 # The cover task ties the tower data to zero, which leaves every bin reachable through the
 # edges and drops the lane counts from its model, so its deepest covers come in time.
-prove: read_slang -DFORMAL --top fv_pileup mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_hold_entry.sv mzg_pileup.sv mzg_pileup_sva.sv fv_pileup.sv
-cover: read_slang -DFORMAL -G QUIET_TOWERS=1 --top fv_pileup mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_hold_entry.sv mzg_pileup.sv mzg_pileup_sva.sv fv_pileup.sv
+prove: read_slang -DFORMAL --top fv_pileup mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_hold_entry.sv mzg_pileup.sv mzg_pileup_sva.sv fv_timing.sv fv_release.sv fv_pileup.sv
+cover: read_slang -DFORMAL -G QUIET_TOWERS=1 --top fv_pileup mzg_pkg.sv mzg_crossing_sample.sv mzg_delay_line.sv mzg_hold_entry.sv mzg_pileup.sv mzg_pileup_sva.sv fv_timing.sv fv_release.sv fv_pileup.sv
 prep -top fv_pileup
 # Split the wide release and table registers, so that the bits no property reads are dropped
 flatten
@@ -33,4 +33,6 @@ stripped/mzg_delay_line.sv
 stripped/mzg_hold_entry.sv
 stripped/mzg_pileup.sv
 dv/formal/pileup/mzg_pileup_sva.sv
+dv/formal/common/fv_timing.sv
+dv/formal/common/fv_release.sv
 dv/formal/pileup/fv_pileup.sv

@@ -10,7 +10,6 @@ module tb_pileup_sva
   localparam mzg_cfg_t CFG = MZG_CFG_DEFAULT;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES * 2 + 1000;
   localparam int unsigned RELEASE_OFFSET = release_offset(CFG);
-  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(FRAME_WORDS - 1);
   localparam int unsigned LAST_ADDR = 8;
   localparam int unsigned OFFSET_BASE = 'h100;
   localparam int unsigned MAX_RAW = (1 << RAW_ET_W) - 1;
@@ -40,21 +39,14 @@ module tb_pileup_sva
   end
 
   // TIMING
-  // Counters as the control block keeps them. The first marker comes a few cycles after
-  // reset, and a re-timing with a new ALIGN_DEPTH and ORBIT_LEN now and then.
-  logic                  running_q;
-  logic [   PHASE_W-1:0] phase_q;
-  logic [     TAG_W-1:0] crossing_q;
-  logic [WORD_IDX_W-1:0] align_depth_q;
-  logic [     TAG_W-1:0] orbit_len_q;
-  logic                  flush_q;
-  logic                  restart;
+  // The first marker comes a few cycles after reset, and a re-timing with a new ALIGN_DEPTH
+  // and ORBIT_LEN now and then.
   logic                  start_marker;
   logic                  retime_marker;
+  logic [WORD_IDX_W-1:0] next_depth;
+  logic [     TAG_W-1:0] next_orbit;
   int unsigned           retimes = 0;
   mzg_timing_t           timing;
-
-  assign restart = running_q ? retime_marker : start_marker;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,54 +58,29 @@ module tb_pileup_sva
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q     <= 1'b0;
-      phase_q       <= '0;
-      crossing_q    <= '0;
-      align_depth_q <= WORD_IDX_W'(MAX_SKEW);
-      orbit_len_q   <= TAG_W'(1);
-      flush_q       <= 1'b0;
-    end else begin
-      flush_q <= running_q && retime_marker;
-      if (restart) begin
-        running_q     <= 1'b1;
-        phase_q       <= '0;
-        crossing_q    <= '0;
-        align_depth_q <= WORD_IDX_W'($urandom_range(MAX_SKEW));
-        orbit_len_q   <= TAG_W'($urandom_range(1, ORBIT_MAX));
-      end else if (running_q) begin
-        if (phase_q != PHASE_LAST) begin
-          phase_q <= phase_q + 1'b1;
-        end else begin
-          phase_q    <= '0;
-          crossing_q <= (crossing_q == orbit_len_q - 1'b1) ? '0 : crossing_q + 1'b1;
-        end
-      end
-    end
+  always @(posedge clk) begin
+    next_depth <= WORD_IDX_W'($urandom_range(MAX_SKEW));
+    next_orbit <= TAG_W'($urandom_range(1, ORBIT_MAX));
   end
+
+  fv_timing u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_marker),
+      .retime    (retime_marker),
+      .next_depth(next_depth),
+      .next_orbit(next_orbit),
+      .timing_o  (timing)
+  );
 
   always @(posedge clk) begin
-    retimes <= retimes + 32'(rst_n && flush_q);
-  end
-
-  always_comb begin
-    timing                = '0;
-    timing.running        = running_q;
-    timing.flush          = flush_q;
-    timing.phase          = phase_q;
-    timing.crossing       = crossing_q;
-    timing.crossing_start = running_q && (phase_q == '0);
-    timing.orbit_len      = orbit_len_q;
-    timing.align_depth    = align_depth_q;
+    retimes <= retimes + 32'(rst_n && timing.flush);
   end
 
   // RELEASE STREAM
-  // Word j of crossing C leaves in P(C) + ALIGN_DEPTH + j + R, for the crossings of the timing
-  // in force, and a random word shows in the flush cycle. Each crossing has a tower density of
-  // its own, from empty to every tower over the threshold.
-  int unsigned           release_delay;
-  int unsigned           behind;
+  // A random word shows in the flush cycle. Each crossing has a tower density of its own, from
+  // empty to every tower over the threshold.
+  logic [           7:0] release_delay;
   logic [     TAG_W-1:0] release_tag;
   logic [WORD_IDX_W-1:0] release_word;
   mzg_release_t          release_stream;
@@ -122,35 +89,26 @@ module tb_pileup_sva
   logic [NUM_LANES-1:0]  lane_good_q;
   int unsigned           density_q;
 
-  assign release_delay = 32'(align_depth_q) + RELEASE_OFFSET;
-
-  always_comb begin
-    behind = 0;
-    release_word = WORD_IDX_W'(phase_q);
-    if (32'(phase_q) >= release_delay) begin
-      release_word = WORD_IDX_W'(32'(phase_q) - release_delay);
-    end else begin
-      behind = (release_delay - 32'(phase_q) + FRAME_WORDS - 1) / FRAME_WORDS;
-      release_word = WORD_IDX_W'(FRAME_WORDS * behind + 32'(phase_q) - release_delay);
-    end
-    release_tag = crossing_q;
-    for (int n = 0; n < 2; n++) begin
-      if (n < behind) begin
-        release_tag = (release_tag == '0) ? orbit_len_q - 1'b1 : release_tag - 1'b1;
-      end
-    end
-  end
+  fv_release #(
+      .OFFSET(RELEASE_OFFSET)
+  ) u_release (
+      .timing_i(timing),
+      .delay_o (release_delay),
+      .word_o  (release_word),
+      .tag_o   (release_tag)
+  );
 
   always_comb begin
     release_stream = '0;
     release_stream.data = data_q;
     release_stream.lane_good = lane_good_q;
-    if (flush_q) begin
+    if (timing.flush) begin
       release_stream.valid = flush_word_q.valid;
       release_stream.word  = flush_word_q.word;
       release_stream.tag   = flush_word_q.tag;
     end else begin
-      release_stream.valid = running_q && (32'(g_watch[0].u_sva.since_now) >= release_delay);
+      release_stream.valid = timing.running &&
+          (32'(g_watch[0].u_sva.since_now) >= 32'(release_delay));
       release_stream.word  = release_word;
       release_stream.tag   = release_tag;
     end
