@@ -364,22 +364,7 @@ module fv_model_store
     return (last > first) ? last - first - 1 : last + PASS - first - 1;
   endfunction
 
-  function automatic logic in_image(logic [11:0] pointer);
-    return (32'(pointer[10:0]) < NUM_NODES) ||
-        ((32'(pointer[10:0]) >= WP_BASE) && (32'(pointer[10:0]) < WP_BASE + NUM_WP)) ||
-        ((32'(pointer[10:0]) >= LEAF_BASE) && (32'(pointer[10:0]) < LEAF_BASE + NUM_LEAVES));
-  endfunction
-
-  function automatic logic [11:0] pointer_step(logic [11:0] pointer);
-    if (32'(pointer[10:0]) == NUM_NODES - 1) begin
-      return {pointer[11], 11'(WP_BASE)};
-    end else if (32'(pointer[10:0]) == WP_BASE + NUM_WP - 1) begin
-      return {pointer[11], 11'(LEAF_BASE)};
-    end else if (32'(pointer[10:0]) == LEAF_BASE + NUM_LEAVES - 1) begin
-      return {!pointer[11], 11'(0)};
-    end
-    return {pointer[11], pointer[10:0] + 1'b1};
-  endfunction
+  `include "fv_image_order.svh"
 
   logic [1:0] seen_q;
 

@@ -28,4 +28,5 @@ stripped/mzg_model_scrub.sv
 stripped/mzg_model_read.sv
 stripped/mzg_model_store.sv
 dv/formal/model_store/mzg_model_store_sva.sv
+dv/formal/common/fv_image_order.svh
 dv/formal/model_store/fv_model_store.sv

@@ -1,3 +1,4 @@
++incdir+dv/formal/common
 rtl/mzg_pkg.sv
 rtl/mzg_model_copy.sv
 rtl/mzg_model_scrub.sv

@@ -361,16 +361,7 @@ module tb_model_store_sva
     endcase
   endtask
 
-  function automatic logic [11:0] pointer_step(logic [11:0] pointer);
-    if (32'(pointer[10:0]) == NUM_NODES - 1) begin
-      return {pointer[11], 11'(WP_BASE)};
-    end else if (32'(pointer[10:0]) == WP_BASE + NUM_WP - 1) begin
-      return {pointer[11], 11'(LEAF_BASE)};
-    end else if (32'(pointer[10:0]) == LEAF_BASE + NUM_LEAVES - 1) begin
-      return {!pointer[11], 11'(0)};
-    end
-    return {pointer[11], pointer[10:0] + 1'b1};
-  endfunction
+  `include "fv_image_order.svh"
 
   // Aim a write or an injection at a word a few steps ahead of the pointer just read, so some
   // land in the cycle their word is visited
