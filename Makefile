@@ -79,10 +79,10 @@ COVERAGE_RUNS  = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix top_,$(filter-out 
 RANDOM_TOP_TESTS := reset clean_a8
 
 # Concurrent forms of the proved properties, run in the simulator
-SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
+SVA_TESTS  := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup hold_entry
 
 # Proofs with SymbiYosys
-FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup
+FORMAL_UNITS := model_store model_swap sorter regfile aligner crossing monitor jet_merge pileup hold_entry
 
 # Measurements of the stated targets run as tests too
 MEASUREMENTS := met-accuracy agreement agreement-heldout agreement-ens1 agreement-ens1-heldout agreement-ens1-f coverage
@@ -215,6 +215,10 @@ FORMAL_TASKS_aligner := bmc reach
 # verdict, so make formal-crossing-cover runs them alone, outside CI.
 FORMAL_TASKS_crossing  := prove prove_ensemble1 prove_joint bmc_lists
 FORMAL_COVERS_crossing := none
+
+# The holding entry is proved at both apply lags, one task each
+FORMAL_TASKS_hold_entry  := prove_lag0 prove_lag1
+FORMAL_COVERS_hold_entry := cover_lag0 cover_lag1
 
 formal-%:
 	@mkdir -p $(BUILD)/formal/$*
