@@ -197,4 +197,19 @@ module fv_hold_entry
     end
   end
 
+  // REACHABILITY
+  // A reset that meets an entry held while timing runs, which the checker then expects never
+  // to be applied. Reset clears the counters at once, so the cycle before is sampled.
+  logic held_before_q;
+
+  always_ff @(posedge clk) begin
+    held_before_q <= dut.valid_q && timing.running;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      c_lost_at_reset : cover (!rst_n && held_before_q);
+    end
+  end
+
 endmodule

@@ -161,6 +161,7 @@ module tb_hold_entry_sva
 
   // SEQUENCE
   int unsigned resets = 0;
+  int unsigned lost[LAGS] = '{0, 0};
   int unsigned passed;
   int unsigned failed;
 
@@ -174,6 +175,8 @@ module tb_hold_entry_sva
       @(negedge clk);
       rst_n = 1'b0;
       resets++;
+      lost[0] += 32'(g_lag[0].dut.valid_q);
+      lost[1] += 32'(g_lag[1].dut.valid_q);
       repeat ($urandom_range(1, 3)) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b1;
@@ -196,8 +199,9 @@ module tb_hold_entry_sva
       end
       failed += failures[g];
     end
-    $display("re-timings %0d, resets %0d", retimes, resets);
-    if (retimes == 0 || resets == 0) begin
+    $display("re-timings %0d, resets %0d (%0d and %0d with an entry held)", retimes, resets,
+             lost[0], lost[1]);
+    if (retimes == 0 || lost[0] == 0 || lost[1] == 0) begin
       $error("stimulus left a property without events");
       failed++;
     end
