@@ -357,6 +357,17 @@ in the simulator on random legal stimulus. The proof copies of the RTL leave out
 module's own concurrent assertions, which still run in every simulation. Every proof also
 runs a cover task, which must reach each of its cover statements.
 
+The wrappers and benches that need crossing timing take it from one copy in
+``dv/formal/common/``. ``fv_timing`` keeps the counters as the control block does (running,
+phase, crossing, ALIGN_DEPTH and ORBIT_LEN in force, and the flush with phase 0 of the new
+crossing 0 after a marker that re-times) and puts out ``mzg_timing_t``. Its start, re-timing
+marker, next depth and next orbit length are free inputs in a proof and random draws in a
+bench. ``fv_release`` gives the word and tag that the aligner releases in each cycle, word j
+of crossing C in P(C)+A+j+R, for any offset R. The pileup, aligner, crossing and holding
+entry wrappers and the pileup, aligner, crossing and holding entry benches use these two. The
+model store wrapper and bench include the scrub pointer order from ``fv_image_order.svh``.
+The monitoring wrapper and bench still hold their own copy of the counters.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 43 43
@@ -417,12 +428,11 @@ runs a cover task, which must reach each of its cover statements.
        starts and below address 1,152, every window write the second cycle of a read of the
        same word, one playback session on the shared read address at a time
    * - pileup
-     - the whole unit at the default configuration, timing from a copy of the control
-       block's rules with ORBIT_LEN 1 to 3 and any ALIGN_DEPTH 0 to 8 at each (re-)timing, a
-       re-timing in any cycle, the release stream at P(N)+A+j+R with any tower data, keep
-       bits and settings and any word in the flush cycle, host accesses of any kind at the
-       window held until answered, resets in any cycle, one watched offset entry of any ring
-       and bin
+     - the whole unit at the default configuration, timing from the shared counters with
+       ORBIT_LEN 1 to 3 and any ALIGN_DEPTH 0 to 8 at each (re-)timing, a re-timing in any
+       cycle, the release stream at P(N)+A+j+R with any tower data, keep bits and settings
+       and any word in the flush cycle, host accesses of any kind at the window held until
+       answered, resets in any cycle, one watched offset entry of any ring and bin
      - stage 2 of every crossing reads all seven edges and the watched offset as written by
        exactly the writes that took effect before its phase 0, in the cycle T(N)+R+1 and in
        no other, and its result carries its tag, the bin of those edges and the watched
@@ -431,12 +441,22 @@ runs a cover task, which must reach each of its cover statements.
        no table write taking effect while the entry still holds another; PSLVERR exactly
        for the refused accesses; reads of an edge, the watched offset and PU_LAST returning
        the values in force in the cycle the window sampled them
+   * - holding entry
+     - the module alone at the default configuration, one task at APPLY_LAG 0 and one at 1,
+       the entry a 12-bit word, timing from the shared counters with any ALIGN_DEPTH 0 to 8
+       and any ORBIT_LEN at each (re-)timing, a re-timing in any cycle, a write taken in any
+       cycle with room, resets in any cycle
+     - the module's seven assertions; an entry applied at the end of T(C)+R+APPLY_LAG of the
+       crossing C current when it took effect, at once while timing is not running, at a
+       flush that comes after it took effect, and never otherwise; the value applied is the
+       one written; room exactly when no entry is held or it is applied in that cycle; the
+       crossing it names is C; word 8 of C released APPLY_LAG cycles before the apply
 
-The model store, sorter, register file, monitoring and pileup proofs close by k-induction at
-depths 7, 4, 4, 3 and 3. The crossing proof's tasks are described below. The aligner is checked to a bound of 23 cycles from reset,
-which takes the first crossing through its word 8 at every ALIGN_DEPTH with the release
-offset of 4. Its k-induction does not close yet, and the invariants tried so far are kept in
-its wrapper.
+The model store, sorter, register file, monitoring, pileup and holding entry proofs close by
+k-induction at depths 7, 4, 4, 3, 3 and 18. The crossing proof's tasks are described below.
+The aligner is checked to a bound of 23 cycles from reset, which takes the first crossing
+through its word 8 at every ALIGN_DEPTH with the release offset of 4. Its k-induction does
+not close yet, and the invariants tried so far are kept in its wrapper.
 
 A bounded check proves nothing past the step at which its assumptions stop being met, and
 abc bmc3 does not report that. ``make formal-aligner`` therefore runs a reach task beside the
@@ -522,9 +542,11 @@ rx_stages - 1 cycles after link word j (two with three receiver stages), gives i
 rx_stages cycles after word 8, and drops its frames at a re-timing. The receiver itself is
 not proved. The crossing proof takes the bank select as the store puts it out, and the
 stability of a bank's contents under a crossing is the model store proof's. Its timing
-counters start in any state, as if the timing had run before reset. The proof copy of the
-sorter leaves out the assertion that its working point was taken for the arriving crossing,
-so that relation is checked only by ``make sva-crossing`` and ``make unit-sorter``.
+counters start in any state, as if the timing had run before reset. They are the shared
+counters with their reset tied off, kept running and at their ORBIT_LEN, and assumed in the
+ranges the control block keeps in every cycle. The proof copy of the sorter leaves out the
+assertion that its working point was taken for the arriving crossing, so that relation is
+checked only by ``make sva-crossing`` and ``make unit-sorter``.
 
 The monitoring proof takes its timing from a copy of the control block's rules in the
 wrapper, so the control block is not part of it. Its covers reach capture writes, a playback
@@ -559,7 +581,56 @@ run under heavier load took 78 s and 186 s.
 ``make sva-pileup`` runs the checker on four watched offset entries at once, with random
 crossings and tower densities, re-timings, resets and window traffic in which most table
 writes meet a full entry. The bench fails when a property has no event to check. One run
-of 60,000 cycles took 2.5 s and checked 6,310 selections and 8,157 answers.
+of 60,000 cycles on the shared timing counters took 1.3 s and checked 6,289 selections and
+8,016 answers.
+
+The holding entry proof (``make formal-hold_entry``) takes ``mzg_hold_entry`` alone, so the
+calibration unit's use of it at APPLY_LAG 0 is proved as well as the pileup unit's at 1. The
+proof front end refuses the module's concurrent assertions, so the proof reads the module
+without them and ``dv/formal/hold_entry/mzg_hold_entry_sva.sv`` restates each under its own
+label as an immediate assertion, with its cover points. A disable by reset becomes a check
+only out of reset, and the bounded response of ``a_applied_in_time`` is counted from the
+oldest request not yet answered. ``a_take_with_room`` holds by the wrapper's assumption that
+a write is taken only with room. The payload is the module's default type, the calibration
+factor's 12 bits. The module only stores and passes its payload, so the pileup unit's wider
+entry is not proved on its own.
+
+The rule of the specification is checked by ``dv/formal/hold_entry/mzg_hold_rule_sva.sv``
+from the ports alone. It keeps one entry with its value, its crossing C and the cycles since
+P(C), and expects the apply at the end of T(C)+R+APPLY_LAG while timing runs, at the end of
+the cycle the write takes effect while timing is not running, at the end of a flush that comes
+after the write took effect, and in no other cycle. A write taking effect in the flush cycle
+belongs to re-timed crossing 0. Reset empties the checker's entry as it empties the module's.
+The checker asserts the apply cycle, the value applied, room exactly when no entry is held or
+it is applied in that cycle, the crossing the module names, and that the cycle APPLY_LAG
+before the apply is the one in which word 8 of C leaves in the shared release stream. The
+wrapper adds the invariants that close the induction: the shared counters in their ranges, the
+module's entry, arm state, wait count and due count against the checker's entry and the
+cycles left to its apply, and the checker's crossing stepped on by its age against the
+crossing in force. The depth of 18 lets the base case reach the apply of an entry written in
+the first crossing, so a wrong apply cycle shows as a counterexample from reset.
+
+The wrapper keeps ALIGN_DEPTH at 8 or below, as the register file does. In a probe outside the
+make targets with any depth up to 15 in force, a bounded run failed ``a_apply_on_due`` at
+step 22, because the module limits the depth to MAX_SKEW for its wait count but not for its
+due count. The register file refuses such depths, so the block never meets this.
+
+Its covers reach every cover point of the module at both lags (an apply at a boundary, at a
+flush and while timing is not running, an entry kept across the flush it took effect in, and
+a write taken in an apply cycle), an apply at ALIGN_DEPTH 0 and 8, at ORBIT_LEN 1 and of an
+entry written in a flush cycle, and a reset that meets a held entry. The deepest, the apply
+at ALIGN_DEPTH 8, is reached at step 22 of 28 at APPLY_LAG 0 and at step 23 at 1.
+
+``make sva-hold_entry`` runs the module at both lags with its own concurrent assertions and
+the rule checker's concurrent form, on random timing with frequent re-timings, writes in
+bursts that find the entry full, and resets. It fails when a checked case has no event.
+
+In one run of ``make formal-hold_entry`` on a shared machine the four tasks, side by side,
+took 6 s of wall clock and 13 s of CPU. One run of ``make sva-hold_entry`` (60,000 cycles,
+seed 1) applied 2,021 entries at a boundary, 214 at a flush and 331 without timing at
+APPLY_LAG 0, and 1,910, 210 and 347 at APPLY_LAG 1, with 11 entries at each lag written in a
+flush cycle and applied at their boundary, over 472 re-timings and 43 resets (22 and 25 of
+them with an entry held).
 
 ``make formal-planted`` applies each row of ``dv/formal/planted_faults.tsv`` to a copy of one
 RTL file or proof wrapper and expects the proof to fail on a named assertion, or a reach task
@@ -607,18 +678,36 @@ The eight rows took 1,233 s together (2 to 3 minutes each), run through
 ``dv/formal/planted_faults.py`` with their names while ``make formal-crossing`` ran, so ``make
 formal-planted`` as a whole was not run for them. The two earlier rows of the store proof
 still fail it on the triplicated store, ``no_drain_lock`` by induction on the write lock and
-``fire_any_tag`` by induction on the fire cause, in 325 s together.
+``fire_any_tag`` by induction on the fire cause, in 325 s together. After the wrapper and
+bench took the shared scrub pointer order, all ten store rows were run again together through
+the script with their names. Each was caught with the same kind of failure as above, in
+1,653 s of wall clock and 1,942 s of CPU.
 
 Five rows are faults of the pileup holding entry and stage 2: the entry applied one cycle
 early, a write taking effect in the flush cycle applied at once, a second write taken while
 the entry is full, the entry armed one phase early, and stage 2 loading in the flush cycle.
-Each fails the pileup proof by induction. The first four fail on the invariants of the holding
-entry and the table (the second write also on the answer check), and the last on the check of
+The first four are applied to ``mzg_hold_entry``, which the pileup unit instantiates. Each
+fails the pileup proof by induction. The first four fail on the invariants of the holding
+entry and the table (the early apply also on the answer check), and the last on the check of
 the stage 2 cycle. The base case of depth 3 ends before any crossing is selected, so the
-proof shows no counterexample from reset for them. The five rows took 37 s together, run
-alone through ``dv/formal/planted_faults.py`` with their names. The same faults, applied to
-copies of the unit outside the make targets, each fail the checker of ``make sva-pileup`` on
-its stage 2 reads, its results or its window answers.
+proof shows no counterexample from reset for them. The same faults, applied to copies of the
+unit outside the make targets, each fail the checker of ``make sva-pileup`` on its stage 2
+reads, its results or its window answers.
+
+Two rows are faults of the holding entry run against its own proof. In
+``hold_applied_one_early_lag0`` the wait base is one cycle short, so at APPLY_LAG 0 the entry
+is applied in the cycle before word 8 of its crossing leaves. The module's own due count takes
+the same base, so ``a_apply_on_due`` does not see the fault. The proof fails with a
+counterexample from reset on the wrapper's comparison of that due count with the rule
+checker's count, and in a copy of the wrapper without its invariants on
+``a_rule_apply_cycle`` at step 13. In ``hold_flush_take_applied_at_once`` an entry that takes
+effect in the flush cycle is applied at once, and the APPLY_LAG 1 task fails with a
+counterexample from reset on ``a_rule_apply_cycle`` and ``a_rule_one_entry``. Both faults,
+applied to copies of the module outside the make targets, also fail ``make sva-hold_entry``.
+
+The pileup, aligner and holding entry rows (thirteen) were last run together through
+``dv/formal/planted_faults.py`` with their names, after the timing moved to the shared
+counters, and all were caught in 79 s of wall clock and 70 s of CPU.
 
 The crossing proof needs the full nine seeds for the bank-mix rows. A stage that reads the
 store's present select in place of the crossing's reads another bank only while the tail of
@@ -635,7 +724,10 @@ of a crossing leave in the same cycle is checked to a bound of 40 cycles from re
 (``bmc_lists``), because no invariant holds the two sorters and their engines in step. The
 first list leaves at step 21 from reset, so the bound is set well past it. The proof's
 cover tasks run alone in ``make formal-crossing-cover``, outside CI, because they did not
-finish in 25 minutes.
+finish in 25 minutes. One run of ``make formal-crossing`` with the shared timing counters, on
+a machine at a load average of about 20, passed all four tasks in 1,404 s of wall clock and
+2,484 s of CPU (``prove`` 681 s, ``prove_ensemble1`` 789 s, ``prove_joint`` 353 s and
+``bmc_lists`` 513 s of solver and front end time).
 
 Without help the joint swap properties fail k-induction from start states that reset cannot
 reach, in which a store's swap readiness changes between the swap unit's decision and its
@@ -653,7 +745,8 @@ assertions in ``make sva-crossing``:
 
 The bank-mix rows run against the two per-ensemble proof tasks, ``crossing:prove`` for
 ensemble 0 and ``crossing:prove_ensemble1``. The last run of each row gave the verdicts
-below. Each row was run alone by the script of ``make formal-planted``
+below. Of all the crossing rows, only ``bank_mix_leaf_ensemble1`` has run since the wrapper
+took the shared timing counters. Each row was run alone by the script of ``make formal-planted``
 (``dv/formal/planted_faults.py`` with the row's name), at most two side by side, on a
 machine shared with other jobs at a load average of 12 to 48, so the times are long. A row
 that reaches the table's limit of 1,800 s has no verdict, even where the solver had already
@@ -682,7 +775,8 @@ reported a failure, because the run had not ended.
    * - ``bank_mix_leaf_ensemble1``
      - ``prove_ensemble1``
      - caught
-     - counterexample from reset on the leaf-bank check at step 18, 787 s
+     - counterexample from reset on the leaf-bank check at step 19, 540 s, with the shared
+       timing counters (step 18 and 787 s before them)
    * - ``bank_mix_wp``
      - ``prove``
      - caught
