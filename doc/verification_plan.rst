@@ -612,8 +612,10 @@ the first crossing, so a wrong apply cycle shows as a counterexample from reset.
 
 The wrapper keeps ALIGN_DEPTH at 8 or below, as the register file does. In a probe outside the
 make targets with any depth up to 15 in force, a bounded run failed ``a_apply_on_due`` at
-step 22, because the module limits the depth to MAX_SKEW for its wait count but not for its
-due count. The register file refuses such depths, so the block never meets this.
+step 22, because the module limited the depth to MAX_SKEW for its wait count but not for its
+due count. The register file refuses such depths, so the block never meets this. The due
+count, which only the assertions read, now takes the limited depth too, and the probe was not
+run again.
 
 Its covers reach every cover point of the module at both lags (an apply at a boundary, at a
 flush and while timing is not running, an entry kept across the flush it took effect in, and

@@ -119,7 +119,7 @@ module mzg_hold_entry
       due_q       <= '0;
     end else if (new_q && timing_i.running && !timing_i.flush) begin
       due_valid_q <= 1'b1;
-      due_q       <= DUE_W'(32'(timing_i.align_depth) + WAIT_BASE + FRAME_WORDS - 2
+      due_q       <= DUE_W'(32'(depth) + WAIT_BASE + FRAME_WORDS - 2
           - 32'(timing_i.phase));
     end else if (apply_o || timing_i.flush || !timing_i.running) begin
       due_valid_q <= 1'b0;

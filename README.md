@@ -41,8 +41,8 @@ all of which are part of `make ci` except where the row says otherwise.
 | 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the receiver's own crossing number, which is never sent | `unit-link_rx`, `top-clean_a0`, `top-clean_a4`, `top-clean_a8`, `top-bad_frames` |
 | Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked` |
 | Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `formal-aligner` |
-| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings (one module for the calibration and pileup windows) | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker`, `top-hold_calib_sweep`, `top-hold_flush_idle`, `formal-hold_entry` |
-| Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `top-hold_pu_sweep`, `top-hold_flush_idle`, `formal-pileup`, `sva-pileup`; `make pileup-study` outside CI |
+| Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings (one module for the calibration and pileup windows) | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker`, `top-hold_calib_sweep`, `top-hold_flush_idle`, `formal-hold_entry`, `sva-hold_entry` |
+| Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `top-hold_pu_sweep`, `top-hold_flush_idle`, `formal-pileup`, `sva-pileup`, `formal-hold_entry`, `sva-hold_entry`; `make pileup-study` outside CI |
 | 3x3 local maxima on the corrected grid with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
 | 16 features per candidate, ratios through a reciprocal table and one Newton-Raphson step, hadronic sums kept in eighths of a count with no rounding | `unit-feature`, `unit-recip` |
 | Four tree engines per ensemble of 32 depth-5 trees, 992 comparators each, one candidate a cycle, two scores by tree class and a score select per working point, two model banks per ensemble swapped at a named crossing after a CRC-32 seal check | `unit-tree`, `top-swap`, `agreement`, `agreement-heldout`, `agreement-ens1`, `agreement-ens1-heldout`, `agreement-ens1-f`, `formal-model_store`, `formal-crossing` |
@@ -131,7 +131,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` below (6,542,180 cells), with the memory macro models and all three lanes compared, passed its three tests in 12 min 17 s (993 s user, 107 s system, 12.3 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed, each log's result lines the same as the RTL run's. The first attempt was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines (4,813 of 4,823), 98.91% of branches (815 of 824), 259 of 259 cover points hit, from the data of the CI run below with the store's CRC mask function (folded at elaboration) excluded; the triplicated store's four modules 100% of lines and branches | `make coverage` |
-| Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge and the pileup unit's table versions and window handshake proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
+| Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 31.9 minutes (1,916 s), 208.8 CPU minutes (198.3 user, 10.5 system), on the release before its last four changes: 199 of 201 test targets, 9 proofs and 83 mutation rows passed. The two failing targets, `top-random-reset` and `top-random-clean_a8`, stopped on the read mux's one-word assertion, because its selects hold unreset between reads and start at random values there; the assertion now checks the selects where a read takes them, and both then passed (14,683 and 5,409 checks). The later changes (that assertion, the unit benches' shared generator package, the store's coverage exclusion, documents) were checked by those targets, by the six cluster, pileup and tree bench runs (same draws and checks) and by the coverage report on the run's data; the whole CI was not run again | `.ci/run` |
@@ -541,7 +541,14 @@ Verification:
   killed. Three of them lost their lines when the swap unit was registered, so three control
   rows (m100 to m102) were drawn on the new swap unit and killed, and release 1.1 now has 8
   control rows of 16. Rows m90 to m99 lie on the jet finder, five in control logic.
-- The proofs remove each module's own concurrent assertions from the proof copies. The model
+- The proofs remove each module's own concurrent assertions from the proof copies, because the
+  proof front end does not take them; the holding-entry proof restates the module's seven
+  assertions as immediate ones under the same names. Its `a_take_with_room` holds by the
+  proof's own assumption that a write is taken only with room, and its `a_apply_on_due`
+  counts from the same wait base as the apply, so a wrong base is caught by the proof's rule
+  checker, not by the module's assertions. The monitoring proof and its bench keep their own
+  copy of the timing counters (they start ORBIT_LEN at other values), and the sorter bench its
+  own timing, while the pileup, aligner and crossing pairs share one. The model
   store is proved with one tree per bank and no re-timing, the sorter with small ET values
   and no flush, and the sorter proof takes the working point the sorter sampled at phase 0,
   so the carry of WP_SEL is checked by `make unit-sorter` only. The aligner is checked with
