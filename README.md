@@ -157,7 +157,10 @@ The calibration unit and the pileup unit were laid out again when their holding 
 became one module (`mzg_hold_entry`), on their final RTL, each on its first attempt: the
 pileup unit's layout took 72 s and its equivalence check 6 s, the calibration unit's 264 s
 and 67 s (`make pnr-mzg_pileup`, `make pnr-mzg_calib`). Their BC setup slack is 639.6 and
-619.1 ps. In synthesis for layout the estimate met the clock by 109 ps and 418 ps.
+619.1 ps. In synthesis for layout the estimate met the clock by 109 ps and 418 ps. A later
+change to the module touched only state that its assertions read, and both routed netlists
+were proved equal to the final RTL again (5 s and 39 s, `make pnr-eq-mzg_pileup`, `make
+pnr-eq-mzg_calib`).
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
