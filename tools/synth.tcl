@@ -1,6 +1,6 @@
 # gatesyn script: synthesis of one top with its timing reports, for make synth.
 # Words: TOP FILE_LIST SDC NETLIST THREADS LIBERTY..; SYNTH_THROUGH may list pin patterns, SYNTH_CACHE
-# names a build cache.
+# names a build cache and SYNTH_BUILD_OPTIONS holds options of synthesize.
 lassign $argv top file_list sdc netlist threads
 set libs [lrange $argv 5 end]
 if {[llength $libs] == 0} {
@@ -46,8 +46,14 @@ link_design $top
 read_sdc $sdc
 
 # BUILD
-# The netlist is written ahead of the reports, whose path searches on the whole block take minutes
-synthesize
+# The netlist is written ahead of the reports, whose path searches on the whole block take minutes.
+# SYNTH_BUILD_OPTIONS adds options of synthesize, such as an effort or a goal.
+set build_options [list]
+if {[info exists ::env(SYNTH_BUILD_OPTIONS)]} {
+  set build_options $::env(SYNTH_BUILD_OPTIONS)
+}
+puts "build options: [expr {[llength $build_options] ? $build_options : {none}}]"
+synthesize {*}$build_options
 write_netlist $netlist
 
 # REPORTS

@@ -49,10 +49,12 @@ ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 # The store's copy arrays stay modules too: each is built once for its three instances, and nothing
 # passes their ports, so no copy can be merged with another.
 SYNTH_KEEP_TOP ?= mzg_tree_engine mzg_model_store mzg_model_copy
+# Options of the synthesize step, for example -effort high; empty gives the tool's defaults.
+SYNTH_BUILD_OPTIONS ?=
 # Each kept module's build is cached beside the netlist, so a run stopped by the kernel for memory
 # takes the modules it had finished when make is run again. The installed build has no checkpoints.
 define synth_report_run
-SYNTH_CACHE=$(dir $(4))cache SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
+SYNTH_BUILD_OPTIONS='$(SYNTH_BUILD_OPTIONS)' SYNTH_CACHE=$(dir $(4))cache SYNTH_KEEP="$(if $(filter $(TOP),$(2)),$(SYNTH_KEEP_TOP))" $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(NPROC) $(ASAP7_SLOW_LIBS)
 endef
 
 # $(1) file list, $(2) top, $(3) sdc, $(4) netlist out, $(5) endpoint pins; paths into those pins with and
