@@ -49,7 +49,9 @@ ASAP7_SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 # The store's copy arrays stay modules too: each is built once for its three instances, and nothing
 # passes their ports, so no copy can be merged with another.
 SYNTH_KEEP_TOP ?= mzg_tree_engine mzg_model_store mzg_model_copy
-# Options of the synthesize step, for example -effort high; empty gives the tool's defaults.
+# Options of the synthesize step, for example -effort high. The default stays empty: on the whole
+# block neither -effort high nor -goal speed met the clock by the layout estimate, and -effort high
+# took three times the CPU and about 7.6 GB.
 SYNTH_BUILD_OPTIONS ?=
 # Each kept module's build is cached beside the netlist, so a run stopped by the kernel for memory
 # takes the modules it had finished when make is run again. The installed build has no checkpoints.
