@@ -300,7 +300,14 @@ Timing closure and layout:
   so the change was not kept: the paths it moved carry no logic, and every register with an
   asynchronous reset that drives a kept module's port has the same form (only a register
   without reset, whose port would be unknown until the first clock edge, would be faster).
-  After these two attempts the miss stands at 16 to 20 ps, within
+  A third attempt after the holding-entry change set the synthesis build step's options
+  (`make synth SYNTH_BUILD_OPTIONS="-effort high"`, then `"-goal speed"`, tool notes in
+  `tools/`): at higher effort the estimate missed by 21 ps on the same register and inverter,
+  with 6,382,886 cells and new top-level misses of 12.1 ps (the swap unit's write-data register
+  into a store), 9.3 ps (into the counters' response) and 7.1 ps (into the calibration unit's
+  response), in 1,384 s of CPU and 7.7 GB; with the speed goal the balanced build was kept in
+  every module and every figure equalled the default run's. `make synth` keeps its default.
+  After these three attempts the miss stands at 16 to 21 ps, within
   the 3% by which the tool says layouts part from its estimate, and the tree engine's own
   layout meets the output rule (705.7 ps of 833 ps). Release 1.3 missed by 17 ps on the
   store's port path (`make synth`), a miss within the same 3%.
