@@ -193,6 +193,10 @@ module tb_tree;
   end
 
   // RESULTS
+  // A run that has failed this often stops, because printing every failure of a broken
+  // engine to the end of the run takes longer than the run itself.
+  localparam int FAIL_LIMIT = 50;
+
   int passed;
   int failed;
 
@@ -202,6 +206,9 @@ module tb_tree;
     end else begin
       failed++;
       $error("FAIL at cycle %0d: %s", cycle, what);
+      if (failed >= FAIL_LIMIT) begin
+        $fatal(1, "%0d checks failed by cycle %0d, run stopped", failed, cycle);
+      end
     end
   endtask
 
