@@ -66,10 +66,12 @@ print("\n".join(dict.fromkeys(sources(sys.argv[1]))))
 EOF
 }
 
-# Unit or top-level test of a copy; the exit status tells pass (0), fail, or time-out (124)
+# Unit or top-level test of a copy; the exit status tells pass (0), fail, or time-out (124).
+# A mutant's limit is LIMIT or three times its test's baseline, whichever is longer, so that a
+# slow or loaded machine does not turn a kill into a time-out.
 run_unit() {
-  local dest=$1 unit=$2 log=$3
-  timeout "$LIMIT" make -C "$dest" "$unit" BUILD=build >"$log" 2>&1
+  local dest=$1 unit=$2 log=$3 limit=${4:-$LIMIT}
+  timeout "$limit" make -C "$dest" "$unit" BUILD=build >"$log" 2>&1
 }
 
 baseline() {
@@ -105,7 +107,10 @@ one_mutant() {
     result=no-build
   else
     local status=0
-    run_unit "$dest/tree" "$unit" "$dest/test.log" || status=$?
+    local base limit=$LIMIT
+    base=$(cut -d' ' -f2 "$WORK/baseline_$unit/result")
+    [ $((3 * base)) -gt "$limit" ] && limit=$((3 * base))
+    run_unit "$dest/tree" "$unit" "$dest/test.log" "$limit" || status=$?
     if [ $status -eq 0 ]; then
       result=survived
     elif [ $status -eq 124 ]; then
