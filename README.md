@@ -407,9 +407,13 @@ Triplicated model registers:
   seen in `top-clean_a8`, `top-ens_cancel_window` and `top-tmr_swap_state`, not in every run.
 - Rows m135 to m140 lie on the scrub pointer's step, the swap guard, the swap unit's decode of
   the scrub registers and STATUS bit 17, drawn within those lines (`draw.sh -l`). Rows m138
-  and m139 run against `unit-tree`, the bench the draw's rule gives for the swap unit, which
-  goes on after its first failure to its cycle watchdog: one run of m138 took 330 s on a
-  loaded machine against the row time-out of 600 s.
+  and m139 run against `unit-tree`, the bench the draw's rule gives for the swap unit.
+- A CI run on six cores beside a two-core run timed out three `unit-tree` rows (m60, m102 and
+  m128, 614 to 621 s against the row limit of 600 s), because the tree bench printed every
+  failure to the end of its run (235 s for its passing baseline). The bench now stops after
+  50 failed checks, and a row's limit is three times its test's baseline where that is longer
+  than 600 s: the three rows and m138 and m139 were then killed in 4 to 13 s each
+  (`dv/mutants/run.sh m60 m102 m128 m138 m139`).
 
 Verification:
 
