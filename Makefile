@@ -202,8 +202,13 @@ LOW_PRIORITY ?=
 # The proofs run through the test runner, so a proof listed in dv/known_failures.txt is run
 # and reported without failing the run. Its logs go to a folder of their own, because the
 # tests may run at the same time.
+# A proof's wall-clock limit is two hours, the limit of a whole CI run, because at the lower
+# priority a two-core machine gives the proofs little time until the tests end (a run there
+# stopped the store and crossing proofs at the hour after 188 and 364 s of CPU).
+FORMAL_TIMEOUT ?= 7200
+
 formal:
-	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) $(LOW_PRIORITY) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
+	BUILD=$(BUILD)/proofs JOBS=$(FORMAL_JOBS) TEST_TIMEOUT=$(FORMAL_TIMEOUT) $(LOW_PRIORITY) dv/run_tests.sh $(addprefix formal-,$(FORMAL_UNITS))
 
 # The aligner is checked to a bound only, because its k-induction does not close yet. Its reach
 # task fails the target when the assumptions cannot all be met to that bound.
