@@ -130,11 +130,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` below (6,542,180 cells), with the memory macro models and all three lanes compared, passed its three tests in 12 min 17 s (993 s user, 107 s system, 12.3 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed, each log's result lines the same as the RTL run's. The first attempt was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.79% of lines (4,813 of 4,823), 98.91% of branches (815 of 824), 259 of 259 cover points hit, from the data of the CI run below with the store's CRC mask function (folded at elaboration) excluded; the triplicated store's four modules 100% of lines and branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.81% of lines (4,770 of 4,779), 99.02% of branches (808 of 816), 262 of 262 cover points hit, from the data of the CI run below; the holding entry 48 of 49 lines and 11 of 12 branches (the limit of ALIGN_DEPTH to 8, which the register file never exceeds) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
-| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 975 s in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 1,956 s wall and 2,298 s of CPU in the CI run below; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 31.9 minutes (1,916 s), 208.8 CPU minutes (198.3 user, 10.5 system), on the release before its last four changes: 199 of 201 test targets, 9 proofs and 83 mutation rows passed. The two failing targets, `top-random-reset` and `top-random-clean_a8`, stopped on the read mux's one-word assertion, because its selects hold unreset between reads and start at random values there; the assertion now checks the selects where a read takes them, and both then passed (14,683 and 5,409 checks). The later changes (that assertion, the unit benches' shared generator package, the store's coverage exclusion, documents) were checked by those targets, by the six cluster, pileup and tree bench runs (same draws and checks) and by the coverage report on the run's data; the whole CI was not run again | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 34.4 minutes (2,062 s), 232.0 CPU minutes (221.6 user, 10.4 system): 210 of 210 test targets, 10 proofs and 93 mutation rows passed, on the final commit of the code (only this README changed after it) | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -417,19 +417,28 @@ Triplicated model registers:
 
 Verification:
 
-- CI runs 31.9 minutes (1,916 s) on the 8-core machine and 208.8 CPU minutes, against 20.7
-  minutes and 145 CPU minutes in release 1.3, near but past the half hour it aims at. The
-  simulator's top-level tests took 81.1 CPU minutes (58.8 in release 1.3), mostly because the
-  triplicated stores slow every top-level run and the simulator restarts some of them (the
-  known issue above), the proofs 50.6 (19.6), mostly the crossing proof with three copies in
-  each store (36.0 CPU minutes), the Verilator top-level tests 18.9, the Verilator unit
-  benches 19.9 (builds included), the agreement runs 4.7, the simulator's unit tests and
-  property runs 3.4, and the top-level Verilator build, lint, elaboration and mutants the
-  remaining 30. From its CPU time a machine of two cores needs at least 105 minutes with both
-  cores busy throughout, inside its two-hour limit by less than release 1.3 was; the run was
-  not repeated on two cores for this release (release 1.3's took 63.0 minutes against an
-  estimate of 73). The test runner writes each target's wall, user and system seconds to
-  `logs/times.txt` under the build folder.
+- CI runs 34.4 minutes (2,062 s) on the 8-core machine and 232.0 CPU minutes, against 31.9
+  minutes and 208.8 CPU minutes in the first CI run of release 1.4, past the half hour it aims
+  at. The simulator's top-level tests took 101.6 CPU minutes (81.1), with the four new tests
+  (about 5 minutes) and the simulator's restarts of some runs (`top-ens_swap` 530 s of CPU,
+  the known issue above), the proofs 52.8 (50.6), mostly the crossing proof (38.3), the
+  Verilator top-level tests 20.8, the Verilator unit benches 21.2 (builds included), the
+  agreement runs 4.8, the simulator's unit tests and property runs 3.7, and the top-level
+  Verilator build, lint, elaboration and mutants the remaining 27. The test runner writes each
+  target's wall, user and system seconds to `logs/times.txt` under the build folder.
+- CI on two cores misses its two-hour limit by its CPU time and has not passed there. From
+  232 CPU minutes a machine of two cores needs at least 116 minutes with both cores busy
+  throughout. One run on two cores of this machine (`taskset -c 6,7 .ci/run`, six other cores
+  busy with layouts, synthesis and a second CI run), on an earlier commit of this work, took
+  1 h 54 min of wall time and 189 CPU minutes and failed: the store and crossing proofs were
+  stopped by the test runner's one-hour limit after 188 and 364 s of CPU, because at their
+  lower priority they waited behind the tests; three `unit-tree` mutation rows timed out; the
+  coverage exclusion of the calibration unit and three mutation rows had not yet followed the
+  holding-entry change. The proofs' limit is now two hours, the mutation rows' limit follows
+  their test's baseline and the tree bench stops after 50 failures (known issue above), and a complete
+  run needs about 40 more CPU minutes for the two proofs, so a two-core run would take about
+  two hours. It was not repeated. The largest single costs are the simulator's top-level
+  tests with its restarts, the crossing proof and the Verilator builds.
 - Bench builds. The generated C++ of the regmap and top-level benches is mostly the block's
   own units (the cluster finder 18 MB, the model store 13 MB and the jet stream 11 MB of about
   77 MB for the regmap bench), and Verilator's own step, which runs on one core, spent half
