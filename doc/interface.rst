@@ -28,8 +28,9 @@ released:
 
 - link words and fast commands are ignored,
 - the output lanes are invalid,
-- ``pready_o`` is low, so an APB transfer started in that time is held in its access phase
-  and completes after the release (the first cycle after ``rst_n`` rises is a legal start).
+- ``pready_o`` is low, so an APB transfer started in that time is held in its access phase.
+  It completes as if its setup cycle were the first cycle after the release (the first cycle
+  after ``rst_n`` rises is a legal start).
 
 After reset every register holds its reset value, every counter, lock and valid bit is
 clear, both model banks are invalid, and timing waits for an orbit marker. The block has
@@ -263,9 +264,10 @@ the ``clk`` domain.
 Input frames
 ------------
 
-Each lane sends a nine-word frame every crossing. ``link_sof_i`` marks word 0. A lane at
-skew s (0 to 8) sends word j of the crossing-N frame in cycle P(N)+s+j. The integrator sets
-ALIGN_DEPTH to the largest skew of the installed lanes.
+Each lane sends a nine-word frame every crossing. ``link_sof_i`` marks word 0 and counts
+only in a cycle with ``link_valid_i`` high. A lane at skew s (0 to 8) sends word j of the
+crossing-N frame in cycle P(N)+s+j. The integrator sets ALIGN_DEPTH to the largest skew of
+the installed lanes.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +373,8 @@ from cycle x+5 on.
 Lock and alignment
 ~~~~~~~~~~~~~~~~~~
 
+- Before timing is established, link words are ignored. No frame is judged, counted or
+  locked.
 - An unlocked, unmasked lane locks on a good frame that carries the orbit marker at crossing
   0, and records the frame's ``sof`` phase as its skew. The frame that acquires lock is used.
 - A marker frame at a skew above the ALIGN_DEPTH in force does not lock the lane and sets
@@ -378,8 +382,9 @@ Lock and alignment
 - A locked lane loses lock on a ``sof`` at another phase, or after four consecutive bad
   frames. The frame that causes the loss is counted. Later frames are zeroed and not
   counted until the lane locks again at its next orbit-marker frame.
-- A masked lane never locks and its towers are zeroed. Masking a locked lane unlocks it
-  without a lock-lost event, and so do a resync and a re-timing.
+- A masked lane never locks and never sets its LANE_SKEW_ERR bit, and its towers are
+  zeroed. Masking a locked lane unlocks it without a lock-lost event, and so do a resync
+  and a re-timing.
 - A frame whose word-8 slot carries a ``sof`` is slipped, whether or not the lane is locked.
   This is what a frame one word early does to the frame before it. The slipped frame never
   acquires lock, and the word in that slot starts the next frame.
@@ -387,13 +392,17 @@ Lock and alignment
   class. This is what a frame two to eight words early does to the frame before it. The
   unfinished frame is not counted, never acquires lock and leaves the lane's history
   unchanged, and the ``sof`` starts the next frame, which is judged as usual and can acquire
-  lock. On a locked lane the same ``sof`` is at another phase, so the frame is slipped.
+  lock. On a locked lane the same ``sof`` is at another phase, so the frame is slipped. That
+  ``sof`` starts no frame, and the lane is framed again from the first ``sof`` after the
+  slipped frame.
 - A locked lane whose frame comes one word late has no ``sof`` at the locked phase, so that
   frame is lost. A locked lane whose next frame comes one word early has its frame slipped by
   the rule above. Either way the lane loses lock and is framed again from its next ``sof``.
 - A resync decoded in any cycle of crossing N leaves frames of crossings up to N with the
   lock state they had, and makes every lane unlocked for frames of crossing N+1 onward. Lanes
   re-lock at their next orbit-marker frames. Processing never stops.
+- A re-timing flush in cycle F drops every frame whose word-8 slot is cycle F-3 or later,
+  without a class or a count.
 
 The aligner releases all lanes in lockstep. Word j of crossing N leaves the aligner in cycle
 P(N)+A+j+R, where A is the ALIGN_DEPTH in force and R = 4 is the receiver's verdict latency
@@ -1240,8 +1249,9 @@ Outcomes where requests meet
        engines, counted from the re-timed counters if a re-timing happens
    * - swap named for the crossing in which a resync arrives
      - the same rule: if a re-timing flushes that crossing before it reaches the engines, the
-       swap fires the next time a crossing with that tag enters. The stores of a joint swap
-       still fire together
+       swap fires the next time a crossing with that tag enters. A crossing whose first
+       candidate would enter the engines in the flush cycle is flushed, so it does not fire
+       the swap. The stores of a joint swap still fire together
    * - OBJ_SPLIT or WP_MASK1 written while crossings are in flight
      - each crossing uses the values in force at its phase 0, so one crossing's objects come
        from one split and one mask
@@ -1291,7 +1301,12 @@ answers, one cycle before ``pready_o`` is high. The model window covers 0x4000 t
 0xA000 to 0xBFFF, and MODEL_SWAP and MODEL_CANCEL answer with the wait states of the model
 window. The model window registers every request before a store or the swap and cancel
 register sees it, so each of its accesses has one wait state more than its unit's answer
-needs.
+needs. A shadow-bank word write completes with three wait states and a read with eight.
+
+A misaligned access and a write with ``pstrb_i`` other than 0xF are refused without wait
+states, also inside a window. An access to an unmapped address from 0x1000 up is refused
+with two wait states, or three in the model window. One to an unmapped address below 0x1000
+is refused without wait states.
 
 The counter and monitor windows answer as follows, counted from the transfer's setup cycle s.
 
@@ -1385,12 +1400,15 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - LANE_LOCK0
      - RO
      - 0
-     - lanes 31 to 0 locked
+     - lanes 31 to 0 locked. A lane's bit is set from cycle x+4, where x is the word-8 slot
+       of the frame that locks it. It is cleared from x+2 after the word-8 slot x of a frame
+       that loses lock or is masked, from P(N+1)+1 after a resync in crossing N, and from
+       F+1 at a re-timing
    * - 0x03C
      - LANE_LOCK1
      - RO
      - 0
-     - 15:0 lanes 47 to 32 locked
+     - 15:0 lanes 47 to 32 locked, timed as LANE_LOCK0
    * - 0x040
      - LANE_SKEW_ERR0
      - RO
@@ -1437,7 +1455,10 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
        12 ensemble-1 seal check failed, 13 ensemble-1 swap fired, 14 list 1 overflow (also
        while S is 0, when list 1 holds a candidate that the frame does not show), 15 jet
        overflow (a crossing counted more than seven jets), 16 ensemble-0 model corrected, 17
-       ensemble-1 model corrected (a correction event of that store)
+       ensemble-1 model corrected (a correction event of that store). Crossing N sets bit 2
+       when its lane 1 word 6 bit 1 is set and bit 4 when one of bits 5:2 is set, in cycle
+       T(N)+49 like bits 5, 14 and 15. A crossing that a flush drops before cycle T(N)+49
+       sets none of bits 2, 4, 5, 14 and 15
    * - 0x084
      - IRQ_ENABLE
      - RW
@@ -1557,8 +1578,9 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - RO
      - 0
      - 0 active bank, 1 active bank valid, 2 shadow sealed, 3 check busy, 4 last check
-       passed, 5 last check failed, 6 swap pending, 7 shadow write-locked, 27:16 pending
-       target
+       passed, 5 last check failed (4 and 5 cleared when a check starts), 6 swap pending, 7
+       shadow write-locked (a check, a pending swap or the drain), 27:16 the last target
+       named, also when no swap is pending
    * - 0x6004
      - MODEL_EXPECTED_CRC
      - RW
@@ -1733,7 +1755,9 @@ counters and the rate counters are described with their registers and belong to 
 block.
 
 Each slot is in one of four states, shown in MON_SLOT_STATUS: idle, armed (a capture waits
-for its crossing, or a playback waits for crossing 0), capturing and playing. Only an idle
+for its crossing, or a playback waits for crossing 0), capturing and playing. An armed slot
+turns capturing at P(A), with A the crossing written to MON_ARM, and playing at P(0) of its
+first played crossing. MON_SLOT_STATUS shows the new state from the cycle after. Only an idle
 slot can be read or written by the host, so the host, a capture and a playback never use a
 slot in the same cycle. When a capture or playback ends for any reason, the slot returns to
 idle, its done bit is set, and its count shows how far it got.
@@ -1801,8 +1825,9 @@ played. When two playback slots name the same lane, the lower-numbered slot is p
 
 Playback ends after crossing 127 with a count of 128. MON_STOP, a re-timing flush or a reset
 end it early, and the count is the number of played crossings whose word 8 had left the
-aligner. A playback that is armed and not yet started is ended by MON_STOP or a flush with a
-count of 0. The end of a playback sets STATUS bit 10.
+aligner, one leaving in the flush cycle included. A playback that is armed and not yet
+started is ended by MON_STOP or a flush with a count of 0. The end of a playback sets STATUS
+bit 10.
 
 MON_STOP never cuts a played crossing, so that no crossing mixes played and live words. It
 lets the crossing finish that has a word leaving the aligner three cycles after the write
