@@ -150,18 +150,24 @@ module mzg_aligner
   // VERDICT HOLD
   // A locked lane's verdict for crossing N arrives between two reads of word 8, so each lane
   // holds one verdict and drops it once word 8 has been read.
+  // The first verdict of a crossing stands over a later one. At ALIGN_DEPTH 8 a frame one word
+  // early on a lane at skew 0 starts in phase 8 of the same crossing, and its verdict comes in
+  // the cycle of the read. A verdict that comes while the read is below word 8 - A belongs to
+  // the previous crossing of a lane beyond ALIGN_DEPTH, which is never locked, so it is dropped.
   logic [NUM_LANES-1:0] held_q;
   logic [NUM_LANES-1:0] held_good_q;
   logic [NUM_LANES-1:0] held_locked_q;
   logic [NUM_LANES-1:0] read_good;
   logic [NUM_LANES-1:0] read_locked;
   logic                 read_last;
+  logic                 verdict_current;  // a verdict now belongs to the crossing being read
 
   assign read_last = read_slot.valid & (read_slot.word == LAST_WORD);
+  assign verdict_current = read_slot.valid & (read_slot.word >= LAST_WORD - depth);
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold
-    assign read_good[l]   = verdict_i[l].valid ? frame_good_i[l] : held_q[l] & held_good_q[l];
-    assign read_locked[l] = verdict_i[l].valid ? frame_locked_i[l] : held_q[l] & held_locked_q[l];
+    assign read_good[l]   = held_q[l] ? held_good_q[l] : verdict_i[l].valid & frame_good_i[l];
+    assign read_locked[l] = held_q[l] ? held_locked_q[l] : verdict_i[l].valid & frame_locked_i[l];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -170,7 +176,7 @@ module mzg_aligner
         held_locked_q[l] <= 1'b0;
       end else if (timing_i.flush | read_last) begin
         held_q[l] <= 1'b0;
-      end else if (verdict_i[l].valid) begin
+      end else if (verdict_i[l].valid & verdict_current & ~held_q[l]) begin
         held_q[l]        <= 1'b1;
         held_good_q[l]   <= frame_good_i[l];
         held_locked_q[l] <= frame_locked_i[l];
@@ -180,6 +186,15 @@ module mzg_aligner
     a_one_verdict :
     assert property (@(posedge clk) disable iff (!rst_n)
         verdict_i[l].valid && frame_locked_i[l] && !timing_i.flush |-> !held_q[l] || read_last);
+
+    a_first_verdict_stands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q[l] && !timing_i.flush && !read_last |=>
+        held_q[l] && $stable(held_good_q[l]) && $stable(held_locked_q[l]));
+
+    a_dropped_verdict_unlocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_i[l].valid && read_slot.valid && !verdict_current |-> !frame_locked_i[l]);
   end
 
   // PLAYED LANES

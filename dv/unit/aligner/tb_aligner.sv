@@ -182,7 +182,17 @@ module tb_aligner;
     return l == corrupt_lane && abs_crossing >= corrupt_from && abs_crossing < corrupt_from + 4;
   endfunction
 
-  function automatic void send_frame(int l, int abs_crossing);
+  // FRAMES ONE WORD EARLY
+  // An early frame starts in the word-8 slot of the frame before it, so the first of a run
+  // slips the frame it follows.
+  int          early_from   [NUM_LANES];
+  int          early_to     [NUM_LANES];
+
+  function automatic bit early(int l, int abs_crossing);
+    return abs_crossing >= early_from[l] && abs_crossing <= early_to[l];
+  endfunction
+
+  function automatic void send_frame(int l, int abs_crossing, int delay = 0);
     logic [31:0] w8;
     logic [15:0] crc;
     int crossing;
@@ -195,13 +205,20 @@ module tb_aligner;
     w8 = {16'h0, 6'(l), crossing == 0, 1'b0, 8'h5A};
     crc = crc_bits(crc, {16'h0, w8[15:0]}, crc_bits_half);
     w8[31:16] = crc;
-    start = cycle + src_skew[l];
+    start = cycle + src_skew[l] + delay;
     for (int j = 0; j < FRAME_WORDS; j++) begin
       line_valid[l][(start+j)%HIST] = 1'b1;
       line_sof[l][(start+j)%HIST]   = (j == 0);
       line_data[l][(start+j)%HIST]  = (j == FRAME_WORDS - 1) ? w8 : towers(l, abs_crossing, j);
     end
     if (corrupt(l, abs_crossing)) line_data[l][start%HIST][0] = ~line_data[l][start%HIST][0];
+  endfunction
+
+  // Called at phase 0 of the true crossing. The early frame of the next crossing is written
+  // last, so that its sof replaces word 8 of this one.
+  function automatic void send_lane(int l, int abs_crossing);
+    if (!early(l, abs_crossing)) send_frame(l, abs_crossing);
+    if (early(l, abs_crossing + 1)) send_frame(l, abs_crossing + 1, FRAME_WORDS - 1);
   endfunction
 
   // DESIGN TIMING HISTORY
@@ -237,9 +254,11 @@ module tb_aligner;
       int s;
       bit masked;
       bit bad;
+      bit slip;
       s = src_skew[l] + offset;
       masked = (n >= mask_from[l]) && (n <= mask_to[l]);
       bad = 1'b0;
+      slip = early(l, n + 1) && !early(l, n);
       if (resync_abs >= 0 && n == resync_abs + 1) model_lock[l] = 1'b0;
       if (masked) begin
         model_lock[l] = 1'b0;
@@ -248,6 +267,12 @@ module tb_aligner;
         bad = 1'b1;
         pulse_lane.push_back(l);
         pulse_class.push_back(1 << CLASS_LOST);
+        pulse_lost.push_back(1'b1);
+      end else if (model_lock[l] && slip) begin
+        // sof in the word-8 slot
+        bad = 1'b1;
+        pulse_lane.push_back(l);
+        pulse_class.push_back(1 << CLASS_SLIPPED);
         pulse_lost.push_back(1'b1);
       end else if (model_lock[l] && corrupt(l, n)) begin
         bad = 1'b1;
@@ -258,7 +283,7 @@ module tb_aligner;
       end else if (model_lock[l]) begin
         bad_run[l] = 0;
       end else if ((n % ORBIT) == 0 && s >= 0 && !model_lock[l] && !silent(l, n) &&
-                   !corrupt(l, n)) begin
+                   !corrupt(l, n) && !early(l, n) && !early(l, n + 1)) begin
         if (s <= int'(timing.align_depth)) begin
           model_lock[l] = 1'b1;
           lock_skew[l]  = s;
@@ -270,7 +295,7 @@ module tb_aligner;
       exp_locked[l][n] = model_lock[l] && !masked;
       exp_good[l][n]   = model_lock[l] && !masked && !bad;
       exp_masked[l][n] = masked;
-      if (bad && (s != lock_skew[l] || bad_run[l] == 4)) begin
+      if (bad && (s != lock_skew[l] || bad_run[l] == 4 || slip)) begin
         model_lock[l] = 1'b0;
         bad_run[l]    = 0;
       end
@@ -313,6 +338,7 @@ module tb_aligner;
   logic [31:0] rel_data[NUM_LANES][TOWER_WORDS];
   int released_crossings;
   int good_crossings;
+  int early_checked;  // slipped crossings released with the bad flag and no unlocked flag
 
   // The word released in cycle x left the lane at design cycle y with y + A + R = x
   function automatic bit release_source(input int x, output int y);
@@ -452,6 +478,7 @@ module tb_aligner;
               bad_frame
               ));
         if (!unlocked) good_crossings++;
+        if (bad_frame && !unlocked && (early(0, n + 1) || early(13, n + 1))) early_checked++;
         if (played_any && !unlocked && !bad_frame) played_clean_crossings++;
       end
     end
@@ -621,7 +648,7 @@ module tb_aligner;
           ));
     end
     if (true_running && true_phase == 0) begin
-      for (int l = 0; l < lanes; l++) send_frame(l, true_abs);
+      for (int l = 0; l < lanes; l++) send_lane(l, true_abs);
     end
 
     // drive this cycle
@@ -751,6 +778,8 @@ module tb_aligner;
       rx_lost_at[l] = -1;
       mask_from[l] = MAX_ABS;
       mask_to[l]   = -1;
+      early_from[l] = MAX_ABS;
+      early_to[l]   = -1;
       for (int k = 0; k < HIST; k++) begin
         line_valid[l][k] = 1'b0;
         line_sof[l][k]   = 1'b0;
@@ -1031,6 +1060,44 @@ module tb_aligner;
           played_words_checked,
           played_verdicts_checked
           ));
+
+    // FRAME ONE WORD EARLY
+    // At ALIGN_DEPTH 8 lane 0 (skew 0) sends crossings 6 to 9 one word early, so its frame of
+    // crossing 5 is slipped and the early frame of crossing 6 is latched as crossing 5 too. Its
+    // verdict comes in the cycle that word 8 of crossing 5 is read, and must not replace the
+    // slipped frame's verdict: crossing 5 is flagged bad, not unlocked. Lane 13 (skew 4) does
+    // the same in crossings 20 and 21 after lane 0 has locked again, and there the verdict of
+    // the early frame comes after the read.
+    reset_design();
+    step();
+    lock_lost_seen = 0;
+    for (int l = 0; l < lanes; l++) begin
+      src_skew[l]     = l % FRAME_WORDS;
+      mask_from[l]    = MAX_ABS;
+      mask_to[l]      = -1;
+      rx_lost_seen[l] = 0;
+    end
+    dead_lane = -1;
+    corrupt_lane = -1;
+    corrupt_from = MAX_ABS;
+    early_from[0] = 6;
+    early_to[0] = 9;
+    early_from[13] = 20;
+    early_to[13] = 21;
+    rst_n = 1'b1;
+    align_depth_reg = 8;
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+    early_checked = 0;
+    run_until_design_abs(34);
+    check(early_checked == 2, $sformatf("%0d crossings with a slipped frame released, expected 2",
+                                        early_checked));
+    check(rx_lost_seen[0] == 1 && rx_lost_seen[13] == 1 && lock[0] === 1'b1 && lock[13] === 1'b1,
+          $sformatf("lanes 0 and 13: %0d and %0d lock-lost pulses, locked %0b %0b at crossing 34",
+                    rx_lost_seen[0], rx_lost_seen[13], lock[0], lock[13]));
+    check(lock_lost_seen == 2 && pulse_lane.size() == 0, $sformatf(
+          "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
 
     $display("released %0d crossings, %0d with every unmasked lane locked", released_crossings,
              good_crossings);
