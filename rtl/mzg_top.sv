@@ -304,7 +304,8 @@ module mzg_top
   logic          [NUM_ENSEMBLES-1:0]   model_corrected;
 
   // Every lane starts a crossing on the same cycle, so lane 0 names the entry
-  assign crossing_enter = candidate[0].active && (candidate[0].slot == '0);
+  // The engines drop a candidate of the flush cycle, so its crossing has not entered
+  assign crossing_enter = candidate[0].active && (candidate[0].slot == '0) && !timing.flush;
 
   mzg_model_swap #(
       .CFG(CFG)
@@ -604,5 +605,9 @@ module mzg_top
   a_split_shared :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       sorted_list[0].valid |-> 32'(sorted_list[0].slots) + 32'(sorted_list[1].slots) == NUM_OBJECTS);
+
+  // A crossing dropped by the flush never fires a swap
+  a_no_fire_at_flush :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) timing.flush |=> swap_fired == '0);
 
 endmodule

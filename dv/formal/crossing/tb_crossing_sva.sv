@@ -54,7 +54,7 @@ module tb_crossing_sva
   logic [NUM_ENSEMBLES-1:0][NUM_WP-1:0]  list_wp_mask;
   logic [NUM_ENSEMBLES-1:0][SPLIT_W-1:0] list_slots;
 
-  assign crossing_enter = cand[0].active && (cand[0].slot == '0);
+  assign crossing_enter = cand[0].active && (cand[0].slot == '0) && !timing.flush;
 
   mzg_model_swap #(
       .CFG(CFG)
