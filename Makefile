@@ -21,7 +21,9 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               pu_ring_offsets pu_saturated pu_keep pu_bins pu_writes pu_flush_reset pu_latency pu_random \
               ens_cancel_window tmr_field_upsets tmr_field_short tmr_state_upsets tmr_sealed_shadow tmr_double_upset tmr_drain_edge \
               tmr_visit_collide tmr_swap_state tmr_shared_cycle tmr_reset_pass tmr_refused \
-              win_fire_status win_wait_states hold_calib_sweep hold_pu_sweep hold_flush_idle
+              win_fire_status win_wait_states hold_calib_sweep hold_pu_sweep hold_flush_idle \
+              rx_acquire_slip rx_acquire_late rx_acquire_dark rx_relock_late rx_orbit_len1 rx_resync_pair \
+              verdict_early_word8 swap_flush_entry
 
 VERILATOR      ?= verilator
 SLANG          ?= slang

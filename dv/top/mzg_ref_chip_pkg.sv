@@ -217,7 +217,7 @@ package mzg_ref_chip_pkg;
     match_next = frame_crc((n + 1) % orbit_len, w) == field;
     if (!all_valid || !s[0]) return CLS_LOST;
     if (other_sof || (match_n && (w[8][9] != (n == 0)))) return CLS_SLIPPED;
-    if (field == prev_crc && match_prev) return CLS_STALE;
+    if (field == prev_crc && match_prev && !match_n) return CLS_STALE;
     return -2;  // the rest needs the history flag
   endfunction
 
@@ -290,6 +290,10 @@ package mzg_ref_chip_pkg;
       match_n    = frame_crc(capture_tag, capture_word) == field;
       match_prev = frame_crc((capture_tag + orbit_len - 1) % orbit_len, capture_word) == field;
       match_next = frame_crc((capture_tag + 1) % orbit_len, capture_word) == field;
+      // A good frame takes no class. With ORBIT_LEN 1, N-1 and N+1 are N, so the table alone
+      // would call every good frame stale or slipped.
+      if (match_n && capture_word[8][15:10] == 6'(id) && !(field == prev_crc && prev_failed)) return CLS_GOOD;
+      if (field == prev_crc && match_prev) return CLS_STALE;
       if (field == prev_crc && !match_prev && (!match_n || prev_failed)) return CLS_REPEATED;
       if (match_prev || match_next) return CLS_SLIPPED;
       if (!match_n || capture_word[8][15:10] != 6'(id)) return CLS_CORRUPTED;
@@ -880,6 +884,7 @@ package mzg_ref_chip_pkg;
 
     // receivers and crossings
     mzg_ref_lane lanes[REF_LANES];
+    longint      resync_from[$];   // first crossing unlocked by each recent resync
     mzg_ref_slot slots[longint];
     mzg_ref_out  outputs[$];
     mzg_ref_out  issued[$];      // every scheduled frame, for a scoreboard
@@ -961,6 +966,7 @@ package mzg_ref_chip_pkg;
         lanes[l].reset();
         for (int c = 0; c < 5; c++) class_count[l][c] = 0;
       end
+      resync_from.delete();
       slots.delete();
       outputs.delete();
       issued.delete();
@@ -1124,7 +1130,11 @@ package mzg_ref_chip_pkg;
       if (fc_valid && fc_code == 2'd2) begin
         armed = running;
         if (running) begin
-          for (int l = 0; l < REF_LANES; l++) lanes[l].unlock_from = abs_crossing + 1;
+          resync_from.push_back(abs_crossing + 1);
+          while (resync_from[0] < abs_crossing - 3) void'(resync_from.pop_front());
+          // A lane still locked from before an earlier resync keeps that resync's unlock
+          for (int l = 0; l < REF_LANES; l++)
+            if (!lanes[l].locked || lanes[l].unlock_from < 0) lanes[l].unlock_from = abs_crossing + 1;
         end
       end
       if (fc_valid && fc_code == 2'd1) begin
@@ -1173,6 +1183,7 @@ package mzg_ref_chip_pkg;
           if (pu_latest.exists(dropped.tag) && pu_latest[dropped.tag] == dropped) pu_latest.delete(dropped.tag);
         end
         slots.delete();
+        resync_from.delete();
         for (int l = 0; l < REF_LANES; l++) begin
           lanes[l].locked = 0;
           lanes[l].capturing = 0;
@@ -1268,7 +1279,10 @@ package mzg_ref_chip_pkg;
           lane.skew    = lane.capture_phase;
           lane.bad_run = 0;
           frame_locked = 1;
-          if (lane.unlock_from >= 0 && lane.capture_abs >= lane.unlock_from) lane.unlock_from = -1;
+          // the first resync after the frame's crossing unlocks the lane again
+          lane.unlock_from = -1;
+          foreach (resync_from[i])
+            if (lane.unlock_from < 0 && resync_from[i] > lane.capture_abs) lane.unlock_from = resync_from[i];
         end else begin
           lane.skew_err = 1;
           status[ST_SKEW_ERR] = 1;
@@ -1290,7 +1304,10 @@ package mzg_ref_chip_pkg;
         status[ST_BAD_FRAME] = 1;
       end
 
-      if (slots.exists(lane.capture_abs)) begin
+      // At skew 0 the frame started by a sof in the word-8 slot latches the same crossing as
+      // the frame it slipped. That crossing keeps the verdict of the locked frame.
+      if (slots.exists(lane.capture_abs) &&
+          !(slots[lane.capture_abs].has[lane.id] && slots[lane.capture_abs].locked[lane.id] && !frame_locked)) begin
         slot = slots[lane.capture_abs];
         slot.has[lane.id]    = 1;
         slot.locked[lane.id] = frame_locked && !masked;

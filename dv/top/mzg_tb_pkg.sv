@@ -21,7 +21,8 @@ package mzg_tb_pkg;
     FAULT_LOSS,
     FAULT_WORD_SLIP,
     FAULT_EARLY_SLIP,
-    FAULT_LANE_ID
+    FAULT_LANE_ID,
+    FAULT_SOF_WORD3       // a second sof on word 3 of a frame on time
   } fault_e;
 
   function automatic bit [15:0] tower(int et, int had, bit fine, int quality);
@@ -377,7 +378,7 @@ package mzg_tb_pkg;
         if (j >= 0 && j <= 8) begin
           if (frame_abs[lane] != k) build_frame(lane, k);
           valid = frame_valid[lane];
-          sof = (j == 0) && frame_valid[lane];
+          sof = (j == 0 || (j == 3 && fault_at(lane, k) == FAULT_SOF_WORD3)) && frame_valid[lane];
           data = frame_words[lane][j];
           return;
         end

@@ -1118,6 +1118,8 @@ module tb_top;
   `include "tests/drain_tests.svh"
   `include "tests/window_tests.svh"
   `include "tests/hold_tests.svh"
+  `include "tests/rx_lock_tests.svh"
+  `include "tests/verdict_swap_tests.svh"
 
   // WATCHDOG
   initial begin
