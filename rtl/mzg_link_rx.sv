@@ -63,20 +63,23 @@ module mzg_link_rx
   endfunction
 
   // RESYNC EPOCH
-  // A resync seen in crossing N flips the epoch at the start of N+1. The pulse arrives one
-  // cycle after the command, so a pulse on phase 0 still belongs to the crossing before.
-  logic resync_pending_q;
-  logic epoch_q;
-  logic epoch_flip;
-  logic epoch_now;
+  // A resync seen in crossing N steps the epoch at the start of N+1. The pulse arrives one
+  // cycle after the command, so a pulse on phase 0 still belongs to the crossing before. Two
+  // bits tell apart the frames in flight, which span at most three epochs.
+  localparam int unsigned EPOCH_W = 2;
+
+  logic               resync_pending_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic               epoch_flip;
+  logic [EPOCH_W-1:0] epoch_now;
 
   assign epoch_flip = timing_i.crossing_start & (resync_pending_q | timing_i.resync);
-  assign epoch_now  = epoch_q ^ epoch_flip;
+  assign epoch_now  = epoch_q + EPOCH_W'(epoch_flip);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resync_pending_q <= 1'b0;
-      epoch_q          <= 1'b0;
+      epoch_q          <= '0;
     end else begin
       epoch_q <= epoch_now;
       if (timing_i.flush | timing_i.crossing_start) begin
@@ -102,7 +105,8 @@ module mzg_link_rx
   logic               ctx_running_q;
   logic [PHASE_W-1:0] ctx_phase_q;
   logic [  TAG_W-1:0] ctx_crossing_q;
-  logic               ctx_epoch_q;
+  logic [EPOCH_W-1:0] ctx_epoch_q;
+  logic               ctx_epoch_step_q;
   logic [WORD_IDX_W-1:0] ctx_align_depth_q;
   logic [CRC16_W-1:0] ctx_key_q;
   logic [CRC16_W-1:0] ctx_key_prev_q;
@@ -113,7 +117,8 @@ module mzg_link_rx
       ctx_running_q  <= 1'b0;
       ctx_phase_q    <= '0;
       ctx_crossing_q <= '0;
-      ctx_epoch_q    <= 1'b0;
+      ctx_epoch_q    <= '0;
+      ctx_epoch_step_q <= 1'b0;
       ctx_align_depth_q <= WORD_IDX_W'(MAX_SKEW);
       ctx_key_q      <= '0;
       ctx_key_prev_q <= '0;
@@ -123,6 +128,7 @@ module mzg_link_rx
       ctx_phase_q    <= timing_i.phase;
       ctx_crossing_q <= timing_i.crossing;
       ctx_epoch_q    <= epoch_now;
+      ctx_epoch_step_q <= epoch_flip;
       ctx_align_depth_q <= timing_i.align_depth;
       ctx_key_q      <= crossing_key(timing_i.crossing);
       ctx_key_prev_q <= crossing_key(crossing_prev);
@@ -134,6 +140,7 @@ module mzg_link_rx
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     mzg_link_rx_lane #(
         .CFG      (CFG),
+        .EPOCH_W  (EPOCH_W),
         .lane_t   (lane_t),
         .verdict_t(verdict_t)
     ) u_lane (
@@ -150,6 +157,8 @@ module mzg_link_rx
         .ctx_phase_i   (ctx_phase_q),
         .ctx_crossing_i(ctx_crossing_q),
         .ctx_epoch_i   (ctx_epoch_q),
+        .ctx_epoch_step_i(ctx_epoch_step_q),
+        .ctx_epoch_next_i(epoch_now),
         .ctx_key_i     (ctx_key_q),
         .ctx_key_prev_i(ctx_key_prev_q),
         .ctx_key_next_i(ctx_key_next_q),
@@ -175,5 +184,9 @@ module mzg_link_rx
   a_context_running :
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_i.running |-> timing_i.crossing < timing_i.orbit_len);
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_epoch_step_q == (ctx_epoch_q != $past(ctx_epoch_q)));
 
 endmodule

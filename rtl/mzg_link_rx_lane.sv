@@ -3,6 +3,7 @@ module mzg_link_rx_lane
   import mzg_pkg::*;
 #(
     parameter mzg_cfg_t CFG = MZG_CFG_DEFAULT,
+    parameter int unsigned EPOCH_W = 2,
     parameter type lane_t = mzg_lane_t,
     parameter type verdict_t = mzg_verdict_t
 ) (
@@ -18,7 +19,9 @@ module mzg_link_rx_lane
     input  logic                       ctx_running_i,   // timing of the word in the input register
     input  logic     [    PHASE_W-1:0] ctx_phase_i,
     input  logic     [      TAG_W-1:0] ctx_crossing_i,
-    input  logic                       ctx_epoch_i,
+    input  logic     [    EPOCH_W-1:0] ctx_epoch_i,
+    input  logic                       ctx_epoch_step_i,  // the epoch moved on in this cycle
+    input  logic     [    EPOCH_W-1:0] ctx_epoch_next_i,  // epoch of the next cycle
     input  logic     [    CRC16_W-1:0] ctx_key_i,       // CRC of an all-zero frame for N, N-1, N+1
     input  logic     [    CRC16_W-1:0] ctx_key_prev_i,
     input  logic     [    CRC16_W-1:0] ctx_key_next_i,
@@ -42,6 +45,12 @@ module mzg_link_rx_lane
 
   if (CFG.rx_stages < 2) begin : g_stage_check
     $error("mzg_link_rx_lane: the receiver needs at least two stages");
+  end
+
+  // A frame's verdict must come less than a crossing after its last word, so that no frame in
+  // flight is more than two resync epochs old.
+  if (CFG.rx_stages > FRAME_WORDS + 1 || EPOCH_W < 2) begin : g_epoch_check
+    $error("mzg_link_rx_lane: the resync epoch cannot tell the frames in flight apart");
   end
 
   // CRC XOR NETWORKS
@@ -115,10 +124,11 @@ module mzg_link_rx_lane
     logic                   orbit_marker;
     logic [PHASE_W-1:0]     sof_phase;
     logic [TAG_W-1:0]       crossing;
-    logic                   epoch;
+    logic [EPOCH_W-1:0]     epoch;
     logic                   masked;
     logic                   stray_sof;
     logic                   within_depth;  // sof phase at or below ALIGN_DEPTH
+    logic                   window;        // opened at the locked phase
   } result_t;
 
   typedef struct packed {
@@ -144,10 +154,14 @@ module mzg_link_rx_lane
   // without a verdict. A sof on the ninth word ends that frame as slipped and starts the next,
   // however the frame was opened. A frame that will cost the lane its lock keeps the following
   // window from opening, so a lane that slipped is framed by sof again from its next frame on.
+  // A frame that acquires lock opens the following window at its own sof phase, unless a resync
+  // puts the following frame in a new epoch.
   logic                  locked_q;
+  logic                  lock_current_q;  // lock epoch is the epoch of the input word
   logic                  loss_pending_q;
+  logic                  acquire_window_q;
   logic [   PHASE_W-1:0] skew_q;
-  logic                  lane_epoch_q;
+  logic [   EPOCH_W-1:0] lane_epoch_q;
 
   logic                  active_q;
   logic                  window_q;
@@ -158,13 +172,14 @@ module mzg_link_rx_lane
 
   logic [     TAG_W-1:0] crossing_q;
   logic [   PHASE_W-1:0] sof_phase_q;
-  logic                  epoch_q;
+  logic [   EPOCH_W-1:0] epoch_q;
   logic                  masked_q;
   logic [   CRC16_W-1:0] key_q;
   logic [   CRC16_W-1:0] key_prev_q;
   logic [   CRC16_W-1:0] key_next_q;
 
   logic                  framing_locked;
+  logic                  acquired_window;
   logic                  start_window;
   logic                  start_sof;
   logic                  start;
@@ -182,9 +197,10 @@ module mzg_link_rx_lane
   // The skew compare is registered beside the input word, so the window start sees one flop
   logic                  skew_hit_q;
 
-  assign framing_locked = locked_q & (lane_epoch_q == ctx_epoch_i) & ~loss_pending_q;
+  assign framing_locked = locked_q & lock_current_q & ~loss_pending_q;
   assign at_last = active_q & (index_q == LAST_WORD - 1'b1);
-  assign start_window = ctx_running_i & framing_locked & skew_hit_q;
+  assign acquired_window = acquire_window_q & ~ctx_epoch_step_i;
+  assign start_window = ctx_running_i & ((framing_locked & skew_hit_q) | acquired_window);
   assign start_sof = ctx_running_i & ~start_window & in_q.valid & in_q.sof &
       (~(active_q & window_q) | at_last);
   assign start = start_window | start_sof;
@@ -229,7 +245,7 @@ module mzg_link_rx_lane
       crc_q       <= '0;
       crossing_q  <= '0;
       sof_phase_q <= '0;
-      epoch_q     <= 1'b0;
+      epoch_q     <= '0;
       masked_q    <= 1'b0;
       key_q       <= '0;
       key_prev_q  <= '0;
@@ -277,8 +293,12 @@ module mzg_link_rx_lane
   assign marker     = in_q.data[9];
   assign marker_bad = match_now & (marker != (crossing_q == '0));
 
+  // Good is tested apart from the class rows, because with ORBIT_LEN 1 the keys of N-1, N and
+  // N+1 are equal and a good frame also matches the slipped and stale rows.
+  assign good = ~frame_lost & ~frame_stray & match_now & id_ok & ~marker_bad &
+      ~(same_field & prev_failed_q);
+
   always_comb begin
-    good      = 1'b0;
     bad_class = CLASS_CORRUPTED;
     if (frame_lost) begin
       bad_class = CLASS_LOST;
@@ -290,8 +310,6 @@ module mzg_link_rx_lane
       bad_class = CLASS_REPEATED;
     end else if (match_prev | match_next) begin
       bad_class = CLASS_SLIPPED;
-    end else begin
-      good = match_now & id_ok;
     end
   end
 
@@ -307,6 +325,7 @@ module mzg_link_rx_lane
     result_d.masked       = masked_q;
     result_d.stray_sof    = frame_stray;
     result_d.within_depth = (sof_phase_q <= align_depth_i);
+    result_d.window       = window_q;
   end
 
   // Reset alone clears the history, so a lane frozen on an old frame stays caught across
@@ -387,7 +406,9 @@ module mzg_link_rx_lane
 
   // LOCK STATE
   // Lock belongs to the frame. A frame from before a resync is judged with the lock of its own
-  // epoch, and the first frame of a new epoch finds the lane unlocked.
+  // epoch, and the first frame of a new epoch finds the lane unlocked. The epoch wraps, so a
+  // lock is dropped once it is older than any frame in flight can be, and an old lock never
+  // matches a new epoch however many resyncs come while the lane sends nothing.
   logic [  BAD_RUN_W-1:0] bad_run_q;
   logic                   skew_err_q;
   logic                   lock_lost_q;
@@ -401,7 +422,8 @@ module mzg_link_rx_lane
   logic                   lose;
   logic                   locked_for_frame;
   logic                   locked_d;
-  logic                   lane_epoch_d;
+  logic                   lock_expired;
+  logic [    EPOCH_W-1:0] lane_epoch_d;
 
   assign was_locked = locked_q & (lane_epoch_q == result.epoch);
   assign marker_frame = result.good & result.orbit_marker & ~result.masked;
@@ -412,6 +434,7 @@ module mzg_link_rx_lane
   assign hold = was_locked & ~result.masked;
   assign lose = hold & (result.stray_sof | (~result.good & (bad_run_q == BAD_RUN_LAST)));
   assign locked_for_frame = hold | acquire;
+  assign lock_expired = lane_epoch_q == ctx_epoch_i + 1'b1;
 
   // Compare with the skew of the next cycle, because a lock can land one cycle before the
   // skew phase comes round.
@@ -427,14 +450,17 @@ module mzg_link_rx_lane
     end
   end
 
-  // Loss of lock is known when the last word of a frame is classified, one cycle before the
-  // next window would open. The verdict itself comes rx_stages - 1 cycles later. A slipped
-  // frame counts even when sof opened it, because the frame after the one that acquires lock
-  // is framed by sof and judged as locked.
+  // A loss or an acquisition of lock is known when the last word of a frame is classified, one
+  // cycle before the next window would open and rx_stages - 1 cycles before the verdict. The
+  // epoch compare of the acquisition is registered with it, and the window start only checks
+  // that the epoch does not move on in its own cycle.
   logic predicted_loss;
+  logic predicted_acquire;
 
   assign predicted_loss = last_word &
       (frame_stray | (window_q & (masked_q | (~good & (bad_run_q == BAD_RUN_LAST)))));
+  assign predicted_acquire = last_word & good & marker & ~masked_q &
+      (sof_phase_q <= align_depth_i) & ~(locked_q & (lane_epoch_q == epoch_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,6 +474,14 @@ module mzg_link_rx_lane
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquire_window_q <= 1'b0;
+    end else begin
+      acquire_window_q <= predicted_acquire & ~flush_i & (epoch_q == ctx_epoch_i);
+    end
+  end
+
   always_comb begin
     locked_d     = locked_q;
     lane_epoch_d = lane_epoch_q;
@@ -456,16 +490,21 @@ module mzg_link_rx_lane
     end else if (result.valid) begin
       locked_d     = acquire | (hold & ~lose);
       lane_epoch_d = result.epoch;
+    end else if (lock_expired) begin
+      locked_d = 1'b0;
     end
   end
 
+  // The epoch compare of the shown lock is registered, so lock_o leaves through one gate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_q     <= 1'b0;
-      lane_epoch_q <= 1'b0;
+      lane_epoch_q <= '0;
+      lock_current_q <= 1'b1;
     end else begin
       locked_q     <= locked_d;
       lane_epoch_q <= lane_epoch_d;
+      lock_current_q <= lane_epoch_d == ctx_epoch_next_i;
     end
   end
 
@@ -519,7 +558,7 @@ module mzg_link_rx_lane
 
   logic unused_ahead;
   assign unused_ahead = ^{result_ahead.valid, result_ahead.bad_class, result_ahead.sof_phase,
-                          result_ahead.crossing, result_ahead.stray_sof};
+                          result_ahead.crossing, result_ahead.stray_sof, result_ahead.window};
 
   assign was_locked_ahead = locked_d & (lane_epoch_d == result_ahead.epoch);
   assign locked_ahead = ~result_ahead.masked & (was_locked_ahead |
@@ -583,5 +622,30 @@ module mzg_link_rx_lane
   a_good_is_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
       result.valid && frame_good_o |-> !result.masked && result.good);
+
+  a_acquire_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.valid && acquire && !flush_i |-> $past(predicted_acquire, RX_PAD + 1));
+
+  a_window_after_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      predicted_acquire && !flush_i ##1 ctx_epoch_i == epoch_q && !flush_i |->
+      start_window && ctx_phase_i == sof_phase_q);
+
+  a_window_at_skew :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_window && !flush_i |-> ctx_phase_i == (acquired_window ? sof_phase_q : skew_q));
+
+  a_window_frame_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result.valid && result.window && !flush_i |-> was_locked);
+
+  a_lock_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_current_q == (lane_epoch_q == ctx_epoch_i));
+
+  a_old_lock_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locked_q && lock_expired |-> ctx_epoch_i != $past(ctx_epoch_i));
 
 endmodule

@@ -8,6 +8,12 @@ module tb_link_rx;
   localparam int unsigned WATCHDOG = 3000;
   localparam int unsigned RX_DELAY = MZG_CFG_DEFAULT.rx_stages;
   localparam int unsigned HIST = 64;
+  localparam int unsigned SHORT_CROSSINGS = 40;  // second run, ORBIT_LEN 1
+
+  // The second run starts from reset with ORBIT_LEN 1, so every crossing is crossing 0
+  int orbit;
+  int segment;
+  int run_crossings;
 
   // SOURCE FAULTS
   typedef enum int {
@@ -27,7 +33,9 @@ module tb_link_rx;
     SEND_SAME_FIELD,   // fresh frame whose CRC field equals the previous one
     SEND_STALE_DROP,   // previous frame again with word 2 invalid
     SEND_DROP_BAD_ID,  // word 4 invalid and wrong lane ID
-    SEND_EARLY_ONCE    // this frame alone one word early, word 0 equal to the word 8 before it
+    SEND_EARLY_ONCE,   // this frame alone one word early, word 0 equal to the word 8 before it
+    SEND_MID_SOF,      // on time with a second sof on word 3
+    SEND_LATE2_ONCE    // this frame alone two words late
   } send_e;
 
   logic                           clk;
@@ -136,6 +144,21 @@ module tb_link_rx;
   int lane_skew0[NUM_LANES];
 
   function automatic send_e plan(int l, int x);
+    if (segment == 2) begin
+      case (l)
+        2: if (x == 5) return SEND_STALE;
+        3: begin
+          if (x == 5) return SEND_BIT_FLIP;
+          if (x == 6) return SEND_STALE;
+        end
+        4: if (x == 5) return SEND_MARKER_FLIP;
+        5: if (x == 22) return SEND_MID_SOF;
+        6: if (x == 10) return SEND_LATE2_ONCE;
+        12: if (x == 22) return SEND_MID_SOF;
+        default: ;
+      endcase
+      return SEND_GOOD;
+    end
     case (l)
       2: if (x == 20) return SEND_STALE;
       3: begin
@@ -170,19 +193,35 @@ module tb_link_rx;
       21: if (x == 31) return SEND_LATE;
       22: if (x == 32) return SEND_EARLY;
       15: if (x == 1 || x == 6) return SEND_EARLY_ONCE;
+      23: if (x == 1) return SEND_MID_SOF;
+      24: if (x == 1) return SEND_LATE2_ONCE;
+      25: if (x >= 1 && x <= 9) return SEND_NONE;
+      26: begin
+        if (x == 32) return SEND_EARLY;
+        if (x == 33) return SEND_LATE;
+      end
+      27: if (x == 2) return SEND_MID_SOF;
+      28: if (x == 96) return SEND_LATE;
+      30: if (x >= 95 && x <= 99) return SEND_NONE;
       default: ;
     endcase
     return SEND_GOOD;
   endfunction
 
   function automatic bit plan_mask(int l, int x);
-    return (l == 16) && (x >= 40) && (x <= 50);
+    if (segment == 2) return 1'b0;
+    return ((l == 16) && (x >= 40) && (x <= 50)) || ((l == 27) && (x == 1));
   endfunction
 
   localparam int RESYNC_CROSSING = 70;
   localparam int RESYNC_PHASE = 3;
   // A command in the last cycle of a crossing shows as a pulse on phase 0 of the next one
   localparam int RESYNC_LATE_CROSSING = 200;
+  // Resyncs in four crossings in a row while the lanes are locked, and two in a row in the
+  // second run
+  localparam int RESYNC_RUN_CROSSING = 94;
+  localparam int RESYNC_RUN_PHASE[4] = '{7, 3, 5, 2};
+  localparam int SHORT_RESYNC_CROSSING = 20;
 
   // LANE SOURCES
   // Each frame is scheduled into a per-lane timeline when its crossing starts, so a lane that
@@ -234,7 +273,7 @@ module tb_link_rx;
     bit marker;
     send_e kind;
     kind = (x >= RANDOM_FROM) ? random_fault(l, x) : plan(l, x);
-    crossing = x % ORBIT;
+    crossing = x % orbit;
     marker = crossing == 0;
     invalid_word = -1;
     for (int j = 0; j < FRAME_WORDS; j++) prev_words[j] = last_sent[l][j];
@@ -248,12 +287,12 @@ module tb_link_rx;
       SEND_FROZEN: for (int j = 0; j < FRAME_WORDS; j++) words[j] = frozen[l][j];
       SEND_NEXT: begin
         int c;
-        c = (crossing + 1) % ORBIT;
+        c = (crossing + 1) % orbit;
         build_frame(words, l, x, c, 1, l, c == 0);
       end
       SEND_PREV: begin
         int c;
-        c = (crossing + ORBIT - 1) % ORBIT;
+        c = (crossing + orbit - 1) % orbit;
         build_frame(words, l, x, c, 1, l, c == 0);
       end
       SEND_EARLY: cur_skew[l] = cur_skew[l] - 1;
@@ -302,10 +341,11 @@ module tb_link_rx;
     if (kind == SEND_FREEZE) for (int j = 0; j < FRAME_WORDS; j++) frozen[l][j] = words[j];
     for (int j = 0; j < FRAME_WORDS; j++) last_sent[l][j] = words[j];
     if (kind == SEND_NONE) return;
-    start = cycle + offset + cur_skew[l] - ((kind == SEND_EARLY_ONCE) ? 1 : 0);
+    start = cycle + offset + cur_skew[l] - ((kind == SEND_EARLY_ONCE) ? 1 : 0) +
+        ((kind == SEND_LATE2_ONCE) ? 2 : 0);
     for (int j = 0; j < FRAME_WORDS; j++) begin
       line_valid[l][(start+j)%HIST] = (j != invalid_word);
-      line_sof[l][(start+j)%HIST]   = (j == 0);
+      line_sof[l][(start+j)%HIST]   = (j == 0) || (kind == SEND_MID_SOF && j == 3);
       line_data[l][(start+j)%HIST]  = words[j];
     end
     if (x + 1 < RANDOM_FROM && plan(l, x + 1) == SEND_EARLY_ONCE) begin
@@ -324,6 +364,7 @@ module tb_link_rx;
     bit marker;
     int sof_phase;
     int crossing;
+    int abs;
     bit locked_for;
     bit lane_good;
   } expect_t;
@@ -336,6 +377,7 @@ module tb_link_rx;
     bit          stray;
     logic [31:0] words[FRAME_WORDS];
     int          crossing;
+    int          abs;
     int          sof_phase;
     int          epoch;
     bit          masked;
@@ -366,14 +408,16 @@ module tb_link_rx;
   int              lock_losses;
   int              directed_losses;
   bit              m_loss_pending   [NUM_LANES];
+  bit              m_acquire_window [NUM_LANES];  // the frame that ends now acquires lock
+  int              m_acquire_epoch  [NUM_LANES];
+  int              segment_losses;
   int              m_epoch;
   bit              m_resync_pending;
   int              align_depth;
 
-  // Class log for the directed checks: class 5 means good
+  // Class log for the directed checks by absolute crossing: class 5 means good
   int              seen_class       [NUM_LANES] [RUN_CROSSINGS + 8];
   bit              seen_locked      [NUM_LANES] [RUN_CROSSINGS + 8];
-  int              seen_abs         [NUM_LANES] [RUN_CROSSINGS + 8];
 
   function automatic int classify(int l, frame_t f, output bit good);
     logic [15:0] field;
@@ -381,8 +425,8 @@ module tb_link_rx;
     bit match_n, match_m1, match_p1, same, marker_bad, id_ok;
     int n, nm1, np1;
     n = f.crossing;
-    nm1 = (n + ORBIT - 1) % ORBIT;
-    np1 = (n + 1) % ORBIT;
+    nm1 = (n + orbit - 1) % orbit;
+    np1 = (n + 1) % orbit;
     field = f.words[8][31:16];
     match_n = frame_crc(n, f.words) == field;
     match_m1 = frame_crc(nm1, f.words) == field;
@@ -390,15 +434,15 @@ module tb_link_rx;
     same = field == m_prev_field[l];
     id_ok = f.words[8][15:10] == 6'(l);
     marker_bad = match_n && (f.words[8][9] != (n == 0));
-    good = 1'b0;
+    // good as defined, ahead of the class rows, which all match a good frame at ORBIT_LEN 1
+    good = !f.lost && !f.stray && match_n && id_ok && !marker_bad && !(same && m_prev_failed[l]);
+    if (good) return 5;
     if (f.lost) return 0;
     if (f.stray || marker_bad) return 1;
     if (same && match_m1) return 2;
     if (same && (!match_n || m_prev_failed[l])) return 3;
     if (match_m1 || match_p1) return 1;
-    if (!(match_n && id_ok)) return 4;
-    good = 1'b1;
-    return 5;
+    return 4;
   endfunction
 
   function automatic void model_finish(int l);
@@ -413,6 +457,12 @@ module tb_link_rx;
     p.due = cycle + RX_DELAY;
     // a window that will drop the lock keeps the next window from opening
     if (f.stray || (f.window && (f.masked || (!good && m_bad_run[l] == 3)))) m_loss_pending[l] = 1'b1;
+    // a frame that will acquire lock opens the next window at its own phase
+    if (good && f.words[8][9] && !f.masked && f.sof_phase <= align_depth &&
+        !(m_locked[l] && m_epoch_lane[l] == f.epoch)) begin
+      m_acquire_window[l] = 1'b1;
+      m_acquire_epoch[l]  = f.epoch;
+    end
     p.good = good;
     p.marker = f.words[8][9];
     p.sof_phase = f.sof_phase;
@@ -428,6 +478,7 @@ module tb_link_rx;
       e.marker = f.words[8][9];
       e.sof_phase = f.sof_phase;
       e.crossing = f.crossing;
+      e.abs = f.abs;
       exp_q[l].push_back(e);
     end
   endfunction
@@ -447,7 +498,8 @@ module tb_link_rx;
     lose = hold && (p.stray || (!p.good && m_bad_run[l] == 3));
     m_locked[l] = acquire || (hold && !lose);
     if (lose) lost_due[l].push_back(p.due + 1);
-    if (lose && abs_crossing < RANDOM_FROM) directed_losses++;
+    if (lose && abs_crossing < RANDOM_FROM && segment == 1) directed_losses++;
+    if (lose && segment == 2) segment_losses++;
     m_epoch_lane[l] = p.epoch;
     if (acquire) m_skew[l] = p.sof_phase;
     m_bad_run[l] = (hold && !lose && !p.good) ? m_bad_run[l] + 1 : 0;
@@ -466,10 +518,12 @@ module tb_link_rx;
   // Feed the model the word a lane drove in this cycle, with the timing of this cycle
   function automatic void model_word(int l, bit running, int ph, int crossing, bit valid, bit sof,
                                      logic [31:0] data, bit msk);
-    bit framing_locked, at_last, start_window, start_sof, start, continuing;
+    bit framing_locked, at_last, start_window, start_sof, start, continuing, acquired;
     framing_locked = m_locked[l] && (m_epoch_lane[l] == m_epoch) && !m_loss_pending[l];
+    acquired = m_acquire_window[l] && (m_acquire_epoch[l] == m_epoch);
+    m_acquire_window[l] = 1'b0;
     at_last = mf[l].active && (mf[l].idx == FRAME_WORDS - 2);
-    start_window = running && framing_locked && (ph == m_skew[l]);
+    start_window = running && ((framing_locked && (ph == m_skew[l])) || acquired);
     start_sof = running && !start_window && valid && sof && (!(mf[l].active && mf[l].window) || at_last);
     start = start_window || start_sof;
     continuing = mf[l].active && (!start || at_last);
@@ -491,6 +545,7 @@ module tb_link_rx;
       mf[l].lost = !valid || (start_window && !sof);
       mf[l].stray = 1'b0;
       mf[l].crossing = crossing;
+      mf[l].abs = abs_crossing;
       mf[l].sof_phase = ph;
       mf[l].epoch = m_epoch;
       mf[l].masked = msk;
@@ -510,14 +565,23 @@ module tb_link_rx;
         abs_crossing++;
       end
     end
-    resync_now = started && (((abs_crossing == RESYNC_CROSSING) && (phase == RESYNC_PHASE)) ||
-                             ((abs_crossing == RESYNC_LATE_CROSSING + 1) && (phase == 0)));
+    if (segment == 1) begin
+      resync_now = started && (((abs_crossing == RESYNC_CROSSING) && (phase == RESYNC_PHASE)) ||
+                               ((abs_crossing == RESYNC_LATE_CROSSING + 1) && (phase == 0)));
+      for (int k = 0; k < 4; k++) begin
+        if (abs_crossing == RESYNC_RUN_CROSSING + k && phase == RESYNC_RUN_PHASE[k])
+          resync_now = started;
+      end
+    end else begin
+      resync_now = started && (abs_crossing == SHORT_RESYNC_CROSSING ||
+                               abs_crossing == SHORT_RESYNC_CROSSING + 1) && (phase == 3);
+    end
     timing.running = started;
     timing.flush = 1'b0;
     timing.phase = PHASE_W'(phase);
-    timing.crossing = TAG_W'(abs_crossing % ORBIT);
+    timing.crossing = TAG_W'(abs_crossing % orbit);
     timing.crossing_start = started && (phase == 0);
-    timing.orbit_len = TAG_W'(ORBIT);
+    timing.orbit_len = TAG_W'(orbit);
     timing.align_depth = WORD_IDX_W'(align_depth);
     timing.resync = resync_now;
     // model epoch as the receiver defines it
@@ -546,7 +610,7 @@ module tb_link_rx;
   task automatic model_cycle();
     for (int l = 0; l < lanes; l++) begin
       while (pend_q[l].size() > 0 && pend_q[l][0].due <= cycle) model_verdict(l);
-      model_word(l, started, phase, abs_crossing % ORBIT, lane[l].valid, lane[l].sof, lane[l].data,
+      model_word(l, started, phase, abs_crossing % orbit, lane[l].valid, lane[l].sof, lane[l].data,
                  mask[l]);
     end
   endtask
@@ -592,14 +656,10 @@ module tb_link_rx;
               e.locked_for,
               e.lane_good
               ));
-        begin
-          int idx;
-          idx = (cycle - RX_DELAY) / FRAME_WORDS;
-          if (idx < RUN_CROSSINGS + 8) begin
-            seen_class[l][idx] = cls;
-            seen_locked[l][idx] = e.locked_for;
-            seen_abs[l][idx] = e.crossing;
-          end
+        // the first verdict of a crossing is kept, ahead of a frame one word early
+        if (e.abs < RUN_CROSSINGS + 8 && seen_class[l][e.abs] < 0) begin
+          seen_class[l][e.abs]  = cls;
+          seen_locked[l][e.abs] = e.locked_for;
         end
       end else begin
         check(verdict[l].valid === 1'b0, $sformatf(
@@ -634,17 +694,12 @@ module tb_link_rx;
     end
   endtask
 
-  // The model logs verdicts by absolute crossing through their due cycle; this finds one
+  // Class of the frame of absolute crossing x, -1 when it got no verdict
   function automatic int verdict_of(int l, int x, output bit locked_for);
-    // verdict of the frame of absolute crossing x is due in crossing x+1 or x+2
-    for (int i = x; i <= x + 2 && i < RUN_CROSSINGS + 8; i++) begin
-      if (seen_abs[l][i] == x % ORBIT && seen_class[l][i] >= 0) begin
-        locked_for = seen_locked[l][i];
-        return seen_class[l][i];
-      end
-    end
     locked_for = 1'b0;
-    return -1;
+    if (x >= RUN_CROSSINGS + 8 || seen_class[l][x] < 0) return -1;
+    locked_for = seen_locked[l][x];
+    return seen_class[l][x];
   endfunction
 
   task automatic expect_class(int l, int x, int cls, bit locked_for);
@@ -663,8 +718,9 @@ module tb_link_rx;
   endtask
 
   // DIRECTED EXPECTATIONS
-  // Lane, absolute crossing, class (5 is good) and whether the frame counts as locked.
-  localparam int NUM_DIRECTED = 71;
+  // Lane, absolute crossing, class (5 is good, -1 no verdict) and whether the frame counts as
+  // locked.
+  localparam int NUM_DIRECTED = 108;
   localparam int DIRECTED[NUM_DIRECTED][4] = '{
       '{0, 0, 5, 1},  // locks on the first marker frame after reset
       '{1, 0, 5, 1},
@@ -736,14 +792,85 @@ module tb_link_rx;
       '{1, 79, 5, 0},
       '{0, 80, 5, 1},
       '{1, 80, 5, 1},
-      '{1, 81, 5, 1}
+      '{1, 81, 5, 1},
+      '{23, 0, 5, 1},  // second sof on word 3 of the frame after the acquisition: slipped
+      '{23, 1, 1, 1},
+      '{23, 2, 5, 0},
+      '{23, 16, 5, 1},
+      '{24, 0, 5, 1},  // frame after the acquisition two words late: lost
+      '{24, 1, 0, 1},
+      '{24, 2, 5, 0},
+      '{24, 16, 5, 1},
+      '{25, 0, 5, 1},  // dark from the frame after the acquisition: lock lost on the fourth
+      '{25, 1, 0, 1},
+      '{25, 4, 0, 1},
+      '{25, 5, -1, 0},
+      '{25, 10, 5, 0},
+      '{25, 16, 5, 1},
+      '{26, 31, 1, 1},  // marker frame one word early relocks at skew 3
+      '{26, 32, 5, 1},
+      '{26, 33, 0, 1},  // the next frame at skew 4 is one word late against the new lock
+      '{26, 34, 5, 0},
+      '{26, 48, 5, 1},
+      '{27, 0, 5, 1},  // masked frame after the acquisition unlocks the lane
+      '{27, 1, 5, 0},
+      '{27, 2, -1, 0},  // sof on word 3 of an unlocked lane: no verdict
+      '{27, 3, 5, 0},
+      '{27, 16, 5, 1},
+      '{28, 94, 5, 1},  // resyncs in crossings 94 to 97, marker frame one word late
+      '{28, 95, 5, 0},
+      '{28, 96, 5, 1},
+      '{28, 97, 5, 0},
+      '{0, 94, 5, 1},
+      '{0, 95, 5, 0},
+      '{0, 96, 5, 1},
+      '{0, 97, 5, 0},
+      '{30, 94, 5, 1},  // dark over four resyncs: the old lock never frames again
+      '{30, 95, -1, 0},
+      '{30, 97, -1, 0},
+      '{30, 98, -1, 0},
+      '{30, 99, -1, 0}
   };
 
-  // Lock state at the end of the directed part
-  task automatic check_directed_state();
+  // Second run at ORBIT_LEN 1, where every frame is a marker frame of crossing 0
+  localparam int NUM_SHORT = 25;
+  localparam int SHORT_DIRECTED[NUM_SHORT][4] = '{
+      '{0, 0, 5, 1},  // locks on the first frame and stays locked
+      '{0, 1, 5, 1},
+      '{1, 0, 5, 1},
+      '{1, 1, 5, 1},
+      '{2, 5, 5, 1},  // a repeat of a good frame is good
+      '{2, 6, 5, 1},
+      '{3, 5, 4, 1},  // bit error, then a repeat of the failed frame
+      '{3, 6, 3, 1},
+      '{3, 7, 5, 1},
+      '{4, 5, 1, 1},  // marker flipped with a matching CRC
+      '{4, 6, 5, 1},
+      '{6, 10, 0, 1},  // two words late: lost, lock lost
+      '{6, 11, 5, 1},
+      '{6, 12, 5, 1},
+      '{5, 20, 5, 1},  // resyncs in crossings 20 and 21
+      '{5, 21, 5, 1},  // acquires in the epoch of crossing 21
+      '{5, 22, -1, 0},  // new epoch: unlocked, so the sof on word 3 drops the frame
+      '{5, 23, 5, 1},
+      '{5, 24, 5, 1},
+      '{12, 22, -1, 0},  // skew 0: the epoch moves on in the cycle the window would open
+      '{12, 23, 5, 1},
+      '{0, 21, 5, 1},
+      '{0, 22, 5, 1},
+      '{0, 23, 5, 1},
+      '{0, 38, 5, 1}
+  };
+
+  // Lock state before the resyncs in a row, and at the end of the directed part
+  task automatic check_directed_skews();
     check(lock[5] === 1'b1 && skew[5] == 4'd3, "lane 5 relocked at skew 3");
     check(lock[6] === 1'b1 && skew[6] == 4'd2, "lane 6 relocked at skew 2");
     check(lock[1] === 1'b1 && skew[1] == 4'd8, "lane 1 locked at skew 8");
+    check(lock[26] === 1'b1 && skew[26] == 4'd4, "lane 26 relocked at skew 4");
+  endtask
+
+  task automatic check_directed_state();
     for (int l = 0; l < lanes; l++) begin
       check(
           lock[l] === (m_locked[l] && m_epoch_lane[l] == m_epoch) && skew_err[l] === m_skew_err[l],
@@ -766,31 +893,20 @@ module tb_link_rx;
       compare_cycle();
       compare_pulses();
       if (cycles_run > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles_run);
-      if (abs_crossing == RANDOM_FROM && phase == 0) check_directed_state();
-      if (abs_crossing >= RUN_CROSSINGS) bench_done = 1'b1;
+      if (segment == 1 && abs_crossing == RESYNC_RUN_CROSSING && phase == 0) check_directed_skews();
+      if (segment == 1 && abs_crossing == RANDOM_FROM && phase == 0) check_directed_state();
+      if (abs_crossing >= run_crossings) bench_done = 1'b1;
       else drive_cycle();
     end
   end
 
-  // MAIN
-  initial begin
-    bench_active = 1'b0;
-    bench_done = 1'b0;
-    passed = 0;
-    failed = 0;
-    lanes = NUM_LANES;
-    lock_losses = 0;
-    directed_losses = 0;
-    crc_bits_word = LANE_W;
-    crc_bits_half = CRC16_W;
-    crc_words = TOWER_WORDS;
-    cycle = 0;
+  // Model, sources and logs as after reset
+  task automatic init_run();
     abs_crossing = 0;
     phase = 0;
     started = 1'b0;
     m_epoch = 0;
     m_resync_pending = 1'b0;
-    align_depth = MAX_SKEW;
     for (int l = 0; l < lanes; l++) begin
       lane_skew0[l] = (l * 5) % FRAME_WORDS;
       m_locked[l] = 1'b0;
@@ -801,13 +917,19 @@ module tb_link_rx;
       m_prev_failed[l] = 1'b0;
       m_skew_err[l] = 1'b0;
       m_loss_pending[l] = 1'b0;
+      m_acquire_window[l] = 1'b0;
+      m_acquire_epoch[l] = 0;
       ahead[l] = 1'b0;
       mf[l].active = 1'b0;
       mf[l].window = 1'b0;
       mf[l].idx = 0;
+      exp_q[l].delete();
+      pend_q[l].delete();
+      exp_pulse[l].delete();
+      lost_due[l].delete();
+      pulse_due[l].delete();
       for (int i = 0; i < RUN_CROSSINGS + 8; i++) begin
         seen_class[l][i] = -1;
-        seen_abs[l][i] = -1;
         seen_locked[l][i] = 1'b0;
       end
       for (int k = 0; k < HIST; k++) begin
@@ -834,7 +956,29 @@ module tb_link_rx;
     lane_skew0[21] = 4;
     lane_skew0[22] = 4;
     lane_skew0[15] = 0;
+    for (int l = 23; l <= 28; l++) lane_skew0[l] = 4;
     for (int l = 0; l < lanes; l++) cur_skew[l] = lane_skew0[l];
+  endtask
+
+  // MAIN
+  initial begin
+    bench_active = 1'b0;
+    bench_done = 1'b0;
+    passed = 0;
+    failed = 0;
+    lanes = NUM_LANES;
+    lock_losses = 0;
+    directed_losses = 0;
+    segment_losses = 0;
+    crc_bits_word = LANE_W;
+    crc_bits_half = CRC16_W;
+    crc_words = TOWER_WORDS;
+    cycle = 0;
+    align_depth = MAX_SKEW;
+    segment = 1;
+    orbit = ORBIT;
+    run_crossings = RUN_CROSSINGS;
+    init_run();
 
     // CRC worked examples
     begin
@@ -881,8 +1025,48 @@ module tb_link_rx;
     for (int i = 0; i < NUM_DIRECTED; i++) begin
       expect_class(DIRECTED[i][0], DIRECTED[i][1], DIRECTED[i][2], DIRECTED[i][3] != 0);
     end
-    // lanes 5, 6, 8, 12, 21 and 22 lose lock once each before the random faults
-    check(directed_losses == 6, $sformatf("%0d lock losses, expected 6", directed_losses));
+    // lanes 5, 6, 8, 12, 21, 22, 23, 24 and 25 lose lock once each before the random faults,
+    // and lane 26 twice
+    check(directed_losses == 11, $sformatf("%0d lock losses, expected 11", directed_losses));
+
+    // SECOND RUN
+    // ORBIT_LEN 1 from reset: every frame is a marker frame and the keys of N-1, N and N+1 are
+    // equal.
+    bench_active = 1'b0;
+    rst_n = 1'b0;
+    timing = '0;
+    for (int l = 0; l < lanes; l++) begin
+      lane[l].valid = 1'b0;
+      lane[l].sof = 1'b0;
+      lane[l].data = '0;
+      mask[l] = 1'b0;
+    end
+    segment = 2;
+    orbit = 1;
+    run_crossings = SHORT_CROSSINGS;
+    init_run();
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    started = 1'b1;
+    phase = -1;
+    abs_crossing = 0;
+    cycles_run = 0;
+    bench_done = 1'b0;
+    drive_cycle();
+    bench_active <= 1'b1;
+    wait (bench_done);
+
+    for (int i = 0; i < NUM_SHORT; i++) begin
+      expect_class(SHORT_DIRECTED[i][0], SHORT_DIRECTED[i][1], SHORT_DIRECTED[i][2],
+                   SHORT_DIRECTED[i][3] != 0);
+    end
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === 1'b1, $sformatf("lane %0d not locked at ORBIT_LEN 1", l));
+    end
+    // lane 6 alone loses lock in the second run
+    check(segment_losses == 1, $sformatf("%0d lock losses at ORBIT_LEN 1, expected 1",
+                                         segment_losses));
     $display("%0d lock losses in all", lock_losses);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "link receiver test failed");
