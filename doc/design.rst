@@ -133,6 +133,75 @@ therefore read two cycles earlier, one cycle for the macro and one for the regis
 front of ``play_o``. Every stage after the release register sees the same schedule whether
 a lane is played or live.
 
+Link receiver
+-------------
+
+Each lane of ``mzg_link_rx`` frames its input one word a cycle. A locked lane opens a
+nine-word window at its skew phase whether or not ``sof`` is there, and an unlocked lane
+follows ``sof``. The CRC of a frame runs from a zero state, and the crossing number enters
+through the keys of N, N-1 and N+1, which the unit computes once for all lanes. The verdict
+leaves two cycles after the frame's last word is classified, and the lock register changes
+with it.
+
+We test a frame for good apart from the class rows, with the conditions of the interface
+specification: every word valid, no ``sof`` off its phase, a CRC match for N, the right lane
+ID, a marker that agrees with N = 0, and no repeat of a failed frame. The class rows are only
+used for a frame that is not good. With ORBIT_LEN 1 the keys of N-1, N and N+1 are equal, so
+a good frame also matches the stale and slipped rows.
+
+The next frame starts in the cycle after the last word, before the verdict, so the lane
+forecasts a change of lock at the last word:
+
+- A frame that will cost the lock (a ``sof`` off its phase, a masked frame, or the fourth bad
+  frame in a row) keeps the next window shut, and the lane is framed by ``sof`` again.
+- A frame that will acquire lock opens the next window at its own ``sof`` phase, if the next
+  frame is of the same resync epoch. The frame after an acquisition is therefore framed as on
+  a locked lane. A ``sof`` off that phase slips it, a missing ``sof`` loses it, and its
+  verdict is counted.
+
+Both forecasts go from the frame's good test through a few gates into a flop. The epoch
+compare of the acquisition is registered with its forecast, and the unit sends the lanes a
+registered pulse for the cycle in which the epoch moves on, so the window start only adds a
+gate between two flops. LANE_LOCK shows the lock register and follows the verdict, so it
+does not see the forecast of an acquisition. The lane registers the compare of its lock
+epoch with the epoch of the next cycle, so the lock it shows leaves through one gate from
+three flops.
+
+A resync in crossing N steps a two-bit epoch at the start of N+1. Every frame carries the
+epoch of its first word and is judged with the lock of its own epoch, so frames of crossings
+up to N keep the lock state they had. A verdict comes less than a crossing after the frame's
+last word, so the frames in flight span at most three epochs and two bits tell them apart. A
+lane that sends nothing gets no verdict, and its lock would look current again once the
+epoch wraps. The lane therefore drops a lock three epochs old, to which no frame in flight
+can belong, without a lock-lost event.
+
+Aligner
+-------
+
+The receiver writes each word into the lane's buffer of ``mzg_aligner`` at the word's index
+in its frame, so the skew of a lane needs no tap select. The aligner reads word j of crossing
+N in cycle P(N)+A+j+3 from a copy of the timing delayed by A plus the receiver stages, and
+one release register brings it out in P(N)+A+j+R. Lane masks are taken at phase 0 and kept
+for as long as a frame of that crossing is in flight.
+
+Each lane holds one receiver verdict between two reads of word 8. A locked lane at skew s
+gives the verdict of crossing N in P(N)+s+11, so the verdict of a lane at skew A comes in
+the cycle word 8 is read and is taken straight from the receiver. The hold follows these
+rules:
+
+- The first verdict of a crossing stands. At A = 8 a frame one word early on a lane at skew 0
+  starts in phase 8 of the same crossing, and its verdict comes in the read cycle, after the
+  verdict of the frame it slipped is held. The read takes the held verdict, so the crossing is
+  flagged for a bad frame and not for an unlocked lane.
+- A verdict that comes while the read is below word 8-A belongs to the previous crossing of a
+  lane beyond A. Such a lane is never locked, so the verdict is dropped, and the read sees the
+  lane as unlocked, as the verdict itself would show it.
+- The read of word 8 and a flush empty the hold.
+
+The aligner asserts that a held verdict stays unchanged until its read, that a dropped
+verdict is never a locked one, and that a locked verdict never meets a held one outside the
+read cycle.
+
 Calibration and energy-sum stages
 ---------------------------------
 
@@ -252,6 +321,12 @@ three active-bank flops. A swap that fires on a crossing's first candidate has t
 flops by the time the candidate leaves the input register, so the select reaches the engines
 one cycle after the candidate, through one majority gate. After a swap the old bank stays
 write-locked for the drain time, which covers every crossing still in the engines.
+
+The top takes a crossing as entered when lane 0 presents slot 0 outside the flush cycle, and
+both stores and the swap unit see that one entry signal. The engines' input register drops a
+candidate of the flush cycle, so a crossing whose slot 0 comes then never enters and fires no
+swap. A swap pending for its tag stays pending until a crossing with that tag enters in the
+new timing, and the top asserts that no swap fire follows a flush cycle.
 
 Host reads of a bank word and the seal scan share one read port into the shadow bank. At full
 size each copy of the banks holds 64,464 flops, which sit beside their output pins around the
