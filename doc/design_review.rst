@@ -12,7 +12,8 @@ names a make target only where that target exists and runs the case. The jet fin
 release 1.2 has a table of its own, in which the fixes of J1 and J3 are in the RTL, and so
 has the pileup estimate of release 1.3, reviewed from the requirements, the plan and the
 specification of the built block before its RTL was written. The findings of a code review
-of release 1.3 and their fixes close the document.
+of release 1.3 and their fixes follow, and the faults that top-level runs against the
+specification found in release 1.4 close the document.
 
 First review
 ------------
@@ -551,3 +552,64 @@ the closing runs. None changes the block's function.
      - low
      - The model judges a shadow write in the store's accept cycle, locked through F+17.
      - ``make top-tmr_drain_edge``
+
+Faults found at the ports in release 1.4
+----------------------------------------
+
+Top-level runs against the specification showed five faults in the RTL of the receiver, the
+aligner and the crossing entry. The reference model shared three of them, because the
+existing tests did not reach those cases. Each fix is in the RTL, and each cover named below
+failed on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - P1
+     - The frame after the marker frame that acquires lock started before the lock was set,
+       so it was framed by ``sof``. A second ``sof`` on its word 3 dropped it without a
+       verdict, a frame two words late or a dark lane was not judged at the locked phase,
+       and a frame one word late after a relock at another skew was taken as good and used.
+     - high
+     - The receiver forecasts an acquisition at the marker frame's last word, as it does a
+       loss, and opens the next window at the new skew unless a resync or a flush comes.
+     - ``make top-rx_acquire_slip``, ``top-rx_acquire_late``, ``top-rx_acquire_dark``,
+       ``top-rx_relock_late``, ``make unit-link_rx``
+   * - P2
+     - With ORBIT_LEN 1 the keys of N-1, N and N+1 are equal, so every good frame matched
+       the slipped or stale row, no lane locked and every tower was zeroed. The reference
+       model had the same fault.
+     - high
+     - Good is tested with the specification's conditions before the class table, in the
+       receiver and in the model.
+     - ``make top-rx_orbit_len1``, ``make unit-link_rx``
+   * - P3
+     - At ALIGN_DEPTH 8 a frame one word early on a lane at skew 0 latches the same crossing
+       as the frame it slips, and its verdict (unlocked) came in the cycle of the word-8 read
+       and replaced the crossing's own, so the crossing was flagged unlocked instead of bad.
+       The reference model had the same fault.
+     - medium
+     - The first verdict of a crossing stands in the aligner's hold, and only a verdict of
+       the crossing being read is held. The model keeps a crossing's locked verdict.
+     - ``make top-verdict_early_word8``, ``make unit-aligner``
+   * - P4
+     - The one-bit resync epoch came back to a lane's last verdict after resyncs in two
+       consecutive crossings, so an old lock opened windows at the old skew and cut the
+       next marker frames of lanes whose skew had grown, which stayed unlocked for an orbit.
+       The reference model let the second resync cancel the first one's unlock.
+     - high
+     - A two-bit epoch, a lock three epochs old dropped, and in the model every resync
+       point kept for the lanes still locked from before it.
+     - ``make top-rx_resync_pair``, ``make unit-link_rx``
+   * - P5
+     - A re-timing whose flush cycle was the cycle in which a pending swap's crossing would
+       enter the engines fired the swap for a crossing that the flush drops.
+     - medium
+     - The crossing entry excludes the flush cycle, for both stores and the swap unit, and
+       in the crossing proof's harness.
+     - ``make top-swap_flush_entry``, ``make formal-crossing``
