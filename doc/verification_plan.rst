@@ -34,11 +34,17 @@ Unit testbenches
      - every class and the priority where conditions collide, the CRC worked example,
        crossing wrap, a frozen lane (stale then repeated, and a full orbit frozen on the
        marker frame), slips of plus and minus one, a word slip, lane loss, lane ID mismatch
-       with a good CRC, the frame after each fault
+       with a good CRC, the frame after each fault, the frame after the marker frame that
+       acquires lock with a second ``sof`` on word 3, two words late, missing, masked, and
+       one word late after a relock at another skew, resyncs in consecutive crossings with a
+       late marker frame and while a lane sends nothing, and a second run at ORBIT_LEN 1
+       (a repeated good frame, a repeated failed frame, a flipped marker, a late frame, two
+       resyncs in a row)
    * - aligner and control
      - skews 0 to 8, lane masks, resync under traffic, ALIGN_DEPTH written in mid-traffic,
        a misplaced first marker, resync with lanes at skews 0 and 8, the tag checker at
-       ALIGN_DEPTH 0, 4 and 8
+       ALIGN_DEPTH 0, 4 and 8, frames one word early at skews 0 and 4 at ALIGN_DEPTH 8 with
+       the crossing flags of the slipped crossings
    * - calibration
      - rounding ties, saturation, raw 1023, bin edges at equality, table access
    * - cluster finder
@@ -119,6 +125,18 @@ Top-level tests
 - Frames two to eight words early on lanes that are not locked, so that a sof lands in each
   of word slots 1 to 7, before and at the marker frame that would lock them, and on a locked
   lane for comparison, with the same checks (``sof_mid_unlocked``).
+- A bad frame straight after the marker frame that acquires lock (a second ``sof`` on word
+  3, a frame two words late, a dark lane, a frame one word late after a relock at another
+  skew), every crossing at ORBIT_LEN 1, and resyncs in two consecutive crossings before lanes
+  change skew, with the crossing flags, lock, skews, counters, STATUS bits and the total ET
+  of the kept lanes checked against the rules (``rx_acquire_slip``, ``rx_acquire_late``,
+  ``rx_acquire_dark``, ``rx_relock_late``, ``rx_orbit_len1``, ``rx_resync_pair``).
+- A frame one word early on lanes at every skew from 0 to 8 at ALIGN_DEPTH 8 and 0 to 4 at
+  ALIGN_DEPTH 4, with the slipped crossing flagged bad and unlocked only when another lane is
+  (``verdict_early_word8``).
+- Re-timings whose flush comes one cycle before, in and one cycle after the cycle in which a
+  pending swap's crossing would enter the engines, for each store and both, with the swap
+  still pending until that crossing enters in the new timing (``swap_flush_entry``).
 - A CALIB_FACTOR and a BIN_EDGE write taking effect in the marker cycle that first
   establishes timing, read back across its apply cycle and checked against the frame of
   crossing 0 (``calib_first_marker``).
