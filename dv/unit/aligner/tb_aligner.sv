@@ -709,6 +709,19 @@ module tb_aligner;
     return cycle + (k * ORBIT - true_abs) * FRAME_WORDS - true_phase - 1;
   endfunction
 
+  // Reset, then every lane at skew l mod 9, unmasked, with no loss seen
+  task automatic restart_lanes();
+    reset_design();
+    step();
+    lock_lost_seen = 0;
+    for (int l = 0; l < lanes; l++) begin
+      src_skew[l]     = l % FRAME_WORDS;
+      mask_from[l]    = MAX_ABS;
+      mask_to[l]      = -1;
+      rx_lost_seen[l] = 0;
+    end
+  endtask
+
   task automatic reset_design();
     rst_n = 1'b0;
     #1;
@@ -1001,15 +1014,7 @@ module tb_aligner;
     // PLAYED FRAMES
     // Lane 0 plays good frames, lanes 9 and 31 some bad ones, lane 18 is masked while played,
     // lane 44 is dead and lane 30 sends four corrupted live frames under its playback.
-    reset_design();
-    step();
-    lock_lost_seen = 0;
-    for (int l = 0; l < lanes; l++) begin
-      src_skew[l]     = l % FRAME_WORDS;
-      mask_from[l]    = MAX_ABS;
-      mask_to[l]      = -1;
-      rx_lost_seen[l] = 0;
-    end
+    restart_lanes();
     corrupt_lane = -1;
     corrupt_from = MAX_ABS;
     dead_lane = 44;
@@ -1068,15 +1073,7 @@ module tb_aligner;
     // slipped frame's verdict: crossing 5 is flagged bad, not unlocked. Lane 13 (skew 4) does
     // the same in crossings 20 and 21 after lane 0 has locked again, and there the verdict of
     // the early frame comes after the read.
-    reset_design();
-    step();
-    lock_lost_seen = 0;
-    for (int l = 0; l < lanes; l++) begin
-      src_skew[l]     = l % FRAME_WORDS;
-      mask_from[l]    = MAX_ABS;
-      mask_to[l]      = -1;
-      rx_lost_seen[l] = 0;
-    end
+    restart_lanes();
     dead_lane = -1;
     corrupt_lane = -1;
     corrupt_from = MAX_ABS;
