@@ -893,6 +893,20 @@ package mzg_ref_chip_pkg;
     int          class_count[REF_LANES][5];
     mzg_ref_chip_monitor mon;
 
+    // LANE_LOCK as the register shows it: per lane, the cycles from which it takes a value, in
+    // time order, and the cycle of the frame or command behind each change
+    bit [47:0]   lock_view_base;
+    longint      lock_view_at[REF_LANES][$];
+    bit          lock_view_to[REF_LANES][$];
+    longint      lock_view_cause[REF_LANES][$];
+
+    // Counts and lock losses of frames judged while a resync is pending wait two cycles,
+    // because a marker in that time re-times and drops the frame (word-8 slot F-3 or later).
+    longint      held_at[$];
+    int          held_lane[$];
+    int          held_code[$];     // class counted, or -1
+    bit          held_lost[$];
+
     // registers
     mzg_ref_regs regs;           // as written
     bit [47:0]   lane_mask;
@@ -967,6 +981,16 @@ package mzg_ref_chip_pkg;
         for (int c = 0; c < 5; c++) class_count[l][c] = 0;
       end
       resync_from.delete();
+      lock_view_base = '0;
+      for (int l = 0; l < REF_LANES; l++) begin
+        lock_view_at[l].delete();
+        lock_view_to[l].delete();
+        lock_view_cause[l].delete();
+      end
+      held_at.delete();
+      held_lane.delete();
+      held_code.delete();
+      held_lost.delete();
       slots.delete();
       outputs.delete();
       issued.delete();
@@ -1081,6 +1105,8 @@ package mzg_ref_chip_pkg;
 
       // fast commands and counters
       fast_command(fc_valid, fc_code);
+      commit_held_frames();
+      lock_view_fold();
       calib_hold.step(cycle);
       pu_hold.step(cycle);
       drive_outputs();
@@ -1130,6 +1156,7 @@ package mzg_ref_chip_pkg;
       if (fc_valid && fc_code == 2'd2) begin
         armed = running;
         if (running) begin
+          lock_view_resync(cycle - phase + 10);
           resync_from.push_back(abs_crossing + 1);
           while (resync_from[0] < abs_crossing - 3) void'(resync_from.pop_front());
           // A lane still locked from before an earlier resync keeps that resync's unlock
@@ -1184,6 +1211,7 @@ package mzg_ref_chip_pkg;
         end
         slots.delete();
         resync_from.delete();
+        lock_view_flush(cycle + 1);
         for (int l = 0; l < REF_LANES; l++) begin
           lanes[l].locked = 0;
           lanes[l].capturing = 0;
@@ -1256,13 +1284,104 @@ package mzg_ref_chip_pkg;
       end
     endfunction
 
+    // LANE_LOCK VIEW
+    function void lock_view_change(int l, longint at, bit value, longint cause);
+      int i;
+      i = lock_view_at[l].size();
+      while (i > 0 && lock_view_at[l][i-1] > at) i--;
+      lock_view_at[l].insert(i, at);
+      lock_view_to[l].insert(i, value);
+      lock_view_cause[l].insert(i, cause);
+    endfunction
+
+    function bit lock_view(int l, longint c);
+      bit value;
+      value = lock_view_base[l];
+      foreach (lock_view_at[l][i]) if (lock_view_at[l][i] <= c) value = lock_view_to[l][i];
+      return value;
+    endfunction
+
+    // Changes well in the past go into the base. A flush still removes those of the two
+    // frames before its marker.
+    function void lock_view_fold();
+      for (int l = 0; l < REF_LANES; l++)
+        while (lock_view_at[l].size() > 0 && lock_view_at[l][0] < cycle - 4) begin
+          lock_view_base[l] = lock_view_to[l][0];
+          void'(lock_view_at[l].pop_front());
+          void'(lock_view_to[l].pop_front());
+          void'(lock_view_cause[l].pop_front());
+        end
+    endfunction
+
+    // Cleared from P(N+1)+1, and a lock that would show from then on is not shown
+    function void lock_view_resync(longint clear_at);
+      for (int l = 0; l < REF_LANES; l++) begin
+        for (int i = lock_view_at[l].size() - 1; i >= 0; i--)
+          if (lock_view_to[l][i] && lock_view_at[l][i] >= clear_at) begin
+            lock_view_at[l].delete(i);
+            lock_view_to[l].delete(i);
+            lock_view_cause[l].delete(i);
+          end
+        lock_view_change(l, clear_at, 1'b0, cycle);
+      end
+    endfunction
+
+    // Frames whose word-8 slot is F-3 or later change nothing, and every lane is cleared from F+1
+    function void lock_view_flush(longint flush);
+      for (int l = 0; l < REF_LANES; l++) begin
+        for (int i = lock_view_at[l].size() - 1; i >= 0; i--)
+          if (lock_view_cause[l][i] >= flush - 3) begin
+            lock_view_at[l].delete(i);
+            lock_view_to[l].delete(i);
+            lock_view_cause[l].delete(i);
+          end
+        lock_view_change(l, flush + 1, 1'b0, cycle);
+      end
+      held_at.delete();
+      held_lane.delete();
+      held_code.delete();
+      held_lost.delete();
+    endfunction
+
+    // COUNTS AND LOCK LOSSES OF JUDGED FRAMES
+    function void note_frame(int lane, int code, bit lost);
+      if (code < 0 && !lost) return;
+      if (armed) begin
+        held_at.push_back(cycle);
+        held_lane.push_back(lane);
+        held_code.push_back(code);
+        held_lost.push_back(lost);
+        return;
+      end
+      apply_frame(lane, code, lost);
+    endfunction
+
+    function void apply_frame(int lane, int code, bit lost);
+      if (lost) status[ST_LOCK_LOST] = 1;
+      if (code < 0) return;
+      if (class_count[lane][code] < 65535) class_count[lane][code]++;
+      status[ST_BAD_FRAME] = 1;
+    endfunction
+
+    function void commit_held_frames();
+      while (held_at.size() > 0 && held_at[0] <= cycle - 2) begin
+        apply_frame(held_lane[0], held_code[0], held_lost[0]);
+        void'(held_at.pop_front());
+        void'(held_lane.pop_front());
+        void'(held_code.pop_front());
+        void'(held_lost.pop_front());
+      end
+    endfunction
+
     function void finish_frame(mzg_ref_lane lane);
       int  code;
       bit  good;
       bit  masked;
       bit  frame_locked;
       bit  other_sof;
+      bit  lost;
       mzg_ref_slot slot;
+      lost    = 0;
       code    = lane.classify(orbit_len_in_force);
       good   = code == CLS_GOOD;
       masked = 0;
@@ -1283,6 +1402,9 @@ package mzg_ref_chip_pkg;
           lane.unlock_from = -1;
           foreach (resync_from[i])
             if (lane.unlock_from < 0 && resync_from[i] > lane.capture_abs) lane.unlock_from = resync_from[i];
+          // a lock of a crossing before a resync shows only until that resync clears it
+          if (lane.unlock_from < 0 || cycle + 4 < cycle - phase + 9 * (lane.unlock_from - abs_crossing) + 1)
+            lock_view_change(lane.id, cycle + 4, 1'b1, cycle);
         end else begin
           lane.skew_err = 1;
           status[ST_SKEW_ERR] = 1;
@@ -1293,16 +1415,14 @@ package mzg_ref_chip_pkg;
         lane.bad_run = good ? 0 : lane.bad_run + 1;
         if (masked || other_sof || lane.bad_run >= 4) begin
           lane.locked = 0;
-          if (!masked) status[ST_LOCK_LOST] = 1;
+          lost = !masked;
+          lock_view_change(lane.id, cycle + 2, 1'b0, cycle);
         end
       end
 
       lane.last_class = code;
       if (!frame_locked && code == CLS_SLIPPED && lane.capture_sof[8]) lane.early_sof_unlocked++;
-      if (frame_locked && !masked && !good) begin
-        if (class_count[lane.id][code] < 65535) class_count[lane.id][code]++;
-        status[ST_BAD_FRAME] = 1;
-      end
+      note_frame(lane.id, (frame_locked && !masked && !good) ? code : -1, lost);
 
       // At skew 0 the frame started by a sof in the word-8 slot latches the same crossing as
       // the frame it slipped. That crossing keeps the verdict of the locked frame.
@@ -1590,7 +1710,7 @@ package mzg_ref_chip_pkg;
         A_LANE_LOCK0, A_LANE_LOCK1: begin
           bit [47:0] value;
           if (write) return 1;
-          for (int l = 0; l < REF_LANES; l++) value[l] = lanes[l].locked;
+          for (int l = 0; l < REF_LANES; l++) value[l] = lock_view(l, cycle);
           rdata = (addr == A_LANE_LOCK0) ? value[31:0] : {16'h0, value[47:32]};
         end
         A_SKEW_ERR0, A_SKEW_ERR1: begin

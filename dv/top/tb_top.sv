@@ -1120,6 +1120,7 @@ module tb_top;
   `include "tests/hold_tests.svh"
   `include "tests/rx_lock_tests.svh"
   `include "tests/verdict_swap_tests.svh"
+  `include "tests/rx_edge_tests.svh"
 
   // WATCHDOG
   initial begin
