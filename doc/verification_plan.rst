@@ -137,6 +137,12 @@ Top-level tests
 - Re-timings whose flush comes one cycle before, in and one cycle after the cycle in which a
   pending swap's crossing would enter the engines, for each store and both, with the swap
   still pending until that crossing enters in the new timing (``swap_flush_entry``).
+- LANE_LOCK read every second cycle around an acquisition against the register map's set
+  and clear cycles: a re-timing flush at every offset from x-2 to x+12 of a marker frame's
+  word-8 slot x, lane masks taking effect around and straight after an acquisition, and a
+  resync in every phase of the marker frame's crossing and the next, and in up to five
+  consecutive crossings while a lane sends nothing (``rx_acquire_flush``,
+  ``rx_acquire_mask``, ``rx_acquire_resync``).
 - A CALIB_FACTOR and a BIN_EDGE write taking effect in the marker cycle that first
   establishes timing, read back across its apply cycle and checked against the frame of
   crossing 0 (``calib_first_marker``).
