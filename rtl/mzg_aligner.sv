@@ -150,15 +150,18 @@ module mzg_aligner
   // VERDICT HOLD
   // A locked lane's verdict for crossing N arrives between two reads of word 8, so each lane
   // holds one verdict and drops it once word 8 has been read.
-  // The first verdict of a crossing stands over a later one. At ALIGN_DEPTH 8 a frame one word
-  // early on a lane at skew 0 starts in phase 8 of the same crossing, and its verdict comes in
-  // the cycle of the read. A verdict that comes while the read is below word 8 - A belongs to
-  // the previous crossing of a lane beyond ALIGN_DEPTH, which is never locked, so it is dropped.
+  // A locked verdict replaces the held verdict of its crossing and an unlocked one never does,
+  // so the frame that acquires lock is used. In the read cycle a locked verdict is read in place
+  // of the held one. Outside the flush cycle, a verdict that comes while the read is below
+  // word 8 - A belongs to the previous crossing of a lane beyond ALIGN_DEPTH, which is never
+  // locked, so it is dropped. In the flush cycle the read slot already follows the new depth,
+  // and the flush empties the hold.
   logic [NUM_LANES-1:0] held_q;
   logic [NUM_LANES-1:0] held_good_q;
   logic [NUM_LANES-1:0] held_locked_q;
   logic [NUM_LANES-1:0] read_good;
   logic [NUM_LANES-1:0] read_locked;
+  logic [NUM_LANES-1:0] use_held;  // no locked verdict comes to replace the held one
   logic                 read_last;
   logic                 verdict_current;  // a verdict now belongs to the crossing being read
 
@@ -166,8 +169,9 @@ module mzg_aligner
   assign verdict_current = read_slot.valid & (read_slot.word >= LAST_WORD - depth);
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold
-    assign read_good[l]   = held_q[l] ? held_good_q[l] : verdict_i[l].valid & frame_good_i[l];
-    assign read_locked[l] = held_q[l] ? held_locked_q[l] : verdict_i[l].valid & frame_locked_i[l];
+    assign use_held[l] = held_q[l] & ~(verdict_i[l].valid & frame_locked_i[l]);
+    assign read_good[l] = use_held[l] ? held_good_q[l] : verdict_i[l].valid & frame_good_i[l];
+    assign read_locked[l] = use_held[l] ? held_locked_q[l] : verdict_i[l].valid & frame_locked_i[l];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -176,7 +180,7 @@ module mzg_aligner
         held_locked_q[l] <= 1'b0;
       end else if (timing_i.flush | read_last) begin
         held_q[l] <= 1'b0;
-      end else if (verdict_i[l].valid & verdict_current & ~held_q[l]) begin
+      end else if (verdict_i[l].valid & verdict_current & ~use_held[l]) begin
         held_q[l]        <= 1'b1;
         held_good_q[l]   <= frame_good_i[l];
         held_locked_q[l] <= frame_locked_i[l];
@@ -187,14 +191,19 @@ module mzg_aligner
     assert property (@(posedge clk) disable iff (!rst_n)
         verdict_i[l].valid && frame_locked_i[l] && !timing_i.flush |-> !held_q[l] || read_last);
 
-    a_first_verdict_stands :
+    a_held_verdict_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
-        held_q[l] && !timing_i.flush && !read_last |=>
-        held_q[l] && $stable(held_good_q[l]) && $stable(held_locked_q[l]));
+        held_q[l] && !timing_i.flush && !read_last && !(verdict_i[l].valid && frame_locked_i[l])
+        |=> held_q[l] && $stable(
+        held_good_q[l]
+    ) && $stable(
+        held_locked_q[l]
+    ));
 
     a_dropped_verdict_unlocked :
     assert property (@(posedge clk) disable iff (!rst_n)
-        verdict_i[l].valid && read_slot.valid && !verdict_current |-> !frame_locked_i[l]);
+        verdict_i[l].valid && read_slot.valid && !verdict_current && !timing_i.flush |->
+        !frame_locked_i[l]);
   end
 
   // PLAYED LANES

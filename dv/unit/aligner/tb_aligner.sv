@@ -192,6 +192,11 @@ module tb_aligner;
     return abs_crossing >= early_from[l] && abs_crossing <= early_to[l];
   endfunction
 
+  // FRAMES ONE WORD LATE
+  // Used on unlocked lanes at skew 8 only. The late frame starts in phase 0 of the next
+  // crossing, and the frame of that crossing slips it.
+  int          late_at      [NUM_LANES];
+
   function automatic void send_frame(int l, int abs_crossing, int delay = 0);
     logic [31:0] w8;
     logic [15:0] crc;
@@ -217,7 +222,7 @@ module tb_aligner;
   // Called at phase 0 of the true crossing. The early frame of the next crossing is written
   // last, so that its sof replaces word 8 of this one.
   function automatic void send_lane(int l, int abs_crossing);
-    if (!early(l, abs_crossing)) send_frame(l, abs_crossing);
+    if (!early(l, abs_crossing)) send_frame(l, abs_crossing, int'(abs_crossing == late_at[l]));
     if (early(l, abs_crossing + 1)) send_frame(l, abs_crossing + 1, FRAME_WORDS - 1);
   endfunction
 
@@ -249,13 +254,35 @@ module tb_aligner;
   int pulse_class[$];
   bit pulse_lost[$];
 
+  // Verdict hold of the aligner: a locked verdict replaces the one held for the crossing, and
+  // an unlocked verdict never replaces one
+  function automatic void take_verdict(inout bit held, inout bit held_locked, inout bit held_good,
+                                       input bit locked, input bit good);
+    if (held && !locked) return;
+    held        = 1'b1;
+    held_locked = locked;
+    held_good   = locked && good;
+  endfunction
+
+  function automatic bit marker_frame(int l, int n);
+    return (n % ORBIT) == 0 && !silent(l, n) && !corrupt(l, n) && !early(l, n) && !early(l, n + 1);
+  endfunction
+
   function automatic void model_crossing(int n);
     for (int l = 0; l < lanes; l++) begin
       int s;
       bit masked;
       bit bad;
       bit slip;
+      bit held;
+      bit held_locked;
+      bit held_good;
       s = src_skew[l] + offset;
+      held = 1'b0;
+      held_locked = 1'b0;
+      held_good = 1'b0;
+      // the late frame of the crossing before comes first, unlocked
+      if (late_at[l] == n - 1) take_verdict(held, held_locked, held_good, 1'b0, 1'b0);
       masked = (n >= mask_from[l]) && (n <= mask_to[l]);
       bad = 1'b0;
       slip = early(l, n + 1) && !early(l, n);
@@ -282,8 +309,7 @@ module tb_aligner;
         pulse_lost.push_back(bad_run[l] == 4);
       end else if (model_lock[l]) begin
         bad_run[l] = 0;
-      end else if ((n % ORBIT) == 0 && s >= 0 && !model_lock[l] && !silent(l, n) &&
-                   !corrupt(l, n) && !early(l, n) && !early(l, n + 1)) begin
+      end else if (s >= 0 && !model_lock[l] && marker_frame(l, n)) begin
         if (s <= int'(timing.align_depth)) begin
           model_lock[l] = 1'b1;
           lock_skew[l]  = s;
@@ -292,13 +318,27 @@ module tb_aligner;
           exp_skew_err[l] = 1'b1;
         end
       end
-      exp_locked[l][n] = model_lock[l] && !masked;
-      exp_good[l][n]   = model_lock[l] && !masked && !bad;
+      take_verdict(held, held_locked, held_good, model_lock[l] && !masked, !bad);
+      // At skew 0 the early frame starts in the word-8 slot of this crossing, unlocked
+      if (slip && s == 0) take_verdict(held, held_locked, held_good, 1'b0, 1'b0);
       exp_masked[l][n] = masked;
       if (bad && (s != lock_skew[l] || bad_run[l] == 4 || slip)) begin
         model_lock[l] = 1'b0;
         bad_run[l]    = 0;
+        // A frame eight words behind the locked phase starts in the word-8 slot of the lost
+        // window, so it is judged in this crossing and its marker can acquire lock here.
+        if (s == lock_skew[l] + FRAME_WORDS - 1 && !masked && marker_frame(l, n)) begin
+          if (s <= int'(timing.align_depth)) begin
+            model_lock[l] = 1'b1;
+            lock_skew[l]  = s;
+          end else begin
+            exp_skew_err[l] = 1'b1;
+          end
+          take_verdict(held, held_locked, held_good, model_lock[l], 1'b1);
+        end
       end
+      exp_locked[l][n] = held_locked;
+      exp_good[l][n]   = held_good;
     end
     if (resync_abs >= 0 && n == resync_abs + 1) resync_abs = -1;
   endfunction
@@ -339,6 +379,9 @@ module tb_aligner;
   int released_crossings;
   int good_crossings;
   int early_checked;  // slipped crossings released with the bad flag and no unlocked flag
+  // locked verdicts that came in the read cycle over a held unlocked or held bad verdict
+  int replaced_unlocked;
+  int replaced_bad;
 
   // The word released in cycle x left the lane at design cycle y with y + A + R = x
   function automatic bit release_source(input int x, output int y);
@@ -621,6 +664,16 @@ module tb_aligner;
     hist_depth[c] = timing.align_depth;
     check_release();
 
+    // locked verdicts that meet a held verdict in the read cycle of word 8
+    if (u_aligner.read_last === 1'b1 && timing.flush === 1'b0) begin
+      for (int l = 0; l < lanes; l++) begin
+        if (u_aligner.held_q[l] && verdict[l].valid && frame_locked[l]) begin
+          if (!u_aligner.held_locked_q[l]) replaced_unlocked++;
+          else if (!u_aligner.held_good_q[l]) replaced_bad++;
+        end
+      end
+    end
+
     // true timing of this cycle
     if (true_running) begin
       true_phase++;
@@ -793,6 +846,7 @@ module tb_aligner;
       mask_to[l]   = -1;
       early_from[l] = MAX_ABS;
       early_to[l]   = -1;
+      late_at[l]    = -1;
       for (int k = 0; k < HIST; k++) begin
         line_valid[l][k] = 1'b0;
         line_sof[l][k]   = 1'b0;
@@ -1094,6 +1148,117 @@ module tb_aligner;
           $sformatf("lanes 0 and 13: %0d and %0d lock-lost pulses, locked %0b %0b at crossing 34",
                     rx_lost_seen[0], rx_lost_seen[13], lock[0], lock[13]));
     check(lock_lost_seen == 2 && pulse_lane.size() == 0, $sformatf(
+          "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
+
+    // MARKER FRAME IN THE READ CYCLE
+    // At ALIGN_DEPTH 8 a resync in crossing 10 unlocks every lane, and the lanes at skew 8 send
+    // their frames of crossing 15 one word late. Each starts in phase 0 of crossing 16 and is
+    // slipped by the marker frame, whose verdict comes in the read cycle of word 8, after the
+    // unlocked verdict of the slipped frame is held. The marker frame acquires lock, so crossing
+    // 16 must carry it. In crossing 32 lanes 9 and 27 (skew 0) send their marker frames eight
+    // words late. The window at the locked phase is lost and its verdict held, and the marker
+    // frame acquires lock at skew 8 in the read cycle, so crossing 32 carries the marker frame.
+    restart_lanes();
+    for (int l = 0; l < lanes; l++) begin
+      early_from[l] = MAX_ABS;
+      early_to[l]   = -1;
+      if (src_skew[l] == FRAME_WORDS - 1) late_at[l] = 15;
+    end
+    rst_n = 1'b1;
+    align_depth_reg = 8;
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+    replaced_unlocked = 0;
+    replaced_bad = 0;
+    while (!(local_abs == 10 && timing.phase == 4)) step();
+    resync_at  = cycle + 1;
+    resync_abs = 10;
+    step();
+    marker_at = true_orbit_end(1);
+    run_until_design_abs(15);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === 1'b0, $sformatf("lane %0d locked before its marker frame", l));
+    end
+    run_until_design_abs(20);
+    check(flush_cycle < 0 && replaced_unlocked == lanes / FRAME_WORDS && replaced_bad == 0,
+          $sformatf(
+          "%0d unlocked and %0d bad held verdicts replaced in the read cycle, expected %0d and 0",
+          replaced_unlocked,
+          replaced_bad,
+          lanes / FRAME_WORDS
+          ));
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === 1'b1 && skew[l] == PHASE_W'(src_skew[l]), $sformatf(
+            "lane %0d lock %0b skew %0d after the late frame", l, lock[l], skew[l]));
+    end
+    run_until_design_abs(31);
+    src_skew[9]  = FRAME_WORDS - 1;
+    src_skew[27] = FRAME_WORDS - 1;
+    run_until_design_abs(36);
+    check(replaced_bad == 2, $sformatf(
+          "%0d bad held verdicts replaced in the read cycle, expected 2", replaced_bad));
+    check(
+        rx_lost_seen[9] == 1 && rx_lost_seen[27] == 1 && lock[9] === 1'b1 && lock[27] === 1'b1 &&
+              skew[9] == 8 && skew[27] == 8,
+        $sformatf(
+        "lanes 9 and 27: %0d and %0d lock-lost pulses, lock %0b %0b skew %0d %0d",
+        rx_lost_seen[9],
+        rx_lost_seen[27],
+        lock[9],
+        lock[27],
+        skew[9],
+        skew[27]
+        ));
+    check(lock_lost_seen == 1 && pulse_lane.size() == 0, $sformatf(
+          "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
+
+    // LOCKED VERDICT IN A FLUSH THAT LOWERS ALIGN_DEPTH
+    // Every lane is locked at ALIGN_DEPTH 8. A resync in crossing 20 and a marker in phase 7 of
+    // crossing 21 re-time to ALIGN_DEPTH 4 with the flush in P(20) + 17, the cycle in which the
+    // lanes at skew 6 give their locked verdicts of crossing 20. The read slot of the flush
+    // cycle already follows depth 4 and is below word 8 - A.
+    restart_lanes();
+    for (int l = 0; l < lanes; l++) late_at[l] = -1;
+    rst_n = 1'b1;
+    align_depth_reg = 8;
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+    while (!(local_abs == 20 && timing.phase == 0)) step();
+    true_start_at = cycle + 2 * FRAME_WORDS - 1;
+    while (timing.phase != 2) step();
+    resync_at = cycle + 1;
+    resync_abs = 20;
+    align_depth_reg = 4;
+    step();
+    marker_at = true_start_at - 1;
+    while (cycle < true_start_at) step();
+    begin
+      int flush_verdicts;
+      flush_verdicts = 0;
+      for (int l = 0; l < lanes; l++) begin
+        if (src_skew[l] == 6 && verdict[l].valid === 1'b1 && frame_locked[l] === 1'b1) begin
+          flush_verdicts++;
+        end
+      end
+      check(timing.flush === 1'b1 && timing.align_depth == 4'd4, "re-timing to ALIGN_DEPTH 4");
+      check(
+          flush_verdicts == lanes / FRAME_WORDS && u_aligner.read_slot.valid === 1'b1 &&
+                u_aligner.verdict_current === 1'b0,
+          $sformatf(
+          "%0d locked verdicts in the flush cycle, read slot valid %0b current %0b",
+          flush_verdicts,
+          u_aligner.read_slot.valid,
+          u_aligner.verdict_current
+          ));
+    end
+    run_until_design_abs(6);
+    for (int l = 0; l < lanes; l++) begin
+      check(lock[l] === (src_skew[l] <= 4) && skew_err[l] === (src_skew[l] > 4), $sformatf(
+            "lane %0d at skew %0d after re-timing in the verdict cycle", l, src_skew[l]));
+    end
+    check(lock_lost_seen == 0 && pulse_lane.size() == 0, $sformatf(
           "%0d lock-lost pulses, %0d class pulses not seen", lock_lost_seen, pulse_lane.size()));
 
     $display("released %0d crossings, %0d with every unmasked lane locked", released_crossings,
