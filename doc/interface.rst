@@ -1275,6 +1275,10 @@ Outcomes where requests meet
        or 10 set
    * - MON_STOP in the cycle a capture or playback ends by itself
      - the slot ends once, with the full count
+   * - MON_STOP acting in the cycle after a test enable that arms its slot
+     - a test enable in cycle t arms its slots at the end of cycle t+1. A slot window access
+       that takes effect in t+1 is refused, and a MON_STOP that acts in t+1 or earlier finds
+       the slots idle and does not end them
    * - two playback slots on one lane
      - the lower-numbered slot is played
    * - spy and playback on the same lane
@@ -1402,8 +1406,8 @@ The C header ``sw/mzg_regs.h`` holds the same map for software.
      - 0
      - lanes 31 to 0 locked. A lane's bit is set from cycle x+4, where x is the word-8 slot
        of the frame that locks it. It is cleared from x+2 after the word-8 slot x of a frame
-       that loses lock or is masked, from P(N+1)+1 after a resync in crossing N, and from
-       F+1 at a re-timing
+       that loses lock or is masked, also when a flush then drops that frame, from P(N+1)+1
+       after a resync in crossing N, and from F+1 at a re-timing
    * - 0x03C
      - LANE_LOCK1
      - RO
