@@ -894,11 +894,13 @@ package mzg_ref_chip_pkg;
     mzg_ref_chip_monitor mon;
 
     // LANE_LOCK as the register shows it: per lane, the cycles from which it takes a value, in
-    // time order, and the cycle of the frame or command behind each change
+    // time order, the cycle of the frame or command behind each change, and whether the change
+    // stands when a flush drops its frame
     bit [47:0]   lock_view_base;
     longint      lock_view_at[REF_LANES][$];
     bit          lock_view_to[REF_LANES][$];
     longint      lock_view_cause[REF_LANES][$];
+    bit          lock_view_kept[REF_LANES][$];
 
     // Counts and lock losses of frames judged while a resync is pending wait two cycles,
     // because a marker in that time re-times and drops the frame (word-8 slot F-3 or later).
@@ -986,6 +988,7 @@ package mzg_ref_chip_pkg;
         lock_view_at[l].delete();
         lock_view_to[l].delete();
         lock_view_cause[l].delete();
+        lock_view_kept[l].delete();
       end
       held_at.delete();
       held_lane.delete();
@@ -1285,13 +1288,21 @@ package mzg_ref_chip_pkg;
     endfunction
 
     // LANE_LOCK VIEW
-    function void lock_view_change(int l, longint at, bit value, longint cause);
+    function void lock_view_change(int l, longint at, bit value, longint cause, bit kept = 0);
       int i;
       i = lock_view_at[l].size();
       while (i > 0 && lock_view_at[l][i-1] > at) i--;
       lock_view_at[l].insert(i, at);
       lock_view_to[l].insert(i, value);
       lock_view_cause[l].insert(i, cause);
+      lock_view_kept[l].insert(i, kept);
+    endfunction
+
+    function void lock_view_remove(int l, int i);
+      lock_view_at[l].delete(i);
+      lock_view_to[l].delete(i);
+      lock_view_cause[l].delete(i);
+      lock_view_kept[l].delete(i);
     endfunction
 
     function bit lock_view(int l, longint c);
@@ -1310,6 +1321,7 @@ package mzg_ref_chip_pkg;
           void'(lock_view_at[l].pop_front());
           void'(lock_view_to[l].pop_front());
           void'(lock_view_cause[l].pop_front());
+          void'(lock_view_kept[l].pop_front());
         end
     endfunction
 
@@ -1317,24 +1329,18 @@ package mzg_ref_chip_pkg;
     function void lock_view_resync(longint clear_at);
       for (int l = 0; l < REF_LANES; l++) begin
         for (int i = lock_view_at[l].size() - 1; i >= 0; i--)
-          if (lock_view_to[l][i] && lock_view_at[l][i] >= clear_at) begin
-            lock_view_at[l].delete(i);
-            lock_view_to[l].delete(i);
-            lock_view_cause[l].delete(i);
-          end
+          if (lock_view_to[l][i] && lock_view_at[l][i] >= clear_at) lock_view_remove(l, i);
         lock_view_change(l, clear_at, 1'b0, cycle);
       end
     endfunction
 
-    // Frames whose word-8 slot is F-3 or later change nothing, and every lane is cleared from F+1
+    // Frames whose word-8 slot is F-3 or later lock nothing, and every lane is cleared from F+1.
+    // The clear from x+2 of such a frame that loses lock or is masked stands all the same, as
+    // the register map gives it.
     function void lock_view_flush(longint flush);
       for (int l = 0; l < REF_LANES; l++) begin
         for (int i = lock_view_at[l].size() - 1; i >= 0; i--)
-          if (lock_view_cause[l][i] >= flush - 3) begin
-            lock_view_at[l].delete(i);
-            lock_view_to[l].delete(i);
-            lock_view_cause[l].delete(i);
-          end
+          if (lock_view_cause[l][i] >= flush - 3 && !lock_view_kept[l][i]) lock_view_remove(l, i);
         lock_view_change(l, flush + 1, 1'b0, cycle);
       end
       held_at.delete();
@@ -1416,7 +1422,7 @@ package mzg_ref_chip_pkg;
         if (masked || other_sof || lane.bad_run >= 4) begin
           lane.locked = 0;
           lost = !masked;
-          lock_view_change(lane.id, cycle + 2, 1'b0, cycle);
+          lock_view_change(lane.id, cycle + 2, 1'b0, cycle, 1'b1);
         end
       end
 

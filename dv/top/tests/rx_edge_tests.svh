@@ -1,9 +1,10 @@
 // RECEIVER LOCK AT THE EDGES OF AN ACQUISITION
-// A re-timing flush at every offset around a marker frame, masks for the crossing after an
-// acquisition and for the crossing of the marker frame, and resyncs in every phase of the
-// marker frame's crossing and the one after. Besides the comparison with the model, each test
-// reads LANE_LOCK back to back, every second cycle, and checks it against the register map's
-// set and clear cycles, and checks lane 1 word 6 bits 1:0 of the frames it names.
+// A re-timing flush at every offset around a marker frame and just after a slipped frame,
+// masks for the crossing after an acquisition and for the crossing of the marker frame, and
+// resyncs in every phase of the marker frame's crossing and the one after. Besides the
+// comparison with the model, each test reads LANE_LOCK back to back, every second cycle, and
+// checks it against the register map's set and clear cycles, and checks lane 1 word 6 bits
+// 1:0 of the frames it names.
 // Where a lock taken by a frame of crossing N would be set after the clear of a resync in
 // crossing N, the register map gives both cycles, so the bit is not checked between the two.
 // It is checked from the word-8 slot of the crossing-(N+1) frame plus two on.
@@ -13,11 +14,14 @@ localparam int EDGE_DEPTH = 8;
 // SOURCE SWITCH AT A RE-TIMING
 // The sources move to the new timing in cycle F-2, after the step of F-3, so that the marker
 // of the new timing falls in F-1 and the old frames are cut only where the flush drops them.
+// The slip trials move them in F instead and send the marker themselves, so that every old
+// word up to F-1 is sent.
 longint edge_restart_at = -1;
 int     edge_restart_len = 1;
+int     edge_restart_lead = 2;
 
 always @(predictor_stepped) begin
-  if (edge_restart_at >= 0 && predictor.cycle == edge_restart_at - 2) begin
+  if (edge_restart_at >= 0 && predictor.cycle == edge_restart_at - edge_restart_lead) begin
     sources.restart(edge_restart_at, edge_restart_len);
     edge_restart_at = -1;
   end
@@ -31,6 +35,7 @@ bit     edge_change_to[REF_LANES][$];
 longint edge_skip_from[REF_LANES][$];
 longint edge_skip_to[REF_LANES][$];   // first cycle checked again
 int     edge_lock_checks;
+longint edge_read_setups[$];           // setup cycles of the LANE_LOCK reads checked
 
 function automatic void edge_plan_clear();
   for (int l = 0; l < REF_LANES; l++) begin
@@ -114,6 +119,7 @@ function automatic void edge_check_locks(longint setup[$], bit [31:0] rdata[$], 
     int base;
     if (write[i] || (addr[i] != A_LANE_LOCK0 && addr[i] != A_LANE_LOCK1)) continue;
     base = (addr[i] == A_LANE_LOCK1) ? 32 : 0;
+    edge_read_setups.push_back(setup[i]);
     for (int b = 0; b < 32 && base + b < REF_LANES; b++) begin
       int expected;
       expected = edge_lock_at(base + b, setup[i]);
@@ -160,12 +166,16 @@ function automatic longint edge_anchor();
   return longint'(predictor.align_in_force + SPEC_D_OFFSET);
 endfunction
 
+// Slipped frames counted per lane, by the slip trials only
+int edge_slipped[REF_LANES];
+
 task automatic edge_end_checks(string what);
   edge_check_flags();
   apb_expect(A_STATUS, 32'h0, 32'h0000_004E, {what, ": no marker, frame, lock or skew error"});
   for (int l = 0; l < REF_LANES; l++) rx_expect_lane_locked(l, 1, what);
   expect_lanes_locked({48{1'b1}}, {what, ": every lane locked at the end"});
-  rx_expect_no_counts(-1, {what, ": nothing counted"});
+  for (int l = 0; l < REF_LANES; l++)
+    rx_expect_counts(l, 0, edge_slipped[l], {what, ": nothing counted but the slips kept by a flush"});
   check(edge_lock_checks > 0, $sformatf("%s: %0d LANE_LOCK bits checked", what, edge_lock_checks));
   $display("%s: %0d LANE_LOCK bits checked", what, edge_lock_checks);
   common_end_checks();
@@ -203,6 +213,7 @@ task automatic edge_flush_trial(int offset, int trial);
   schedule_fc(p0 - 1, 0);
   edge_restart_at = flush;
   edge_restart_len = EDGE_FLUSH_LEN;
+  edge_restart_lead = 2;
 
   // LANE_LOCK: cleared by the resync, set from x+4 if the flush keeps the marker frame,
   // cleared from F+1, set again from x'+4 by the marker frame of the new timing
@@ -212,6 +223,10 @@ task automatic edge_flush_trial(int offset, int trial);
     x = p0 + longint'(sources.skew[l]) + 8;
     edge_plan(l, p0 - 9 * (EDGE_FLUSH_LEN - EDGE_FLUSH_RESYNC - 1) + 1, 1'b0);
     if (x <= flush - 4) edge_plan(l, x + 4, 1'b1);
+    // A lane at skew 7 gets the first sof of the new timing in F-2. Where that is the word-8
+    // slot of a frame after the marker frame, the frame is slipped and loses lock, so the lane
+    // reads cleared from F although the flush drops the frame.
+    if (sources.skew[l] == 7 && flush - 2 > x && (flush - 2 - x) % 9 == 0) edge_plan(l, flush, 1'b0);
     edge_plan(l, flush + 1, 1'b0);
     edge_plan(l, flush + longint'(sources.skew[l]) + 8 + 4, 1'b1);
   end
@@ -246,13 +261,100 @@ task automatic edge_flush_trial(int offset, int trial);
   expect_lanes_locked({48{1'b1}}, {what, ": every lane relocked on the marker frame of the new timing"});
 endtask
 
+// SLIPPED FRAME BEFORE A FLUSH
+// Same orbit and skews. A lane at skew 4 has its crossing-N frame slipped by the next frame
+// coming one word early, whose sof falls in the word-8 slot x = P(N)+12. A resync in phase 0
+// to 2 of crossing N+1, before x, makes the marker in F-1 a re-timing, with F from x+1 to x+5.
+// Each F is run at both parities of the reads, so every cycle from F-7 to F+21 is read. The
+// slipping lane reads cleared from x+2 and the others from F+1. The slipped frame is dropped
+// without a count or a STATUS bit when x is F-3 or later, and counted with a lock loss when x
+// is F-4 or F-5.
+localparam int EDGE_SLIP_CROSSING = 4;
+bit [5:0] edge_slip_reads[int];   // per offset, LANE_LOCK read in F-3 to F+2
+
+
+task automatic edge_slip_trial(int offset, int trial);
+  longint pn;
+  longint x;
+  longint resync;
+  longint flush;
+  longint first;
+  int     lane;
+  string  what;
+  lane = 4 + 9 * (trial % 4);
+  what = $sformatf("lane %0d slipped in x, flush in x+%0d, reads in F%s", lane, offset,
+                   (trial % 2 == 0) ? "-3, F-1 and F+1" : "-2, F and F+2");
+  wait_for_step();
+  pn = next_crossing_cycle(EDGE_SLIP_CROSSING, 9 * EDGE_FLUSH_LEN);
+  x = pn + longint'(sources.skew[lane]) + 8;
+  resync = pn + 9 + longint'(trial % 3);
+  flush = x + longint'(offset);
+  $display("%s: crossing N at cycle %0d, slip in %0d, resync in %0d, flush in %0d", what, pn, x, resync, flush);
+  sources.set_fault(lane, sources.abs_of(pn) + 1, FAULT_EARLY_SLIP);
+  schedule_fc(resync, 2);
+  schedule_fc(flush - 1, 1);
+  edge_restart_at = flush;
+  edge_restart_len = EDGE_FLUSH_LEN;
+  edge_restart_lead = 0;
+
+  // LANE_LOCK: every lane locked, the slipping lane cleared from x+2 and every lane from F+1,
+  // set again from x'+4 by the marker frame of the new timing
+  edge_plan_clear();
+  first = flush - 7 + longint'(trial % 2);
+  for (int l = 0; l < REF_LANES; l++) begin
+    edge_plan(l, first, 1'b1);
+    edge_plan(l, flush + 1, 1'b0);
+    edge_plan(l, flush + longint'(sources.skew[l]) + 8 + 4, 1'b1);
+  end
+  edge_plan(lane, x + 2, 1'b0);
+
+  // frames whose word 0 would leave after F are dropped, the slipped frame's crossing with them
+  for (int k = -8; k <= 1; k++) begin
+    longint start;
+    string  name;
+    start = pn + 9 * longint'(k) + edge_anchor();
+    name = (k == 0) ? "N" : $sformatf("N%s%0d", (k > 0) ? "+" : "", k);
+    if (start <= flush) edge_expect_flags(start, 2'b00, $sformatf("%s, crossing %s", what, name));
+    else edge_absent[start] = $sformatf("%s, crossing %s dropped", what, name);
+  end
+  for (int k = 0; k < 3; k++)
+    edge_expect_flags(flush + 9 * k + edge_anchor(), 2'b00, $sformatf("%s, re-timed crossing %0d", what, k));
+
+  edge_read_setups.delete();
+  edge_lock_reads(first, flush + 21, 1'b0, what);
+  check(predictor.flush_time == flush, $sformatf("%s: model flushed in cycle %0d", what, predictor.flush_time));
+  if (!edge_slip_reads.exists(offset)) edge_slip_reads[offset] = '0;
+  foreach (edge_read_setups[i])
+    if (edge_read_setups[i] >= flush - 3 && edge_read_setups[i] <= flush + 2)
+      edge_slip_reads[offset][int'(edge_read_setups[i] - flush + 3)] = 1'b1;
+  if (trial % 2 == 1)
+    check(edge_slip_reads[offset] == 6'h3F,
+          $sformatf("flush in x+%0d: LANE_LOCK read in F-3 to F+2 %06b, every cycle expected", offset,
+                    edge_slip_reads[offset]));
+
+  // Bit 2 of a counted slip waits for T(N)+49, after the flush has dropped crossing N, while
+  // the model sets it with the count. It is not read, and both bits are cleared for the next
+  // trial.
+  if (offset >= 4) begin
+    edge_slipped[lane]++;
+    apb_expect(A_STATUS, 32'h0000_0008, 32'h0000_0008, {what, ": the counted slip loses lock"});
+    apb_write(A_STATUS, 32'h0000_000C);
+  end else begin
+    apb_expect(A_STATUS, 32'h0, 32'h0000_000C, {what, ": no bad frame or lock loss from the dropped frame"});
+  end
+  rx_expect_counts(lane, 0, edge_slipped[lane], {what, ": slipping lane"});
+  for (int l = 0; l < REF_LANES; l++) rx_expect_lane_locked(l, 1, {what, ": relocked on the new marker frame"});
+endtask
+
 task automatic test_rx_acquire_flush();
   string what;
   what = "rx_acquire_flush";
   for (int l = 0; l < REF_LANES; l++) sources.skew[l] = l % 9;
+  for (int l = 0; l < REF_LANES; l++) edge_slipped[l] = 0;
   rx_plan_grids(EDGE_FLUSH_LEN);
   rx_start(EDGE_FLUSH_LEN, EDGE_DEPTH);
   for (int trial = 0; trial < 15; trial++) edge_flush_trial(trial - 2, trial);
+  for (int trial = 0; trial < 10; trial++) edge_slip_trial(1 + trial / 2, trial);
   rx_wait_until(predictor.flush_time + 9 * 3 + edge_anchor() + 10);
   edge_end_checks(what);
 endtask
