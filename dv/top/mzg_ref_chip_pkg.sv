@@ -1165,6 +1165,8 @@ package mzg_ref_chip_pkg;
           // A lane still locked from before an earlier resync keeps that resync's unlock
           for (int l = 0; l < REF_LANES; l++)
             if (!lanes[l].locked || lanes[l].unlock_from < 0) lanes[l].unlock_from = abs_crossing + 1;
+          // a marker frame beyond ALIGN_DEPTH flags its lane until the next resync
+          for (int l = 0; l < REF_LANES; l++) lanes[l].skew_err = 0;
         end
       end
       if (fc_valid && fc_code == 2'd1) begin
