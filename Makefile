@@ -24,7 +24,8 @@ TOP_TESTS  := model_selftest clean_a0 clean_a4 clean_a8 latency swap bad_frames 
               win_fire_status win_wait_states hold_calib_sweep hold_pu_sweep hold_flush_idle \
               rx_acquire_slip rx_acquire_late rx_acquire_dark rx_relock_late rx_orbit_len1 rx_resync_pair \
               verdict_early_word8 swap_flush_entry rx_acquire_flush rx_acquire_mask rx_acquire_resync \
-              acquire_after_late acquire_first_frame acquire_relock_skew8 skew_step_marker
+              acquire_after_late acquire_first_frame acquire_relock_skew8 skew_step_marker \
+              retime_lower_verdict retime_lower_sweep
 
 VERILATOR      ?= verilator
 SLANG          ?= slang

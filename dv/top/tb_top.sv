@@ -1121,6 +1121,9 @@ module tb_top;
   `include "tests/rx_lock_tests.svh"
   `include "tests/verdict_swap_tests.svh"
   `include "tests/rx_edge_tests.svh"
+  `include "tests/verdict_hold_tests.svh"
+  `include "tests/retime_verdict_tests.svh"
+  `include "tests/skew_step_tests.svh"
 
   // WATCHDOG
   initial begin
