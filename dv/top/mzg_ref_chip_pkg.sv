@@ -902,8 +902,8 @@ package mzg_ref_chip_pkg;
     longint      lock_view_cause[REF_LANES][$];
     bit          lock_view_kept[REF_LANES][$];
 
-    // Counts and lock losses of frames judged while a resync is pending wait two cycles,
-    // because a marker in that time re-times and drops the frame (word-8 slot F-3 or later).
+    // Counts and lock losses of judged frames wait two cycles, because a resync and a marker
+    // in that time re-time and drop the frame (word-8 slot F-3 or later).
     longint      held_at[$];
     int          held_lane[$];
     int          held_code[$];     // class counted, or -1
@@ -1354,14 +1354,10 @@ package mzg_ref_chip_pkg;
     // COUNTS AND LOCK LOSSES OF JUDGED FRAMES
     function void note_frame(int lane, int code, bit lost);
       if (code < 0 && !lost) return;
-      if (armed) begin
-        held_at.push_back(cycle);
-        held_lane.push_back(lane);
-        held_code.push_back(code);
-        held_lost.push_back(lost);
-        return;
-      end
-      apply_frame(lane, code, lost);
+      held_at.push_back(cycle);
+      held_lane.push_back(lane);
+      held_code.push_back(code);
+      held_lost.push_back(lost);
     endfunction
 
     function void apply_frame(int lane, int code, bit lost);

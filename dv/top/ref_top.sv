@@ -48,12 +48,12 @@ module mzg_top_ref
   endfunction
 
   // WINDOW TIMING OF THE BLOCK
-  // The wrapper counts a frame in the cycle of its word-8 slot x and reads the store as it
-  // stands when the access is made. The block holds a counted frame from x+5 on, and both
-  // windows return the value held two cycles before the read completes, so the counters are
-  // kept here with the increments delayed, and a store status read takes the store of the
-  // cycle before the access.
-  localparam int COUNT_DELAY = 4;
+  // The wrapper counts a frame two cycles after its word-8 slot x, once no flush can drop it,
+  // and reads the store as it stands when the access is made. The block holds a counted frame
+  // from x+5 on, and both windows return the value held two cycles before the read completes,
+  // so the counters are kept here with the increments delayed, and a store status read takes
+  // the store of the cycle before the access.
+  localparam int COUNT_DELAY = 2;
   localparam int COUNT_MAX   = 65535;
 
   int        block_count[REF_LANES][5];     // LANE_ERR_COUNT as the block holds it
