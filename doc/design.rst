@@ -189,18 +189,24 @@ gives the verdict of crossing N in P(N)+s+11, so the verdict of a lane at skew A
 the cycle word 8 is read and is taken straight from the receiver. The hold follows these
 rules:
 
-- The first verdict of a crossing stands. At A = 8 a frame one word early on a lane at skew 0
-  starts in phase 8 of the same crossing, and its verdict comes in the read cycle, after the
-  verdict of the frame it slipped is held. The read takes the held verdict, so the crossing is
-  flagged for a bad frame and not for an unlocked lane.
-- A verdict that comes while the read is below word 8-A belongs to the previous crossing of a
-  lane beyond A. Such a lane is never locked, so the verdict is dropped, and the read sees the
-  lane as unlocked, as the verdict itself would show it.
+- A locked verdict replaces the held verdict of its crossing, and an unlocked verdict never
+  does. In the read cycle a locked verdict is read in place of the held one. At A = 8 two
+  frames of a lane can start in the cycles of one crossing, the second in phase 8, and its
+  verdict comes in the read cycle. When a locked lane at skew 0 has its frame slipped by a
+  frame one word early, the held verdict (locked and bad) stands against the early frame's
+  (unlocked), so the crossing is flagged for a bad frame. When a marker frame in phase 8
+  acquires lock after a slipped or lost frame, its verdict (locked and good) replaces the
+  held one, so the frame that acquires lock is used.
+- Outside the flush cycle, a verdict that comes while the read is below word 8-A belongs to
+  the previous crossing of a lane beyond A. Such a lane is never locked, so the verdict is
+  dropped, and the read sees the lane as unlocked, as the verdict itself would show it. In
+  the flush cycle of a re-timing the read slot already follows the new depth, and the flush
+  empties the hold.
 - The read of word 8 and a flush empty the hold.
 
-The aligner asserts that a held verdict stays unchanged until its read, that a dropped
-verdict is never a locked one, and that a locked verdict never meets a held one outside the
-read cycle.
+The aligner asserts that a held verdict stays unchanged until its read unless a locked
+verdict comes, that a dropped verdict outside the flush cycle is never a locked one, and
+that a locked verdict never meets a held one outside the read cycle.
 
 Calibration and energy-sum stages
 ---------------------------------

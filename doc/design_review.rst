@@ -556,10 +556,10 @@ the closing runs. None changes the block's function.
 Faults found at the ports in release 1.4
 ----------------------------------------
 
-Top-level runs against the specification showed five faults in the RTL of the receiver, the
+Top-level runs against the specification showed seven faults in the RTL of the receiver, the
 aligner and the crossing entry. The reference model shared three of them, because the
 existing tests did not reach those cases. Each fix is in the RTL, and each cover named below
-failed on the RTL before the fix.
+failed on the RTL before the fix. Rows P6 and P7 came from the fix of P3.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +594,9 @@ failed on the RTL before the fix.
        and replaced the crossing's own, so the crossing was flagged unlocked instead of bad.
        The reference model had the same fault.
      - medium
-     - The first verdict of a crossing stands in the aligner's hold, and only a verdict of
-       the crossing being read is held. The model keeps a crossing's locked verdict.
+     - An unlocked verdict never replaces a held one in the aligner's hold, and only a
+       verdict of the crossing being read is held. The model keeps a crossing's locked
+       verdict.
      - ``make top-verdict_early_word8``, ``make unit-aligner``
    * - P4
      - The one-bit resync epoch came back to a lane's last verdict after resyncs in two
@@ -613,3 +614,24 @@ failed on the RTL before the fix.
      - The crossing entry excludes the flush cycle, for both stores and the swap unit, and
        in the crossing proof's harness.
      - ``make top-swap_flush_entry``, ``make formal-crossing``
+   * - P6
+     - With the first verdict of a crossing standing, an unlocked lane at skew 8 lost the
+       crossing whose marker frame acquired lock when the frame before it also started in
+       phase 0 of that crossing. The slipped frame's verdict (unlocked) was held, and the
+       acquiring frame's verdict in the read cycle was discarded, so the crossing was flagged
+       unlocked and the lane zeroed. A lane locked at skew 0 whose marker frame came eight
+       words late lost its crossing the same way, flagged for a bad frame.
+     - medium
+     - A locked verdict replaces the held one of its crossing, and an unlocked verdict never
+       does, so the frame that acquires lock is used. The model already kept the later frame
+       unless it was unlocked and the earlier one locked.
+     - ``make top-acquire_after_late``, ``make top-acquire_first_frame``,
+       ``make top-acquire_relock_skew8``, ``make unit-aligner``
+   * - P7
+     - The aligner's assertion that a dropped verdict is never locked failed in the flush
+       cycle of a re-timing that lowers ALIGN_DEPTH, in which a locked lane's verdict comes
+       while the read slot already follows the new depth. Simulation stopped on legal input.
+     - low
+     - The assertion excludes the flush cycle, which empties the hold.
+     - ``make top-retime_lower_verdict``, ``make top-retime_lower_sweep``,
+       ``make unit-aligner``

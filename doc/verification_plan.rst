@@ -134,12 +134,25 @@ Top-level tests
 - A frame one word early on lanes at every skew from 0 to 8 at ALIGN_DEPTH 8 and 0 to 4 at
   ALIGN_DEPTH 4, with the slipped crossing flagged bad and unlocked only when another lane is
   (``verdict_early_word8``).
+- A marker frame that acquires lock in phase 8 after a frame of the same crossing: on lanes
+  at skew 8 after a frame one word late from P(0), both after a resync and before the first
+  lock, and on lanes locked at skew 0 whose marker frame comes eight words late, with
+  crossing 0's flags, sums, pileup estimate and jet count checked against the lanes kept
+  (``acquire_after_late``, ``acquire_first_frame``, ``acquire_relock_skew8``).
+- Lanes beyond ALIGN_DEPTH that move one to eight words earlier to a skew within it at their
+  marker frame, at ALIGN_DEPTH 0 to 7, with the marker crossing's flags and towers,
+  LANE_LOCK, LANE_SKEW and LANE_SKEW_ERR until the next resync (``skew_step_marker``).
+- Re-timings that lower ALIGN_DEPTH with the flush on every cycle from four before to four
+  after a locked lane's verdict, for skews 5 to 8 and several pairs of depths, with a higher
+  and an equal depth as controls, so that no assertion fails in the flush cycle and the
+  frames around it, LANE_LOCK and the relock follow the specification
+  (``retime_lower_verdict``, ``retime_lower_sweep``).
 - Re-timings whose flush comes one cycle before, in and one cycle after the cycle in which a
   pending swap's crossing would enter the engines, for each store and both, with the swap
   still pending until that crossing enters in the new timing (``swap_flush_entry``).
 - LANE_LOCK read every second cycle around an acquisition against the register map's set
   and clear cycles: a re-timing flush at every offset from x-2 to x+12 of a marker frame's
-  word-8 slot x, lane masks taking effect around and straight after an acquisition, and a
+  word-8 slot x, a flush from x+1 to x+5 after a frame slipped in slot x, lane masks taking effect around and straight after an acquisition, and a
   resync in every phase of the marker frame's crossing and the next, and in up to five
   consecutive crossings while a lane sends nothing (``rx_acquire_flush``,
   ``rx_acquire_mask``, ``rx_acquire_resync``).
