@@ -40,7 +40,7 @@ all of which are part of `make ci` except where the row says otherwise.
 | --- | --- |
 | 48 input lanes of 32-bit words, nine words per crossing, CRC-16 over the frame and the receiver's own crossing number, which is never sent | `unit-link_rx`, `top-clean_a0`, `top-clean_a4`, `top-clean_a8`, `top-bad_frames` |
 | Five frame classes (lost, slipped, stale, repeated, corrupted) counted per lane, bad frames zeroed at one gate before any sum, a `sof` in the word-8 slot slipped on locked and unlocked lanes, a `sof` in word slots 1 to 7 dropping the unfinished frame of an unlocked lane | `unit-link_rx`, `top-bad_frames`, `top-faults_mix`, `top-early_slip`, `top-early_sof_unlocked`, `top-sof_mid_unlocked`, `top-rx_acquire_slip`, `top-rx_acquire_late`, `top-rx_acquire_dark`, `top-rx_relock_late`, `top-rx_orbit_len1` |
-| Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-rx_resync_pair`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `top-verdict_early_word8`, `formal-aligner` |
+| Per-lane lock on the orbit marker, deskew up to 8 words, lockstep release, lane masks, resync under traffic, re-timing with a pipeline flush (a frame whose word 0 has left by the flush cycle is sent whole) | `unit-aligner`, `top-mask_unmask`, `top-resync`, `top-resync_edges`, `top-rx_resync_pair`, `top-orbit_change`, `top-retime_depths`, `top-misplaced_marker`, `top-slip_before_marker`, `top-verdict_early_word8`, `top-acquire_after_late`, `top-acquire_first_frame`, `top-acquire_relock_skew8`, `top-skew_step_marker`, `top-retime_lower_verdict`, `top-retime_lower_sweep`, `formal-aligner` |
 | Calibration by a 24 by 16 table of u3.9 factors, rounded half to even and saturated, written through a one-entry holding register applied between two crossings (one module for the calibration and pileup windows) | `unit-calib`, `top-reg_writes`, `top-calib_reads`, `top-calib_first_marker`, `top-hold_calib_sweep`, `top-hold_flush_idle`, `formal-hold_entry`, `sva-hold_entry` |
 | Pileup estimate per crossing: towers with raw ET at or above PU_TOWER_THR on the rings of PU_RING_MASK, counted after the playback substitution on the lanes the gate keeps (N, 0 to 768), binned against seven edges in any order, and the 24 ring offsets of the bin subtracted from the gated grid (a tower at 4095 stays saturated, none goes below zero); the edges and the 24 by 8 offset table written through a holding entry applied between two crossings; N and the bin on lane 1 word 6 and in PU_LAST | `unit-pileup`, `top-pu_ring_offsets`, `top-pu_saturated`, `top-pu_keep`, `top-pu_bins`, `top-pu_writes`, `top-pu_flush_reset`, `top-pu_latency`, `top-pu_random`, `top-hold_pu_sweep`, `top-hold_flush_idle`, `formal-pileup`, `sva-pileup`, `formal-hold_entry`, `sva-hold_entry`; `make pileup-study` outside CI |
 | 3x3 local maxima on the corrected grid with an asymmetric tie-break over four quadrants with phi wrap, nine seeds per quadrant | `unit-cluster`, `top-clean_a8` |
@@ -126,9 +126,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
-| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,544,496 cells, 708,874 registers, area 773,144 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level a register file address register into the counters' response misses by 18.2 ps and a tree engine's score output into the register file's rate counters by 10.9 ps; the store's read-data register to its port meets with 3.5 ps; worst path through the vote into an engine +951 ps by ideal clocks; 483 s CPU, 4.8 GB at its results, 5.4 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules, on the RTL after the fixes of the receiver, the aligner and the crossing entry | `make synth` |
+| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,543,958 cells, 708,874 registers, area 773,092 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level the swap unit's arm registers into the stores' swap-arm inputs miss by 2.5 ps and its store address register into a store's request by 0.9 ps; 363 s CPU, 4.8 GB at its results, 4.4 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules, on the RTL after the change of the aligner's verdict hold | `make synth` |
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
-| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` above (6,544,496 cells, after the fixes of the receiver, the aligner and the crossing entry), with the memory macro models and all three lanes compared, passed its three tests in 14 min 6 s (1,198 s user, 113 s system, 12.5 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed. The first whole attempt of release 1.4 was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
+| Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` above (6,543,958 cells, after the change of the aligner's verdict hold), with the memory macro models and all three lanes compared, passed its three tests in 10 min 42 s (784 s user, 98 s system, 12.4 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed. The first whole attempt of release 1.4 was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.81% of lines (4,779 of 4,788), 99.02% of branches (812 of 820), 262 of 262 cover points hit, from the data of the CI run below (the known failure's runs left out); the holding entry 48 of 49 lines and 11 of 12 branches (the limit of ALIGN_DEPTH to 8, which the register file never exceeds) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
@@ -142,10 +142,11 @@ Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at
 equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
 the period, and every row below comes from a layout under it. In most rows the WC setup
 figure is the output rule's slack (the budget less the latest output). The link receiver
-and the aligner were laid out again on their final RTL after the fixes of the receiver's lock
-forecasts and resync epoch and of the aligner's verdict hold, each on its first attempt: the
-receiver's layout took 266 s and its equivalence check 13 s, the aligner's 124 s and 10 s
-(`make pnr-mzg_link_rx`, `make pnr-mzg_aligner`), with BC setup slack of 564.1 and 616.3 ps.
+was laid out again on its final RTL after the fixes of its lock forecasts and resync epoch,
+on its first attempt, in 266 s with an equivalence check of 13 s and BC setup slack of 564.1
+ps (`make pnr-mzg_link_rx`). The aligner was laid out again on its final RTL after the change
+of its verdict hold (a locked verdict replaces a held one), on its first attempt, in 114 s
+with an equivalence check of 8 s and BC setup slack of 595.4 ps (`make pnr-mzg_aligner`).
 No script or patch of an ECO or a metal change exists for either unit. The rows of the
 cluster finder, framer, energy sums, jet finder, sorter, control block and monitoring block
 were laid out again for release 1.3, on a machine shared with other runs (the sorter,
@@ -170,7 +171,7 @@ pnr-eq-mzg_calib`).
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mzg_link_rx` | full | 60,784 | 345.1 | 52.1 | 18.2 | 488.3 | 0 | 0 | pass |
-| `mzg_aligner` | full | 61,946 | 439.5 | 61.0 | 26.5 | 393.9 | 0 | 0 | pass |
+| `mzg_aligner` | full | 61,815 | 410.8 | 57.1 | 27.4 | 422.6 | 0 | 0 | pass |
 | `mzg_calib` | full | 96,976 | 450.3 | 49.6 | 21.2 | 383.1 | 0 | 0 | pass |
 | `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
 | `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
@@ -291,15 +292,15 @@ Timing closure and layout:
   of the kept tree engine: from the reset register `out_side[2]` to the port `score_o[40]`,
   which is the register's inverted output and one inverter, with no logic (`make synth`; 17 ps
   from `out_side[5]` to `score_o[43]` in the first release 1.4 run, before the holding entries
-  became one module). At the top level the run after the fixes of the receiver, the aligner
-  and the crossing entry gives -18.2 ps from the register file's address register
-  `req_addr_q[0]` into the counters' response register `rsp_q[9]`, a path through the counter
-  window's read mux, which the counters' own layout meets, and -10.9 ps from a tree engine's
-  port `score_o[5]` into the register file's rate counter register `rate_run_q[226]`, whose
-  unit layouts meet the output rule and the clock. Neither unit's RTL changed since the run
-  before, which gave -2.3 ps on the first path, did not show the second, and gave -4.3 ps from
-  the swap unit's arm register into a store, not among this run's misses. The cause of the
-  change between the two runs was not analysed, and no further attempt was made. The estimate needs a module's output at about 136 ps, and a register with an
+  became one module). At the top level the run after the change of the aligner's verdict hold
+  gives -2.5 ps from the swap unit's arm registers `arm_q[1]` and `arm_q[0]` into the stores'
+  swap-arm inputs and -0.9 ps from its store address register `store_addr_q[11]` into a
+  store's request. The run before it, after the fixes of the receiver, the aligner and the
+  crossing entry, gave -18.2 ps from the register file's address register into the counters'
+  response register and -10.9 ps from a tree engine's score port into the register file's rate
+  counters, and neither path is among the latest of this run. No unit on these paths changed
+  its RTL between the runs, the cause of the moves was not analysed, and no further attempt was
+  made. The estimate needs a module's output at about 136 ps, and a register with an
   asynchronous reset and the inverter take about 153 ps. The release 1.3 miss, from the model
   store's read-data register `rsp_rdata_q[14]` to its port, was fixed in the RTL (the response
   registers load zero in every cycle without an answer and drive only their ports) and meets
@@ -427,33 +428,36 @@ Triplicated model registers:
 
 Receiver, aligner and crossing entry:
 
-- `top-rx_acquire_flush` and `vl-top-rx_acquire_flush` fail 2 of their checks and are listed
-  in `dv/known_failures.txt`. A frame that will lose lock clears LANE_LOCK from x+2 after its
-  word-8 slot x, as the register map gives it, and the receiver decides that in x+1, before
-  the flush is known. When the flush then drops the frame (word-8 slot F-3 or later), the
-  lane should read locked until F+1, but a slipped frame in slot F-2 reads cleared in F (seen
-  in the test), and by the same logic one in slot F-3 reads cleared in F-1 and F (by
-  reasoning, not simulated). The frame is not counted and sets no lock-lost bit, as
-  specified. Meeting the register map here needs the flush known two cycles before it comes,
-  or a LANE_LOCK that clears later, which moves the specified x+2.
 - The reference model sets STATUS bits 2, 4, 5 and 14 at the frame's verdict or at T(N), not
   in T(N)+49, and does not apply the rule that a crossing dropped by a flush before T(N)+49
   sets none of them. The tests of the receiver read these bits only where both timings agree.
-- While a resync is pending the model holds each judged frame's count, bad-frame bit and
-  lock-lost bit for two cycles, so that a flush can drop them. On the behavioural stand-in
-  such a count shows in LANE_ERR_COUNT from x+7 instead of x+5 and in STATUS two cycles late,
-  because the stand-in's count delay was not changed with it.
-- The aligner holds only a verdict of the crossing being read. A verdict that comes while
-  the read is below word 8-A belongs to a lane beyond ALIGN_DEPTH, which is never locked, and
-  is dropped. That such a lane moving one word earlier just before its marker frame keeps the
-  acquiring frame's verdict rests on that reasoning, and no test sends it. The aligner proof
-  does not model early frames, so the first-verdict rule is checked by the unit and top-level
-  benches and by the aligner's assertions in them.
+  The model also sets bit 2 with every counted frame, where the specification sets it only
+  for a crossing whose lane 1 word 6 bit 1 is set: a lane locked at skew 0 whose marker frame
+  comes eight words late has its lost frame counted, and crossing 0 takes the acquiring frame,
+  so the block leaves bit 2 clear (`acquire_relock_skew8` checks the block against the
+  specification there and does not compare the model's bit).
+- The model holds each judged frame's count, bad-frame bit and lock-lost bit for two cycles,
+  so that a re-timing flush can drop them. The behavioural stand-in therefore shows STATUS
+  bits 2 and 3 of a counted frame from x+2, where x is its word-8 slot (bit 2 is due in
+  T(N)+49, see above, and the specification gives no cycle for bit 3).
+- The model removes at a flush the LANE_LOCK clear of a resync decoded in F-3 or F-2, which
+  falls in F or earlier when the resync comes in phase 7 or 8, where the register map keeps
+  it. This was found by reading the model, no test sends it, and the block's behaviour there
+  was not checked.
+- The aligner proof models only locked lanes with one frame a crossing and no verdict in a
+  flush cycle, and it reads the aligner without the verdict hold's assertions. The hold's
+  rules (a locked verdict replaces a held one and an unlocked one never does, and a verdict
+  that comes while the read is below word 8-A is dropped outside the flush cycle) are
+  therefore checked by `unit-aligner`, by the top-level tests `acquire_after_late`,
+  `acquire_first_frame`, `acquire_relock_skew8`, `skew_step_marker`, `verdict_early_word8`,
+  `retime_lower_verdict` and `retime_lower_sweep`, and by the aligner's assertions in them. No
+  bench sends a locked verdict over a held one outside the read cycle of word 8, which the
+  assertion `a_one_verdict` rules out, so the hold's load of such a verdict is never run.
 - The receiver's unit bench has no flush. An acquisition met by a flush is run by the
   top-level tests `rx_acquire_flush`, `resync_edges`, `orbit_change` and `retime_depths`.
-- The lines changed in `rtl/mzg_link_rx.sv`, `rtl/mzg_link_rx_lane.sv` and
-  `rtl/mzg_aligner.sv` were not run through the formatter, so the new port connections and
-  flops of the link receiver are not column-aligned with the unchanged lines beside them.
+- The lines changed in `rtl/mzg_link_rx.sv` and `rtl/mzg_link_rx_lane.sv` by the fixes of
+  the receiver's lock forecasts and resync epoch were not run through the formatter, so their
+  new port connections and flops are not column-aligned with the unchanged lines beside them.
 
 Verification:
 
