@@ -130,11 +130,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` above (6,543,958 cells, after the change of the aligner's verdict hold), with the memory macro models and all three lanes compared, passed its three tests in 10 min 42 s (784 s user, 98 s system, 12.4 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed. The first whole attempt of release 1.4 was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.81% of lines (4,779 of 4,788), 99.02% of branches (812 of 820), 262 of 262 cover points hit, from the data of the CI run below (the known failure's runs left out); the holding entry 48 of 49 lines and 11 of 12 branches (the limit of ALIGN_DEPTH to 8, which the register file never exceeds) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.81% of lines (4,779 of 4,788), 99.02% of branches (812 of 820), 262 of 262 cover points hit, from the data of the CI run below (111 runs merged); the holding entry 48 of 49 lines and 11 of 12 branches (the limit of ALIGN_DEPTH to 8, which the register file never exceeds) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
-| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 1,738 s wall and 1,972 s of CPU in the CI run below, with the crossing entry's flush rule in its harness; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
+| Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 2,049 s wall and 2,170 s of CPU in the CI run below, with the crossing entry's flush rule in its harness; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 30.0 minutes (1,797 s), 209.6 CPU minutes (201.2 user, 8.4 system): 230 of 232 test targets passed and the other two are the two runs of the listed known failure `rx_acquire_flush`, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code (only this README changed after it) | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 35.1 minutes (2,104 s), 250.7 CPU minutes (239.9 user, 10.7 system): 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code (only this README changed after it) | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
@@ -461,18 +461,20 @@ Receiver, aligner and crossing entry:
 
 Verification:
 
-- CI runs 30.0 minutes (1,797 s) on the 8-core machine and 209.6 CPU minutes, against 34.4
-  minutes and 232.0 CPU minutes in the run before the receiver, aligner and crossing entry
-  fixes. The simulator's top-level tests took 92.9
-  CPU minutes (101.6), with eleven new tests, the proofs 45.4 (52.8), mostly the crossing
-  proof (32.9), the Verilator top-level tests 20.2, the Verilator unit benches 17.3 (builds
-  included), the agreement runs 4.7, the simulator's unit tests and property runs 3.5, and the
-  top-level Verilator build, lint, elaboration and mutants the remaining 25.5. The last run had
-  the machine to itself, and the cause of the fall from the run before was not analysed. The test runner writes each
-  target's wall, user and system seconds to `logs/times.txt` under the build folder.
+- CI runs 35.1 minutes (2,104 s) on the 8-core machine and 250.7 CPU minutes, against 30.0
+  minutes and 209.6 CPU minutes in the run before the aligner's verdict hold change. The
+  simulator's top-level tests took 114.8 CPU minutes (92.9), with six new tests and ten more
+  trials in `rx_acquire_flush`, the proofs 49.9 (45.4), mostly the crossing proof (36.2), the
+  Verilator top-level tests 26.2 (20.2), the Verilator unit benches 18.9 (17.3), the agreement
+  runs 5.0, the simulator's unit tests and property runs 3.8, and the top-level Verilator
+  build, lint, elaboration, mutants and coverage the remaining 31.8 (25.5). The new tests
+  account for about 3 CPU minutes in each simulator; the rest of the rise was not analysed,
+  and `top-ens_swap` alone took 470 s (297 s in the release 1.3 run, see the simulator's
+  restarts above). The test runner writes each target's wall, user and system seconds to
+  `logs/times.txt` under the build folder.
 - CI on two cores misses its two-hour limit by its CPU time and has not passed there. From
   the 232 CPU minutes of the earlier run a machine of two cores needs at least 116 minutes
-  (105 from the 209.6 of the last run) with both cores busy
+  (125 from the 250.7 of the last run) with both cores busy
   throughout. One run on two cores of this machine (`taskset -c 6,7 .ci/run`, six other cores
   busy with layouts, synthesis and a second CI run), on an earlier commit of this work, took
   1 h 54 min of wall time and 189 CPU minutes and failed: the store and crossing proofs were
