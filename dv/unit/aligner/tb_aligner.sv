@@ -775,6 +775,15 @@ module tb_aligner;
     end
   endtask
 
+  // Releases reset and establishes timing at the given depth with a marker four cycles later
+  task automatic start_timing(int depth);
+    rst_n = 1'b1;
+    align_depth_reg = WORD_IDX_W'(depth);
+    run_cycles(4);
+    marker_at = cycle + 1;
+    true_start_at = marker_at + 1;
+  endtask
+
   task automatic reset_design();
     rst_n = 1'b0;
     #1;
@@ -1021,11 +1030,7 @@ module tb_aligner;
       mask_from[l] = MAX_ABS;
       mask_to[l]   = -1;
     end
-    rst_n = 1'b1;
-    align_depth_reg = 8;
-    run_cycles(4);
-    marker_at = cycle + 1;
-    true_start_at = marker_at + 1;
+    start_timing(8);
     run_until_design_abs(21);
     for (int l = 0; l < lanes; l++) begin
       check(lock[l] === 1'b1 && skew[l] == PHASE_W'(src_skew[l]), $sformatf(
@@ -1072,11 +1077,7 @@ module tb_aligner;
     corrupt_lane = -1;
     corrupt_from = MAX_ABS;
     dead_lane = 44;
-    rst_n = 1'b1;
-    align_depth_reg = 8;
-    run_cycles(4);
-    marker_at = cycle + 1;
-    true_start_at = marker_at + 1;
+    start_timing(8);
     mask_from[18] = 20;
     mask_to[18] = 23;
     plan_play(0, 20, 27, 1'b1);
@@ -1135,11 +1136,7 @@ module tb_aligner;
     early_to[0] = 9;
     early_from[13] = 20;
     early_to[13] = 21;
-    rst_n = 1'b1;
-    align_depth_reg = 8;
-    run_cycles(4);
-    marker_at = cycle + 1;
-    true_start_at = marker_at + 1;
+    start_timing(8);
     early_checked = 0;
     run_until_design_abs(34);
     check(early_checked == 2, $sformatf("%0d crossings with a slipped frame released, expected 2",
@@ -1164,11 +1161,7 @@ module tb_aligner;
       early_to[l]   = -1;
       if (src_skew[l] == FRAME_WORDS - 1) late_at[l] = 15;
     end
-    rst_n = 1'b1;
-    align_depth_reg = 8;
-    run_cycles(4);
-    marker_at = cycle + 1;
-    true_start_at = marker_at + 1;
+    start_timing(8);
     replaced_unlocked = 0;
     replaced_bad = 0;
     while (!(local_abs == 10 && timing.phase == 4)) step();
@@ -1220,11 +1213,7 @@ module tb_aligner;
     // cycle already follows depth 4 and is below word 8 - A.
     restart_lanes();
     for (int l = 0; l < lanes; l++) late_at[l] = -1;
-    rst_n = 1'b1;
-    align_depth_reg = 8;
-    run_cycles(4);
-    marker_at = cycle + 1;
-    true_start_at = marker_at + 1;
+    start_timing(8);
     while (!(local_abs == 20 && timing.phase == 0)) step();
     true_start_at = cycle + 2 * FRAME_WORDS - 1;
     while (timing.phase != 2) step();
