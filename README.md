@@ -134,7 +134,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 2,049 s wall and 2,170 s of CPU in the CI run below, with the crossing entry's flush rule in its harness; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 35.1 minutes (2,104 s), 250.7 CPU minutes (239.9 user, 10.7 system): 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code (only this README changed after it) | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 35.1 minutes (2,104 s), 250.7 CPU minutes (239.9 user, 10.7 system): 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code but one (after it the aligner bench's timing start became one task, run alone with the same 148,118 checks, and this README changed) | `.ci/run` |
 
 Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
 (times in ps, setup and output arrival at WC, hold at both corners, the output budget is
