@@ -396,8 +396,9 @@ pnr-paths-%:
 PNR_F := syn/pnr/units.f
 # The model store is laid out at 8 of 32 trees (the stand-in in syn/pnr), and make pnr-mzg_model_store
 # runs the full size. The tree engine is laid out at full size, and make pnr-mzg_tree_engine_reduced
-# still runs its stand-in.
-PNR_UNITS := mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
+# still runs its stand-in. The top's own registers and gates between the units belong to no unit and
+# are not laid out.
+PNR_UNITS := mzg_reset_sync mzg_control mzg_sorter mzg_out_framer mzg_link_rx mzg_energy_sums \
              mzg_counters mzg_regfile mzg_aligner mzg_calib mzg_pileup mzg_cluster mzg_feature \
              mzg_model_store_reduced mzg_tree_engine mzg_monitor mzg_model_swap mzg_jet_finder
 

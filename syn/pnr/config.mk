@@ -85,6 +85,14 @@ ifneq ($(filter $(DESIGN_NAME),mzg_link_rx mzg_energy_sums mzg_cluster mzg_featu
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# RESET SYNCHRONIZER
+# Its five cells at 45% give a die of 5.4 um, too narrow for the M6 power straps.
+ifeq ($(DESIGN_NAME),mzg_reset_sync)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 20 20
+  export CORE_AREA = 2 2 18 18
+endif
+
 # MONITORING BLOCK
 # The eleven slot memories (fakeram7_2048x39, 20.3 by 166.6 um, pins on one long edge) sit in
 # a row along the top of the die, placed by mzg_monitor_macros.tcl. The cells take the 56 um
