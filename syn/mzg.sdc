@@ -24,5 +24,10 @@ set_output_delay -clock clk -max [expr {0.70 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
 
 # RESET
-# rst_n is asynchronous and released through the reset synchronizer, so it carries no timing path.
+# rst_n takes the data inputs' delays, so that every port has its own early and late delay.
+set_input_delay -clock clk -max [expr {0.30 * $clock_period}] [get_ports rst_n]
+set_input_delay -clock clk -min [expr {0.15 * $clock_period}] [get_ports rst_n]
+# At the top rst_n is asynchronous and released through the reset synchronizer, so it carries no
+# timing path. A unit's rst_n comes from that synchronizer's flop, and this line also leaves the
+# recovery and removal of the unit's registers untimed.
 set_false_path -from [get_ports rst_n]

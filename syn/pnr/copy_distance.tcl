@@ -56,5 +56,8 @@ foreach key [dict keys $bits] {
 }
 set dbu [[ord::get_db_block] getDbUnitsPerMicron]
 set least_um [expr {$least < 0 ? -1.0 : double($least) / $dbu}]
-puts [format "copy_distance pitch_um %.2f triples %d incomplete %d min_um %.3f bit %s" \
-        $::env(COPY_PITCH_UM) $triples $incomplete $least_um $least_bit]
+# The least gap is held against the pitch in database units, so that no rounding of the printed
+# figures lets a gap just under the pitch pass
+set below_pitch [expr {$least < 0 || $least < $::env(COPY_PITCH_UM) * $dbu}]
+puts [format "copy_distance pitch_um %.2f triples %d incomplete %d min_um %.3f below_pitch %d bit %s" \
+        $::env(COPY_PITCH_UM) $triples $incomplete $least_um $below_pitch $least_bit]
