@@ -59,11 +59,13 @@ status=$?
 set -e
 end=$(date +%s)
 
-verdict=$(grep -o 'Verdict: .*' "$work/eq.log" | tail -n 1 | cut -c1-160)
+# Only exit 0 passes, and only with the checker's own verdict of equivalence; a run that ends
+# without a verdict, whatever its exit, is no pass
+verdict=$(grep -o 'Verdict: .*' "$work/eq.log" | tail -n 1 | cut -c1-160 || true)
 echo "${verdict:-no verdict}"
-if [ $status -eq 0 ]; then
+if [ $status -eq 0 ] && [[ "$verdict" == "Verdict: EQUIVALENT (exit 0)"* ]]; then
   echo "PASS $unit equivalence exit 0 seconds $((end - start))" | tee "$work/summary.txt"
 else
-  echo "FAIL $unit equivalence exit $status seconds $((end - start))" | tee "$work/summary.txt"
+  echo "FAIL $unit equivalence exit $status seconds $((end - start)) ${verdict:-no verdict}" | tee "$work/summary.txt"
   exit 1
 fi
