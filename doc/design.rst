@@ -1215,7 +1215,51 @@ The reduced stand-in (8 of 32 trees) is laid out with eight stripes a copy on a 
 Each stripe is 6.48 um wide, sized for its copy's flops at 30% of its area, and the gaps are
 11.61 um. The first attempt, four stripes a copy at 60% on a 400 um die, placed and passed
 clock-tree synthesis but stayed about 150,000 tracks short in global routing after 15
-rounds and was stopped. The second attempt routed:
+rounds and was stopped. The second attempt routed, and passed on the RTL of that time.
+
+Every store output is the vote of three copy flops, so the clock's insertion delay at those
+flops counts in full against the output rule. After the read mux became a module of its own
+and the copies took their final next-value form, the same floorplan missed: the tree builder
+made an 11-level tree of 1,767 leaf buffers with 516 to 534 ps of latency, and the latest
+output came at 871.4 ps, 893 of the 16,277 outputs late (WC setup -38.0 ps). The data path
+itself was about 360 ps (copy flop, vote, two inverters across the die and the port buffer).
+Clock trees alone were then built from the same placement:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 15 15
+
+   * - Clock tree
+     - Latency (ps)
+     - Slack after its repair
+     - Routed
+   * - Default clusters
+     - 516 to 534
+     - -84.0 ps
+     - -38.0 ps
+   * - Clusters of up to 64 sinks within 100 um
+     - 465 to 497
+     - -26.3 ps
+     - -6.0 ps
+   * - The same with a slew aim of 60 ps
+     - 503 to 530
+     - -78.8 ps
+     - not routed
+   * - Default clusters, useful skew up to 10% of the period
+     - 383 to 582
+     - -11.4 ps
+     - not routed
+   * - Clusters of up to 64 within 100 um, useful skew up to 10%
+     - 334 to 578
+     - +1.6 ps
+     - +43.5 ps
+
+The last row is the store's setting in ``syn/pnr/config.mk`` (both store sizes). Larger
+clusters take two levels off the tree, and useful skew lets the tree clock the copy flops
+that drive outputs earlier than the rest. The skew it adds (244 ps) is repaired for hold
+like any other. These trials ran outside the make targets, from the placement of the failing
+run, and the last row was then laid out from the start by ``make
+pnr-mzg_model_store_reduced`` with the same figures:
 
 .. list-table::
    :header-rows: 1
@@ -1225,13 +1269,13 @@ rounds and was stopped. The second attempt routed:
      - Measured
      - Make target
    * - Cells, area
-     - 464,635 cells, 62,910 um^2
+     - 393,638 cells, 57,541 um^2
      - ``make pnr-mzg_model_store_reduced``
    * - Setup at WC, hold at WC and BC
-     - +84.3 ps, +47.3 ps, +22.8 ps (setup at BC +389.7 ps)
+     - +43.5 ps, +47.8 ps, +21.2 ps (setup at BC +386.5 ps)
      - ``make pnr-mzg_model_store_reduced``
    * - Latest output, against the 833 ps rule
-     - 749.1 ps at ``node_threshold_o[4725]``, every one of the 16,277 outputs timed
+     - 789.9 ps at ``node_threshold_o[6780]``, every one of the 16,277 outputs timed
      - ``make pnr-mzg_model_store_reduced``
    * - Router DRC, unrouted nets
      - 0, 0
@@ -1240,15 +1284,12 @@ rounds and was stopped. The second attempt routed:
      - 11.61 um (pitch 10 um) over 16,321 bits, each with all three copies
      - ``make pnr-mzg_model_store_reduced``
    * - Routed netlist against the RTL
-     - equal (exit 0 of the equivalence checker, 227 s)
+     - equal (exit 0 of the equivalence checker, 129 s)
      - ``make pnr-mzg_model_store_reduced``
 
 The smallest distance equals the gap between two stripes, so the placers kept every copy in
-its own stripes. The latest output is the vote of a threshold bit, 84 ps inside the rule,
-against 531.7 ps for the single-copy store of release 1.3 on its 300 um die. The detailed
-route of the second attempt was stopped by the kernel for memory on the shared machine and
-went on from the global route (``make pnr-resume-mzg_model_store_reduced``), 734 s of layout
-from there.
+its own stripes. The latest output is the vote of a threshold bit, 43.5 ps inside the rule,
+against 531.7 ps for the single-copy store of release 1.3 on its 300 um die.
 
 Other units
 ~~~~~~~~~~~
@@ -1284,7 +1325,8 @@ spare. The floorplan made the copy regions (eight stripes a copy, 14.31 um wide,
 18.09 um), and global placement at 38% utilization reached an overflow of 0.166 after 220
 rounds, when the kernel stopped it for memory at 13.9 GB on the shared machine. The full-size
 store therefore has no routed figures in this release, and the reduced stand-in above is its
-layout check.
+layout check. The clock-tree setting of the stand-in applies to the full size as well, and
+has not been run there.
 
 Design rules
 ------------

@@ -126,93 +126,66 @@ Each figure names the make target that measured it. Targets are the requirements
 | Ratio features | within one LSB of the exact quotient | worst 1 LSB after the clamp, every denominator below 2^21 | `make unit-recip` |
 | Cluster 3x3 ET, jet ET and total ET under generated pileup, with offsets 0 and from the derived table | no target | 3x3 ET from +2.2 to +36.2 GeV with offsets 0 to -2.1 to +1.2 GeV with the table over densities of 0.5 to 8 counts a tower; the table below | `make pileup-study` |
 | Jet ET sent less the jet's own ET, jets of 20 to 200 GeV, 100 a case | no target | flat pileup of k counts a tower: +40.5 k GeV without subtraction and 0 with it inside eta 7 to 16, +10.1 to +78.2 GeV with it at the eta edges for k 1 to 8; random pileup of mean 1, 2, 4, 8 counts: about +40, +82, +165, +328 GeV without subtraction and +2.2 ± 6.5, +5.3 ± 8.8, +8.9 ± 12.9, +13.4 ± 15.8 GeV with it | `make jet-pileup` |
-| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,543,958 cells, 708,874 registers, area 773,092 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level the swap unit's arm registers into the stores' swap-arm inputs miss by 2.5 ps and its store address register into a store's request by 0.9 ps; 363 s CPU, 4.8 GB at its results, 4.4 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules, on the RTL after the change of the aligner's verdict hold | `make synth` |
+| Synthesis, whole block with both ensembles, the triplicated model stores, the jet finder and the pileup unit, ASAP7 slow corner | 360 MHz | 6,543,958 cells, 708,874 registers, area 773,092 um^2, clock missed by 20 ps by the tool's layout estimate at the border of the kept tree engine (latest path from the reset register `out_side[2]` to the port `score_o[40]`, a register and the inverter that restores its polarity, no logic; within the 3% by which layouts part from the estimate, see the known issues); at the top level the swap unit's arm registers into the stores' swap-arm inputs miss by 2.5 ps and its store address register into a store's request by 0.9 ps; 363 s CPU, 4.8 GB at its results, 4.4 minutes on three threads, with the tree engines, model stores and copy arrays kept as modules, on the RTL after the change of the aligner's verdict hold, and with the same figures in the run before the last `make pnr` (6 min 7 s, 7.8 GB) | `make synth` |
 | Flop count of each model store | three times the triplicated bits plus the rest, no copy collapsed | 201,475 flops a store: 64,561 in each of the three copy instances (64,464 image bits, 29 state bits and the copy's own 68 write and injection request flops), every one found in all three copies, and 7,792 others; the check fails on the release 1.3 store, which has no copies | `make synth` |
 | Whole-block netlist, top-level tests from unknown register values | passes, control outputs known after reset | the whole target on the netlist of `make synth` above (6,543,958 cells, after the change of the aligner's verdict hold), with the memory macro models and all three lanes compared, passed its three tests in 10 min 42 s (784 s user, 98 s system, 12.4 GB at most): `reset` 14,683 checks (1,716 frames), `pu_random` 3,189 (309 frames with N, bin and latency checked), `tmr_field_short`, which injects an upset into each field kind of both stores and reads the count, the last record and STATUS at their cycles, 1,658 (548 frames), 0 failed. The first whole attempt of release 1.4 was stopped by the kernel for memory in `reset` while other runs grew on the shared machine | `make netlist-sim` |
 | Mutation table | 30 faults, at most two waived | 93 rows (30 drawn first, 4 more for the aligner and control block, 8 for the monitoring block, 10 on the lines of release 1.1 and 11 more control rows on them, 10 on the jet finder, 10 on the lines of release 1.3, 14 on the lines of release 1.4, 6 on the shared holding entry and 6 more on release 1.4's scrub pointer, swap guard, swap unit decode and STATUS bits, less 16 whose lines changed or that did not build): 82 killed, 10 proved equivalent, 1 waived (m63, a lint sink), in the CI run below; the whole target took 762 s on a loaded machine on its branch | `make mutants` |
 | Line and branch coverage of the RTL | 90% each, every exclusion with a reason, the plan's cover points | 99.81% of lines (4,779 of 4,788), 99.02% of branches (812 of 820), 262 of 262 cover points hit, from the data of the CI run below (111 runs merged); the holding entry 48 of 49 lines and 11 of 12 branches (the limit of ALIGN_DEPTH to 8, which the register file never exceeds) | `make coverage` |
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 2,049 s wall and 2,170 s of CPU in the CI run below, with the crossing entry's flush rule in its harness; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
-| Unit layouts at 2778 ps, WC and BC | every net routed, no DRC, no negative slack, outputs within 30% of the period, netlist equal to RTL | see the table below | `make pnr-<unit>` |
+| Unit layouts at 2778 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack at WC and BC, an early and a late delay on every port, outputs within 30% of the period, netlist equal to RTL | 18 of 18 units passed in one run of `make pnr` after `make synth`, from a clean checkout on the 8-core machine, in 2 h 21 min (8.0 GB at most, with the first CI run of these changes beside it for an hour); the table below | `make pnr` |
 | CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 35.1 minutes (2,104 s), 250.7 CPU minutes (239.9 user, 10.7 system): 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code but one (after it the aligner bench's timing start became one task, run alone with the same 148,118 checks, and this README changed) | `.ci/run` |
 
-Unit layouts of this release, each from `syn/pnr/config.mk` and `syn/mzg.sdc` at 2,778 ps
-(times in ps, setup and output arrival at WC, hold at both corners, the output budget is
-833 ps). The routed netlist of every unit that passed was proved equal to its RTL by the
-equivalence checker. The SDC times the output rule directly, with an output delay of 70% of
-the period, and every row below comes from a layout under it. In most rows the WC setup
-figure is the output rule's slack (the budget less the latest output). The link receiver
-was laid out again on its final RTL after the fixes of its lock forecasts and resync epoch,
-on its first attempt, in 266 s with an equivalence check of 13 s and BC setup slack of 564.1
-ps (`make pnr-mzg_link_rx`). The aligner was laid out again on its final RTL after the change
-of its verdict hold (a locked verdict replaces a held one), on its first attempt, in 114 s
-with an equivalence check of 8 s and BC setup slack of 595.4 ps (`make pnr-mzg_aligner`).
-No script or patch of an ECO or a metal change exists for either unit. The rows of the
-cluster finder, framer, energy sums, jet finder, sorter, control block and monitoring block
-were laid out again for release 1.3, on a machine shared with other runs (the sorter,
-control block and monitoring block follow the latency in their constants). The other rows
-are from earlier releases, whose units' RTL later releases did not change, except the rows
-named in the next paragraphs. The full-size model store was laid out last, on the tree
-engine's die and pin layers. After its layout the cluster finder gained concurrent
-assertions, cover points and two registers that only those assertions read. With the
-assertions left out, its RTL before and after was proved equal by Yosys' equivalence passes
-(86,430 points in 75 minutes), in a run outside the make targets, so its layout stands for
-the new RTL.
-
-The calibration unit and the pileup unit were laid out again when their holding entries
-became one module (`mzg_hold_entry`), on their final RTL, each on its first attempt: the
-pileup unit's layout took 72 s and its equivalence check 6 s, the calibration unit's 264 s
-and 67 s (`make pnr-mzg_pileup`, `make pnr-mzg_calib`). Their BC setup slack is 639.6 and
-619.1 ps. In synthesis for layout the estimate met the clock by 109 ps and 418 ps. A later
-change to the module touched only state that its assertions read, and both routed netlists
-were proved equal to the final RTL again (5 s and 39 s, `make pnr-eq-mzg_pileup`, `make
-pnr-eq-mzg_calib`).
+Unit layouts, all from one run of `make synth` and then `make pnr` from a clean checkout of
+the final RTL on the 8-core machine, each unit from `syn/pnr/config.mk` and `syn/mzg.sdc` at
+2,778 ps (times in ps, setup and output arrival at WC, hold at both corners, the output budget
+is 833 ps). `make pnr` lays out every unit of `PNR_UNITS` in turn, the model store as the
+8-tree stand-in, and proves each routed netlist equal to its RTL with the equivalence checker.
+Every module of the block lies in one of these units, and only the top's own gates between
+them are not laid out (see the known issues). The SDC times the output rule directly, with an
+output delay of 70% of the period, so in most rows the WC setup figure is the output rule's
+slack. Every output, the model window's included, is judged against the rule, and the layout
+summary fails a unit on any of the checks listed in `tools/README.rst`.
 
 | Unit | Size | Cells | WC setup | WC hold | BC hold | Latest output | DRC | Unrouted nets | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mzg_link_rx` | full | 60,784 | 345.1 | 52.1 | 18.2 | 488.3 | 0 | 0 | pass |
-| `mzg_aligner` | full | 61,815 | 410.8 | 57.1 | 27.4 | 422.6 | 0 | 0 | pass |
-| `mzg_calib` | full | 96,976 | 450.3 | 49.6 | 21.2 | 383.1 | 0 | 0 | pass |
-| `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
-| `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
-| `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
-| `mzg_model_store` | full, 32 trees, release 1.3 (single copy) | 293,418 | 105.1 | 66.6 | 30.7 | 728.3 | 0 | 0 | pass |
-| `mzg_model_store_reduced` | 8 of 32 trees, triplicated, copies in stripes | 464,635 | 84.3 | 47.3 | 22.8 | 749.1 | 0 | 0 | pass |
-| `mzg_sorter` | full | 8,635 | 421.6 | 67.9 | 30.8 | 245.1 | 0 | 0 | pass |
-| `mzg_energy_sums` | full | 114,311 | 370.9 | 45.8 | 20.1 | 462.5 | 0 | 0 | pass |
+| `mzg_reset_sync` | full | 10 | 684.0 | 66.8 | 31.0 | 149.4 | 0 | 0 | pass |
+| `mzg_control` | full | 688 | 471.2 | 95.2 | 41.1 | 362.2 | 0 | 0 | pass |
+| `mzg_sorter` | full | 8,635 | 421.6 | 67.8 | 30.8 | 245.1 | 0 | 0 | pass |
 | `mzg_out_framer` | full, three lanes | 6,011 | 588.2 | 73.5 | 33.5 | 245.2 | 0 | 0 | pass |
-| `mzg_control` | full | 688 | 471.2 | 95.2 | 41.2 | 362.2 | 0 | 0 | pass |
+| `mzg_link_rx` | full | 60,784 | 345.1 | 52.1 | 18.2 | 488.3 | 0 | 0 | pass |
+| `mzg_energy_sums` | full | 114,311 | 370.9 | 45.8 | 20.1 | 462.5 | 0 | 0 | pass |
 | `mzg_counters` | full | 22,713 | 555.8 | 99.8 | 46.2 | 277.6 | 0 | 0 | pass |
 | `mzg_regfile` | full | 5,415 | 355.4 | 79.1 | 34.9 | 404.6 | 0 | 0 | pass |
+| `mzg_aligner` | full | 61,815 | 410.8 | 57.1 | 27.4 | 422.6 | 0 | 0 | pass |
+| `mzg_calib` | full | 96,610 | 444.5 | 48.5 | 20.9 | 388.9 | 0 | 0 | pass |
+| `mzg_pileup` | full | 16,681 | 457.9 | 74.6 | 33.3 | 375.5 | 0 | 0 | pass |
+| `mzg_cluster` | full, with the subtraction stage | 504,659 | 43.0 | 12.4 | 12.2 | 790.4 | 0 | 0 | pass |
+| `mzg_feature` | full | 271,623 | 299.8 | 31.2 | 15.3 | 533.6 | 0 | 0 | pass |
+| `mzg_model_store_reduced` | 8 of 32 trees, triplicated, copies in stripes | 393,638 | 43.5 | 47.8 | 21.2 | 789.9 | 0 | 0 | pass |
+| `mzg_tree_engine` | full, 32 trees | 301,692 | 162.8 | 55.1 | 22.4 | 670.6 | 0 | 0 | pass |
 | `mzg_monitor` | full, eleven memory macros | 42,353 | 373.3 | 57.9 | 18.1 | 460.1 | 0 | 0 | pass |
 | `mzg_model_swap` | full | 558 | 592.3 | 87.9 | 41.1 | 241.1 | 0 | 0 | pass |
 | `mzg_jet_finder` | full | 193,622 | 361.1 | 37.5 | 15.2 | 472.4 | 0 | 0 | pass |
-| `mzg_pileup` | full | 16,681 | 457.9 | 74.6 | 33.3 | 375.5 | 0 | 0 | pass |
 
-Release 1.4 laid out the units whose RTL changed: the triplicated store at 8 of 32 trees, the
-swap unit and the register file. The store's three copy arrays sit in stripes of their own,
-eight a copy interleaved across the core, made by `syn/pnr/copy_regions.tcl` in the flow's
-floorplan hook, and the layout report measures the least distance between the three
-registers of every triplicated bit and fails below COPY_PITCH_UM (10 um, set in
-`syn/pnr/config.mk` with its reason). The least distance is 11.61 um over 16,321 bits, none
-missing. The first attempt, on a 400 um die with four stripes a copy filled to 60%, was
-stopped in global routing with 5,703 edges still short of tracks, and the second, on a
-450 um die with eight stripes filled to 30%, passed; its detailed routing was stopped by the
-kernel for memory and went on from the global route (`make pnr-resume-mzg_model_store_reduced`).
-The store was laid out from its RTL before the read mux became a module of its own and the
-copies' next value took its final form, and its routed netlist was proved equal to the final
-RTL by the equivalence checker in 574 s (`make pnr-eq-mzg_model_store_reduced`). The layouts
-of the swap unit and the register file are of their final RTL.
+The model store's three copy arrays sit in stripes of their own, eight a copy interleaved
+across a 450 um core, made by `syn/pnr/copy_regions.tcl` in the flow's floorplan hook, and the
+layout report measures the least distance between the three registers of every triplicated
+bit and fails below COPY_PITCH_UM (10 um, set in `syn/pnr/config.mk` with its reason). The
+least distance is 11.61 um over 16,321 bits, none missing. Every store output is the vote of
+three copy flops, so the clock's insertion delay at those flops counts in full against the
+output rule. With the flow's default clock tree the store missed it after its read mux and
+copies took their final form (latest output 871.4 ps, 893 outputs late, an 11-level tree of
+about 515 ps). The store's clock tree now takes sink clusters of up to 64 within 100 um and
+useful skew of up to 10% of the period, which clock the copy flops that drive outputs early
+(latency 334 to 578 ps). The trials behind this setting are in the design notes (Copy
+regions in layout).
 
-Each row is measured by `make pnr-<unit>` (`make pnr` runs every unit of `PNR_UNITS`, in which
-the model store is the 8-tree stand-in). Every output, the model window's included, is judged
-against the output rule. The jet finder's layout took 1,241 s, and it has under half the cells of the
-cluster finder. The tree engine's
-release 1.1 run was stopped by the kernel for memory in clock-tree synthesis and resumed from
-its placement by a copy of the layout script kept outside the repository, and its flow steps
-from clock-tree synthesis on took 1,868 s. The cluster finder's first run under this SDC was
-stopped by the kernel for memory in clock-tree synthesis, and its second run, without the
-setup margin that release 1.0 needed, passed in 2,001 s.
+Two layouts are not part of `make pnr` and were not run again on the final RTL: the full-size
+model store of release 1.3, a single copy at 32 trees (`make pnr-mzg_model_store`: 293,418
+cells, WC setup 105.1 ps, hold 66.6 and 30.7 ps, latest output 728.3 ps, passed on the tree
+engine's 560 um die and pin layers), and the tree engine's 8-tree stand-in
+(`make pnr-mzg_tree_engine_reduced`), which the full-size tree engine above replaces.
 
 The pileup study (`make pileup-study`, outside CI, 5 min 48 s) derives an offset table from
 2,000 generated pileup-only crossings in each of eight density classes (the test case
@@ -270,14 +243,31 @@ Timing closure and layout:
 
 - Layout runs unit by unit, because the block is far past 40,000 cells, so the whole block is
   not laid out and its slack after layout is unknown. Paths between units hold only by the
-  output rule of the design notes (every unit output within 30% of the period), and the
-  reset is not timed.
+  output rule of the design notes (every unit output within 30% of the period), which leaves
+  no time for the top's own gates and wires between the units. Those are not laid out as a
+  unit: the 48 skew-error registers (one a lane) and their OR into the STATUS event, the
+  crossing-entry gate in front of the swap unit and both stores, list 0's working-point
+  decode and slot count, and the STATUS flags of the sums, jets and sorters (from reading
+  `rtl/mzg_top.sv`).
+- The reset is not timed. The SDC's one timing exception, the false path from `rst_n`, holds
+  at the top, where the reset is asynchronous and released through the reset synchronizer. In
+  a unit, `rst_n` comes from that synchronizer's flop, so the same line leaves the recovery
+  and removal checks of every unit's registers untimed. A timing analysis outside the make
+  targets, on the layouts of that `make pnr` run with the false path removed and `rst_n` given
+  the data inputs' delays, found recovery and removal met at both corners in 15 of the 18
+  units and three misses at WC. The reduced model store misses recovery by 1,336 ps at 15,208
+  of its 49,356 reset pins, because the layout buffered the untimed reset net for load alone,
+  up to 81 cells deep. The cluster finder and the tree engine miss removal by 67 ps and 32 ps
+  (18 and 9 pins), because the earliest release (15% of the period and a buffer or two) comes
+  before the clock's insertion delay of about 480 and 500 ps. All three meet both checks at
+  BC. Closing them needs the units' layouts to time the reset from the synchronizer's real
+  release, which was not done.
 - `make pnr` still lays out the model store at 8 of 32 trees (`mzg_model_store_reduced` in
-  `syn/pnr`, which overrides `num_trees` only). The full size passed on a 560 um die with the
-  tree engine's pin layers, 64,629 pins on 81,428 slots (`make pnr-mzg_model_store`, the
-  table above). Two earlier attempts missed. A 950 um die was stopped after detailed placement
-  at -915 ps in the host read mux, which is now pipelined, and a 350 um die with pins on M3 to
-  M7 stopped in global routing with 92% of its pin slots taken.
+  `syn/pnr`, which overrides `num_trees` only). The single-copy full size of release 1.3
+  passed on a 560 um die with the tree engine's pin layers, 64,629 pins on 81,428 slots (`make
+  pnr-mzg_model_store`). Two earlier attempts at it missed. A 950 um die was stopped after
+  detailed placement at -915 ps in the host read mux, which is now pipelined, and a 350 um die
+  with pins on M3 to M7 stopped in global routing with 92% of its pin slots taken.
 - The full store's layout was stopped twice by the kernel for memory in clock-tree synthesis
   on a shared machine. `make pnr-resume-<unit>` then redid every step from the floorplan,
   because the flow found no output of its own synthesis step, so a resumed run now marks
