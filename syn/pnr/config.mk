@@ -140,15 +140,11 @@ ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
   export COPY_REGION_FILL   = 0.3
   export COPY_SCOPE         = g_copy
   export COPY_INSTANCE      = u_copy
-endif
-
-# STORE CLOCK TREE
-# Every store output is the vote of three copy flops, so the clock's insertion delay at those
-# flops counts in full against the output rule. With the default clusters the reduced store's
-# 51,255 flops got an 11-level tree, about 515 ps of latency, and its latest output came at
-# 871 ps. Clusters of up to 64 sinks within 100 um take two levels off, and useful skew lets
-# the tree clock the copy flops early where their outputs need it.
-ifneq ($(filter $(DESIGN_NAME),mzg_model_store mzg_model_store_reduced),)
+  # Every store output is the vote of three copy flops, so the clock's insertion delay at those
+  # flops counts in full against the output rule. With the default clusters the reduced store's
+  # 51,255 flops got an 11-level tree, about 515 ps of latency, and its latest output came at
+  # 871 ps. Clusters of up to 64 sinks within 100 um take two levels off, and useful skew lets
+  # the tree clock the copy flops early where their outputs need it.
   export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_size 64 \
                     -sink_clustering_max_diameter 100 -useful_skew 10%
 endif
