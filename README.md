@@ -134,7 +134,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Proofs at small sizes | proved or bounded with depth | model store (triplicated, one depth-3 tree a bank: voted state against a single-copy reference, no arm without the voted seal, the visit schedule and a 38-cycle pass, the last value written kept under one upset per bit between visits, event timing, injection refusals), model swap unit, sorter, register file, monitoring slot ownership, the jet finder's top-seven merge, the pileup unit's table versions and window handshake, and the shared holding entry alone at both apply lags against a checker of the specified rule proved by k-induction (depths 7, 4, 4, 4, 3, 4, 3, 18), aligner release checked to a bound of 23 cycles from reset with a reach task that fails the target when the assumptions cannot be met through step 22, every cover of these reached | `make formal` |
 | Crossing proof of both ensembles | proved or bounded with depth | each ensemble's crossing properties (one bank per crossing, scores and pass bits of the crossing's own bank) proved by k-induction at depth 20, one task each (2,216 s and 2,308 s on a loaded machine); the joint swap properties proved by k-induction at depth 6 with swap-state invariants (819 s), each time from release 1.2 on a loaded machine; both lists leaving together checked to a bound of 40 cycles, past the first lists at step 21 (158 s of CPU run alone; the earlier bound of 20 ended before them, see Known issues); the whole target 2,049 s wall and 2,170 s of CPU in the CI run below, with the crossing entry's flush rule in its harness; the cover tasks are not run in CI (see Known issues) | `make formal-crossing` |
 | Unit layouts at 2778 ps, WC and BC | every net routed, no router DRC, no negative setup or hold slack at WC and BC, an early and a late delay on every port, outputs within 30% of the period, netlist equal to RTL | 18 of 18 units passed in one run of `make pnr` after `make synth`, from a clean checkout on the 8-core machine, in 2 h 21 min (8.0 GB at most, with the first CI run of these changes beside it for an hour); the table below | `make pnr` |
-| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 35.1 minutes (2,104 s), 250.7 CPU minutes (239.9 user, 10.7 system): 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, on the final commit of the code but one (after it the aligner bench's timing start became one task, run alone with the same 148,118 checks, and this README changed) | `.ci/run` |
+| CI, `.ci/run` from a clean clone with an empty HOME on the 8-core machine | half an hour | 48.4 minutes (2,904 s), 354.6 CPU minutes (343.3 user, 11.4 system), alone on the machine: 244 of 244 test targets, 10 proofs and 93 mutation rows (82 killed, 10 equivalent, 1 waived) passed, coverage 99.81% of lines and 99.02% of branches, 262 of 262 cover points, on the code of the final commit but one (after it the store's clock-tree lines moved within the layout config, which CI does not read, and the README, design notes and tool notes changed); the run before it, with a layout beside it, failed when the kernel stopped a crossing proof task for memory. The 35.1 minutes and 250.7 CPU minutes of the run before these changes were not reached again, with no test, proof or RTL changed; the cause was not analysed | `.ci/run` |
 
 Unit layouts, all from one run of `make synth` and then `make pnr` from a clean checkout of
 the final RTL on the 8-core machine, each unit from `syn/pnr/config.mk` and `syn/mzg.sdc` at
@@ -464,7 +464,7 @@ Verification:
   `logs/times.txt` under the build folder.
 - CI on two cores misses its two-hour limit by its CPU time and has not passed there. From
   the 232 CPU minutes of the earlier run a machine of two cores needs at least 116 minutes
-  (125 from the 250.7 of the last run) with both cores busy
+  (177 from the 354.6 of the last run) with both cores busy
   throughout. One run on two cores of this machine (`taskset -c 6,7 .ci/run`, six other cores
   busy with layouts, synthesis and a second CI run), on an earlier commit of this work, took
   1 h 54 min of wall time and 189 CPU minutes and failed: the store and crossing proofs were
