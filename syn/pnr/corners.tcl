@@ -87,10 +87,6 @@ foreach corner $::env(CORNERS) {
 # CLOCK
 # The summary holds the clock against the stated period, so that a layout passes only at that clock
 set clock_list [all_clocks]
-set clock_names {}
-foreach clk $clock_list {
-  lappend clock_names [get_full_name $clk]
-}
 set clock_source_ports {}
 foreach clk $clock_list {
   foreach source [get_property $clk sources] {
